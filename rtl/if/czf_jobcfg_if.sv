@@ -1,0 +1,72 @@
+// Running job's configuration and group tokens from czf_jobctl to the sounding units.
+interface czf_jobcfg_if;
+  import czf_pkg::*;
+
+  job_t               job;  // stable from start until the job's last word or flush
+  logic               start;  // pulse at dispatch, one cycle before job is read
+  logic               flush;  // pulse, every unit drops its in-flight work
+
+  // Group token to czf_unpack, one each P cycles
+  logic               grp_valid;
+  logic [GROUP_W-1:0] grp;
+  logic               grp_first;
+  logic               grp_last;
+
+  // Every user's buffer holds the next group (czf_unpack)
+  logic               grp_data_ready;
+
+  // Sounding status
+  logic               singular;  // pulse, one flagged group (czf_gj)
+  logic               weight_sat_valid;  // pulse per written word (czf_wprod)
+  logic [7:0]         weight_sat;  // saturated I or Q values in that word
+  // Float overflow seen in the current job, each unit's own sticky flag
+  logic               givens_overflow;
+  logic               gram_overflow;
+  logic               gj_overflow;
+  logic               wprod_overflow;
+
+  modport ctl(
+      output job,
+      output start,
+      output flush,
+      output grp_valid,
+      output grp,
+      output grp_first,
+      output grp_last,
+      input grp_data_ready,
+      input singular,
+      input weight_sat_valid,
+      input weight_sat,
+      input givens_overflow,
+      input gram_overflow,
+      input gj_overflow,
+      input wprod_overflow
+  );
+
+  modport unpack(
+      input job,
+      input start,
+      input flush,
+      input grp_valid,
+      input grp,
+      input grp_first,
+      input grp_last,
+      output grp_data_ready
+  );
+
+  modport givens(input job, input start, input flush, output givens_overflow);
+  modport gram(input job, input start, input flush, output gram_overflow);
+  modport rdma(input job, input start, input flush);
+
+  modport gj(input job, input start, input flush, output singular, output gj_overflow);
+
+  modport wprod(
+      input job,
+      input start,
+      input flush,
+      output weight_sat_valid,
+      output weight_sat,
+      output wprod_overflow
+  );
+
+endinterface
