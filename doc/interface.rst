@@ -1,0 +1,817 @@
+Interface specification
+=======================
+
+Cleat-ZFBF precodes one tone per cycle for up to eight transmit chains. A sounding job turns the
+users' compressed beamforming reports into one weight word per feedback group and writes it into
+the shadow weight bank. The tone path multiplies each tone by the weights of its group, taken from
+the bank that its PPDU committed, and delivers it exactly ``L`` cycles later. This document
+specifies everything that can be seen at the ports and registers. Constants in ``czf_pkg`` are
+named in capitals.
+
+Clock and reset
+---------------
+
+Every port is synchronous to ``clk`` (one clock, nominally 320 MHz). There is one reset domain.
+
+``rst_n`` is synchronous and active low. It is registered once in the top level and once more in
+every unit, so the logic leaves reset two cycles after ``rst_n`` is first sampled high. We call the
+first cycle in which the internal reset is released the *first cycle out of reset*. While the
+internal reset is asserted:
+
+* ``PREADY`` is low and ``PSLVERR`` is low, so no APB transfer completes;
+* ``ARVALID`` and ``RREADY`` are low;
+* no TX-vector response is given, and a TX vector presented in that time is dropped;
+* input tones are dropped and ``m_axis_tvalid`` is low.
+
+In the first cycle out of reset every port accepts a transfer: an APB access presented then
+completes normally, a TX vector is checked, and a tone is precoded (it belongs to a PPDU whose start
+was not seen, so it is muted). Reset returns every register, queue, table lock, bank state and
+counter to its reset value. The weight banks, descriptor table and tone-map slots are RAM and keep
+their contents, but every bank is ``EMPTY`` after reset, so old weights are never used. Beats owed
+by reads that were outstanding when reset asserted are the memory's business: the memory model is
+reset together with the block.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``paddr``
+     - in
+     - 18
+     - APB4 byte address; bits 1:0 are ignored
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``pwdata``
+     - in
+     - 32
+     - write data
+   * - ``pstrb``
+     - in
+     - 4
+     - ignored, every write writes all 32 bits
+   * - ``pprot``
+     - in
+     - 3
+     - ignored
+   * - ``pready``, ``pslverr``
+     - out
+     - 1
+     - APB4 completion and error
+   * - ``prdata``
+     - out
+     - 32
+     - read data, zero when ``pslverr`` is set
+   * - ``m_axi_ar*``
+     - out
+     - 
+     - ``arid`` (4, always 0), ``araddr`` (40), ``arlen`` (8), ``arsize`` (3, always 4),
+       ``arburst`` (2, always INCR), ``arcache`` (4, always 0011), ``arprot`` (3, always 000),
+       ``arvalid``
+   * - ``m_axi_arready``
+     - in
+     - 1
+     - 
+   * - ``m_axi_r*``
+     - in
+     - 
+     - ``rid`` (4), ``rdata`` (128), ``rresp`` (2), ``rlast``, ``rvalid``
+   * - ``m_axi_rready``
+     - out
+     - 1
+     - high whenever a read is outstanding or a beat is owed
+   * - ``s_axis_tvalid``, ``s_axis_tlast``
+     - in
+     - 1
+     - tone input, no ``tready``; ``tlast`` marks the last tone of a symbol
+   * - ``s_axis_tdata``
+     - in
+     - 256
+     - input lane ``s`` at bits ``32s+31:32s``, I in the low 16 bits, two's complement
+   * - ``s_axis_tuser``
+     - in
+     - 16
+     - tone index (11:0), symbol start (12), PPDU start (13), 15:14 ignored
+   * - ``m_axis_tvalid``, ``m_axis_tlast``
+     - out
+     - 1
+     - tone output, the input's ``tvalid`` and ``tlast`` delayed by ``L``
+   * - ``m_axis_tdata``
+     - out
+     - 256
+     - antenna ``p`` at bits ``32p+31:32p``, I in the low 16 bits
+   * - ``m_axis_tuser``
+     - out
+     - 16
+     - the input's ``tuser`` delayed by ``L``
+   * - ``txv_valid``
+     - in
+     - 1
+     - one-cycle TX-vector strobe
+   * - ``txv_bank``
+     - in
+     - 1
+     - weight bank the PPDU will use
+   * - ``txv_nfft``
+     - in
+     - 3
+     - FFT size code (0 to 4 for 256 to 4,096)
+   * - ``txv_ant_mask``
+     - in
+     - 8
+     - antennas driven
+   * - ``txv_users``
+     - in
+     - 4
+     - PPDU users, 1 to 8
+   * - ``txv_user``
+     - in
+     - 24
+     - job user served by PPDU user ``j`` at bits ``3j+2:3j``
+   * - ``txv_nss``
+     - in
+     - 24
+     - streams of PPDU user ``j`` at bits ``3j+2:3j``
+   * - ``txv_resp_valid``
+     - out
+     - 1
+     - one-cycle response strobe, exactly ``TXV_LAT`` = 4 cycles after ``txv_valid``
+   * - ``txv_resp_accept``, ``txv_resp_code``
+     - out
+     - 1, 3
+     - accepted, and the reason code
+   * - ``tsf``
+     - in
+     - 64
+     - TSF timer, sampled only
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``, registered
+
+Outputs other than the valids are meaningful only while their valid is high.
+
+Registers
+---------
+
+APB accesses complete with ``PREADY`` in the access phase (no wait states), except reads of the
+descriptor and tone-map windows, which take wait states (at most 64 while a job runs, at most 2
+otherwise). Bits not listed read as zero and are ignored on write. ``PSLVERR`` is given for:
+
+* an address that maps to nothing;
+* a write to a locked descriptor layout, layout register or tone-map slot, and a read of a locked
+  tone-map slot (fault bit ``LOCKED_WRITE``);
+* a descriptor write with an invalid entry (fault bit ``BAD_ENTRY``), leaving the word unchanged;
+* a doorbell when the job queue is full (fault bit ``DOORBELL_FULL``), which queues nothing.
+
+A write to a read-only register is ignored without error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 26 8 54
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x435A4642
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+   * - 0x008
+     - ``CTRL``
+     - WO
+     - each bit a command when written as 1: ``ABORT`` (0), ``FLUSH`` (1), ``CANCEL_COMMIT`` (2),
+       ``RELEASE0`` (3), ``RELEASE1`` (4)
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - queued jobs (2:0), engine busy (3), results held (6:4), bank 0 state (9:8), bank 1 state
+       (11:10), active bank (12), pending TX vectors (14:13), current PPDU muted (15), reads owed
+       (16)
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - ``JOB_DONE`` (0), set on every result push; ``FAULT`` (1), set on every fault event
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - bits 1:0, reset 0
+   * - 0x018
+     - ``FAULT``
+     - W1C
+     - sticky fault bitmap, see below
+   * - 0x01C
+     - ``CSI_MAX_AGE``
+     - RW
+     - 32 bits, largest CSI age in TSF units, reset 0xFFFFFFFF
+   * - 0x020
+     - ``TONE_SHIFT``
+     - RW
+     - bits 3:0, tone output shift, reset 11
+   * - 0x024 to 0x034
+     - ``COUNT_MUTED``, ``COUNT_TONE_SAT``, ``COUNT_TONE_RANGE``, ``COUNT_SLOT_DELAY``,
+       ``COUNT_TXV_REFUSED``
+     - RW
+     - 32-bit event counters, saturating, any write clears
+   * - 0x100
+     - ``JOB_MODE``
+     - RW
+     - antenna mask (7:0), users minus one (10:8), SU (12), Frobenius (13), tone-map slot (17:16),
+       FFT size code (22:20), grouping code (26:24, 0 to 4 for Ng of 1 to 16)
+   * - 0x104
+     - ``JOB_GROUPS``
+     - RW
+     - Ngroups, 1 to 1,024 (10:0)
+   * - 0x108
+     - ``JOB_LAMBDA``
+     - RW
+     - λ as a float (24:0)
+   * - 0x10C
+     - ``JOB_THRESHOLD``
+     - RW
+     - pivot threshold as a float (24:0)
+   * - 0x110
+     - ``JOB_GAIN``
+     - RW
+     - output gain as a float (24:0), reset 1.0
+   * - 0x114
+     - ``JOB_ID``
+     - RW
+     - job tag (7:0)
+   * - 0x118
+     - ``DOORBELL``
+     - WO
+     - any write queues the staged job
+   * - 0x140 + 16u
+     - ``USER_ADDR_LO``
+     - RW
+     - report address of user ``u``, bits 31:0
+   * - 0x144 + 16u
+     - ``USER_ADDR_HI``
+     - RW
+     - report address bits 39:32 (7:0)
+   * - 0x148 + 16u
+     - ``USER_LEN``
+     - RW
+     - report length in bytes (19:0)
+   * - 0x14C + 16u
+     - ``USER_CFG``
+     - RW
+     - descriptor layout (2:0), streams minus one (5:4)
+   * - 0x180
+     - ``RESULT_INFO``
+     - RO
+     - head of the result FIFO: job tag (7:0), status (11:8), bank (12), valid (13), float
+       overflow (14), singular groups (26:16)
+   * - 0x184
+     - ``RESULT_WEIGHT_SAT``
+     - RO
+     - saturated weight values in the job
+   * - 0x188
+     - ``RESULT_CYCLES_DOORBELL``
+     - RO
+     - cycles from the doorbell to ``irq``
+   * - 0x18C
+     - ``RESULT_CYCLES_DISPATCH``
+     - RO
+     - cycles from the dispatch grant to ``irq``
+   * - 0x190
+     - ``RESULT_SLOT_DELAY``
+     - RO
+     - group slots skipped in the job
+   * - 0x194
+     - ``RESULT_POP``
+     - WO
+     - any write removes the head result
+   * - 0x200 + 8l
+     - ``LAYOUT_CFG``
+     - RW, locked
+     - fields of layout ``l`` (6:0, 1 to 64), header bits (26:16, 0 to 1,024)
+   * - 0x204 + 8l
+     - ``LAYOUT_GROUP_BITS``
+     - RW, locked
+     - bits of one group (10:0, 1 to 1,024)
+   * - 0x1000 + 128l + 4j
+     - descriptor window
+     - RW, locked
+     - entries ``2j`` (15:0) and ``2j+1`` (31:16) of layout ``l``
+   * - 0x10000 + 0x4000s + 4t
+     - tone-map window
+     - RW, locked
+     - entry of tone ``t`` in slot ``s`` (11:0)
+
+The staging registers (0x100 to 0x14C) can be written at any time. The doorbell copies them, with
+the TSF of the doorbell's access cycle, into the job queue. Reading ``RESULT_*`` with the FIFO
+empty returns zeros.
+
+Fault bits, each set by its event and cleared by writing 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - bit
+     - name
+     - event
+   * - 0
+     - ``DOORBELL_FULL``
+     - doorbell refused
+   * - 1
+     - ``LOCKED_WRITE``
+     - APB access refused by a table lock
+   * - 2
+     - ``APB_DECODE``
+     - access to an unmapped address
+   * - 3
+     - ``ACTIVE_WRITE``
+     - a weight write addressed the active bank and was dropped (never expected)
+   * - 4
+     - ``PPDU_MUTED``
+     - a PPDU started with no pending TX vector
+   * - 5
+     - ``TONE_RANGE``
+     - a tone index at or above the PPDU's FFT size
+   * - 6
+     - ``TONE_SAT``
+     - an output tone saturated
+   * - 7
+     - ``WEIGHT_SAT``
+     - a weight saturated in rounding
+   * - 8
+     - ``SLOT_DELAY``
+     - a group slot was skipped for want of report data
+   * - 9
+     - ``TXV_REFUSED``
+     - a TX vector was refused
+   * - 10
+     - ``AXI_ERROR``
+     - SLVERR or DECERR on a report read
+   * - 11
+     - ``JOB_ERROR``
+     - a job ended with a status other than OK
+   * - 12
+     - ``SINGULAR``
+     - a job flagged at least one group
+   * - 13
+     - ``BAD_ENTRY``
+     - invalid descriptor entry written
+
+Descriptor layouts
+------------------
+
+A layout describes the fields of one group of one user's report, in report order. A report is a
+bit stream: bit ``b`` is bit ``b mod 8`` of the byte at ``address + b div 8``, and a field's first
+bit is its least significant bit. The report starts with ``HEADER_BITS`` bits that are skipped.
+Group ``g`` starts at bit ``HEADER_BITS + g * GROUP_BITS``, and its fields follow one another from
+there, entry 0 first. Bits between the end of the last field and the next group are skipped.
+
+A descriptor entry is 16 bits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - bits
+     - field
+     - meaning
+   * - 15:14
+     - type
+     - 0 φ, 1 ψ, 2 skip; 3 is invalid
+   * - 13:10
+     - width − 1
+     - field width, 1 to 16 bits
+   * - 9:7
+     - row
+     - ``k`` of φ\ :sub:`k,i` or ``l`` of ψ\ :sub:`l,i`, counted from 0
+   * - 6:4
+     - col
+     - ``i``, counted from 0
+   * - 3:0
+     - reserved
+     - written as 0
+
+An entry is valid when its type is not 3 and, for φ, ``col <= row <= 6`` and the width is at most
+9, and for ψ, ``col < row`` and the width is at most 7. Skip entries are valid at any width. A
+layout's entries beyond its field count are not read.
+
+A layout is locked, for its entries and both layout registers, while a queued or running job
+names it.
+
+Tone maps
+---------
+
+Four slots each hold 4,096 entries, one per tone index. Entry bit 11 is *occupied* and bits 9:0
+are the group. A slot is locked while a queued or running job names it, while a ``READY`` or
+``USED`` bank names it, while a pending TX vector or the current PPDU uses it, and during the ``L``
+cycles after a commit for the configuration that the commit replaced. A locked slot refuses APB
+writes and reads.
+
+Sounding jobs
+-------------
+
+Flow
+~~~~
+
+Firmware writes the staging registers and the doorbell. The job enters the four-entry queue.
+The job at the head is taken when the engine is idle, no result is waiting for a free FIFO entry,
+and no read beat is owed. It is then checked, in this order of priority:
+
+1. ``BAD_MODE``: the antenna mask is zero, a user has more streams than Nt, the total K is above 8
+   or above Nt, Ngroups is 0 or above 1,024, a code is out of range, or SU is set with more than
+   one user.
+2. ``BAD_LAYOUT``: for some user, the layout's field count is 0, or its group bits are 0, or the
+   fields of all users do not fit the group period, that is
+   ``sum over u of ceil(FIELDS(u) / 2) > P``.
+3. ``SHORT_REPORT``: ``USER_LEN(u) < ceil((HEADER_BITS(u) + Ngroups * GROUP_BITS(u)) / 8)`` for
+   some user.
+4. ``STALE``: ``tsf - job TSF > CSI_MAX_AGE`` (unsigned 64-bit difference).
+
+A job that fails ends there, with its result pushed ``CHECK_LAT`` cycles after it was taken. No
+read is issued and no bank changes. A job that passes requests a dispatch grant from the bank
+table. The grant moves the shadow bank to ``WRITING`` and records it in the job. The grant is
+given when the shadow bank is ``EMPTY`` or ``USED``, no pending TX vector and no TX-vector check
+in flight names it, and no commit has swapped the banks in the last ``L`` cycles.
+
+From the grant the job runs on a fixed schedule. Group ``g`` is started ``T0 + (g + d) * P``
+cycles after the grant, where ``P = 8K`` and ``d`` is the number of group slots skipped so far. A
+slot is skipped when some user's report does not yet hold every bit of the group, which only
+happens when the memory is slower than its contract. A skipped slot shifts the whole grid by
+exactly ``P``, so every unit keeps its fixed timing.
+
+The job ends when the weight word of its last group is written. The shadow bank becomes
+``READY``, and the result is pushed, or held until the result FIFO has room. ``JOB_DONE`` is set
+in the cycle of the push, and ``irq`` follows one cycle later.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - code
+     - status
+     - meaning
+   * - 0
+     - ``OK``
+     - weights written; singular groups, if any, got matched-filter weights
+   * - 1
+     - ``AXI_ERROR``
+     - SLVERR or DECERR on a report beat
+   * - 2
+     - ``SHORT_REPORT``
+     - a report is shorter than its layout needs
+   * - 3
+     - ``STALE``
+     - CSI older than ``CSI_MAX_AGE`` at dispatch
+   * - 4
+     - ``BAD_LAYOUT``
+     - layout empty or does not fit the group period
+   * - 5
+     - ``BAD_MODE``
+     - mode out of range
+   * - 6
+     - ``ABORTED``
+     - aborted or flushed
+
+``RESULT_CYCLES_DOORBELL`` is the number of cycles from the doorbell's APB access cycle to the
+first cycle in which ``irq`` is high (counted as if ``JOB_DONE`` were enabled).
+``RESULT_CYCLES_DISPATCH`` counts from the grant cycle to the same cycle. A job that never got a
+grant reports zero there.
+
+Job time
+~~~~~~~~
+
+For a job whose doorbell finds the queue empty, the engine idle, no result held and the shadow bank
+grantable, and for which no slot is skipped::
+
+   T_job = T_GRANT + T0 + (Ngroups - 1) * P + T_PIPE + T_DONE
+
+with ``P = 8K`` and the constants below. ``T_job`` does not depend on Nt, the number of users, the
+SU flag or λ. A skipped slot adds ``P``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - constant
+     - value
+     - span
+   * - ``T_GRANT``
+     - to be set by the design
+     - doorbell access cycle to grant
+   * - ``T0``
+     - 640
+     - grant to the start of group 0
+   * - ``T_PIPE``
+     - ``A + B * P``, both to be set by the design
+     - start of the last group to the write of its word
+   * - ``T_DONE``
+     - to be set by the design
+     - last word write to the first cycle of ``irq``
+
+At 8 antennas, eight users with one stream each and 1,024 groups, the job must finish within
+72,000 cycles.
+
+The formula holds for every AXI read latency within the contract below, provided the layouts
+satisfy ``sum over u of GROUP_BITS(u) <= 24 * P`` and ``HEADER_BITS + GROUP_BITS <= 2,048`` for
+each user. Layouts of the 802.11 compressed beamforming report meet both.
+
+AXI reads
+~~~~~~~~~
+
+Each user's report is read from ``USER_ADDR`` (any byte address) to the last byte that its
+Ngroups groups need. The reader reads every 16-byte beat that contains such a byte, in address
+order for each user, with INCR bursts of at most 16 beats that never cross a 4 KB boundary. All
+reads use ``ARID`` 0, and at most eight are outstanding. A burst is issued only when buffer space
+for all its beats is reserved, so ``RREADY`` is high whenever a read is outstanding.
+
+The memory must meet this contract: ``ARREADY`` is high within 4 cycles of ``ARVALID``, beats of
+one ID return in order, and the last beat of every burst arrives within 256 cycles of its address
+handshake. The block never waits for a beat on an error path. ``RID`` is ignored.
+
+Errors and abort
+~~~~~~~~~~~~~~~~
+
+SLVERR or DECERR on any beat of a running job ends it with ``AXI_ERROR``. ``CTRL.ABORT`` ends the
+running job with ``ABORTED``. In both cases the reader stops issuing, the sounding units drop their
+work, the shadow bank becomes ``EMPTY`` and the result is pushed ``ERR_LAT`` cycles after the beat
+or the APB write (or later, if the result FIFO is full). The active bank is never touched. Beats
+still owed for reads that were outstanding are taken with ``RREADY`` high and discarded, and the
+next job is taken only when no beat is owed. ``STATUS`` bit 16 shows that beats are owed.
+
+``CTRL.FLUSH`` marks every queued job as flushed. Flushed jobs leave the queue in order and each
+pushes an ``ABORTED`` result without a grant or a read. A doorbell written after the flush queues
+behind them and runs normally. ``ABORT`` with ``FLUSH`` does both. Abort with no job running does
+nothing.
+
+Rules for requests that meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* APB accesses are taken one at a time, so two of them never meet. A table lock is evaluated in the
+  access cycle of the APB transfer.
+* An abort in the same cycle as the last word write of a job: the write completes, and the job
+  ends ``ABORTED`` with the bank ``EMPTY``.
+* An error beat and an abort in the same cycle: the status is ``AXI_ERROR``.
+* A doorbell in the same cycle as a pop frees no entry for it: the queue count is taken at the
+  start of the cycle.
+
+Numerics
+--------
+
+Float format
+~~~~~~~~~~~~
+
+Values are 25-bit floats: sign (24), exponent with bias 127 (23:16) and fraction (15:0), value
+``(-1)^s * 2^(e-127) * (1 + f/2^16)``.
+
+* Every encoding with ``e = 0`` is zero, whatever its other bits, and every zero produced is
+  encoded as all zeros. There is no infinity and no NaN. ``e = 255`` is an ordinary exponent, and
+  the largest magnitude ``FP_MAX`` is ``e = 255, f = 0xFFFF``.
+* Add and multiply round the exact result to a 17-bit significand, to nearest with ties to even, with
+  an unbounded exponent. A rounded exponent below 1 gives +0. One above 255 gives ``FP_MAX`` with
+  the sign of the exact result and raises the operation's overflow flag. An exact zero result is +0.
+* Negation flips the sign of a non-zero value and leaves zero as +0. ``a - b`` is
+  ``add(a, neg(b))``.
+* A complex value is two floats, real in bits 24:0, imaginary in bits 49:25.
+* Complex multiply: ``re = add(mul(xr, yr), neg(mul(xi, yi)))`` and
+  ``im = add(mul(xr, yi), mul(xi, yr))``. A conjugate negates the imaginary part of the operand
+  before the multiply. Complex times real multiplies each part.
+* Every sum of up to eight terms uses the tree ``((t0 + t1) + (t2 + t3)) + ((t4 + t5) + (t6 +
+  t7))`` with absent terms +0, on real and imaginary parts separately.
+* The reciprocal and the reciprocal square root follow the algorithms in :doc:`arith`. The
+  reciprocal of zero, and the reciprocal square root of zero or a negative value, give ``FP_MAX``
+  with the overflow flag.
+* Any overflow in a job sets the result's float-overflow bit.
+
+Angles
+~~~~~~
+
+A φ field of width ``b`` with code ``k`` is the angle ``π(2k + 1) / 2^b``. A ψ field is
+``π(2k + 1) / 2^(b+2)``. Both are mapped to an index ``a`` in units of ``2π/1024``:
+``a = (2k + 1) << (9 - b)`` for φ and ``a = (2k + 1) << (7 - b)`` for ψ.
+
+A constant table holds ``S[i] = sin(2πi/1024)`` for ``i = 0..256``, each rounded to the float
+format to nearest with ties to even. With ``q = a[9:8]`` and ``o = a[7:0]``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - q
+     - sin
+     - cos
+   * - 0
+     - ``S[o]``
+     - ``S[256-o]``
+   * - 1
+     - ``S[256-o]``
+     - ``neg(S[o])``
+   * - 2
+     - ``neg(S[o])``
+     - ``neg(S[256-o])``
+   * - 3
+     - ``neg(S[256-o])``
+     - ``S[o]``
+
+Reconstruction of V
+~~~~~~~~~~~~~~~~~~~
+
+Each user ``u`` has ``Nc = Nc(u)`` streams over the job's ``Nt`` antennas. Antennas are counted by
+their position among the set bits of the antenna mask (active index ``a``). ``V`` is ``Nt x Nc``
+and starts as the first ``Nc`` columns of the identity. With ``m = min(Nc, Nt - 1)`` and indices
+from 0, the steps are, for ``i`` from ``m - 1`` down to 0:
+
+1. for ``l`` from ``Nt - 1`` down to ``i + 1``, with ``c = cos ψ_l,i`` and ``s = sin ψ_l,i``,
+   rows ``i`` and ``l`` of every column become ``row_i' = c·row_i - s·row_l`` and
+   ``row_l' = s·row_i + c·row_l``, each part computed as ``add(mul(c, x), neg(mul(s, y)))`` and
+   ``add(mul(s, x), mul(c, y))``;
+2. for ``k`` from ``i`` to ``Nt - 2``, row ``k`` is multiplied by ``cos φ_k,i + j sin φ_k,i``
+   with the complex multiply above (the row value is ``x``, the phase is ``y``).
+
+The steps of one ``i`` for ``l`` run in descending order, and the phase multiplies of step 2 are
+independent of one another. The descriptor must name every angle of the user's ``(Nt, Nc)`` once.
+If it does not, the weights of that user are undefined, but the job still ends on time.
+
+The reconstructed columns are orthonormal to within ``2^-10`` in every entry of ``V^H V - I``.
+
+Weights
+~~~~~~~
+
+``H`` is ``K x Nt``: stream ``k`` is column ``n`` of user ``u``'s ``V``, where users are taken in
+order and streams within a user in order, and row ``k`` of ``H`` is the conjugate of that column.
+
+1. ``G[r][c]`` for ``r <= c`` is the dot product over ``a`` of ``H[r][a] · conj(H[c][a])``. On the
+   diagonal, λ is then added to the real part. ``G[c][r] = conj(G[r][c])``.
+2. Gauss-Jordan in place on ``A = G``, for ``p`` from 0 to ``K - 1``: ``d = re(A[p][p])``,
+   ``r = recip(d)``. The group is flagged if ``d`` is not above zero or is below the threshold.
+   Then, with the values of the previous step on the right-hand side:
+   ``A[p][j] = A[p][j] · r`` for ``j ≠ p``;
+   ``A[i][j] = A[i][j] - A[i][p] · A'[p][j]`` for ``i ≠ p, j ≠ p``, where ``A'[p][j]`` is the
+   scaled pivot row and the product is a complex multiply;
+   ``A[i][p] = A[i][p] · neg(r)`` for ``i ≠ p``; ``A[p][p] = r + 0j``.
+   ``X = A``. In an SU job, or for a flagged group, ``X = I``.
+3. ``W[a][k]`` is the dot product over ``m`` of ``conj(H[m][a]) · X[m][k]``.
+4. Unless ``X = I``: ``T[k][c]`` is the dot product over ``a`` of ``H[k][a] · W[a][c]``,
+   ``E[k][c] = δ(k,c) - (T[k][c] + X[k][c] · λ)``, and
+   ``W[a][c] = W[a][c] + (dot product over k of W[a][k] · E[k][c])``.
+5. ``n_c`` is the 8-term sum over ``a`` of ``add(mul(re, re), mul(im, im))`` of ``W[a][c]``. For
+   per-stream normalization ``s_c = mul(rsqrt(n_c), gain)``. For Frobenius normalization
+   ``s_c = mul(rsqrt(F), gain)`` for every column, where ``F`` is the 8-term sum of ``n_c`` over
+   ``c < K``.
+6. Each part of ``W[a][c] · s_c`` is converted to Q1.11: multiplied by 2^11, rounded to the nearest
+   integer with ties to even, and saturated to -2,048..2,047. Each saturated part counts once in
+   ``RESULT_WEIGHT_SAT``.
+
+Dot products over ``a`` run over ``a < Nt`` and those over ``m`` or ``k`` over ``k < K``, with the
+other terms +0.
+
+The weight word of a group is 1,536 bits. The coefficient of physical antenna ``p`` and column
+``c`` is at bits ``24(8p + c)`` upward, I in the low 12 bits, Q in the high 12. Active antenna
+``a`` is placed at the physical antenna of the ``a``-th set bit of the mask. Rows of antennas
+outside the mask and columns ``c >= K`` are zero. Group ``g`` is written at address ``g`` of the
+shadow bank.
+
+Weight banks and TX vectors
+---------------------------
+
+Bank states
+~~~~~~~~~~~
+
+Two banks each hold 1,024 weight words and a record of the job that wrote them (job tag, TSF,
+users, streams of each user, K, antenna mask, FFT size, grouping, Ngroups, tone-map slot, SU).
+After reset both are ``EMPTY``, bank 0 is active and bank 1 is the shadow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 24 24
+
+   * - state
+     - meaning
+     - TX vector naming it
+     - dispatch onto it
+   * - ``EMPTY``
+     - no valid weights
+     - refused ``EMPTY``
+     - when it is the shadow
+   * - ``WRITING``
+     - a job is writing it
+     - refused ``BUSY``
+     - no
+   * - ``READY``
+     - complete, never active
+     - checked
+     - no
+   * - ``USED``
+     - complete, has been active
+     - checked
+     - when it is the shadow
+
+A job moves the shadow to ``WRITING`` at its grant, to ``READY`` when it completes and to ``EMPTY``
+on error or abort. A bank becomes ``USED`` when a commit makes it active. ``CTRL.RELEASEb`` moves
+bank ``b`` to ``EMPTY`` unless it is active, ``WRITING``, or named by a pending TX vector or a check
+in flight, in which case it is ignored. A queued job waits while the shadow is ``READY``.
+
+TX-vector check
+~~~~~~~~~~~~~~~
+
+The response to a TX vector at cycle ``t`` comes at ``t + 4``. One vector can be presented every
+cycle. The first failing check in this order gives the code:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - code
+     - name
+     - refused when
+   * - 5
+     - ``MALFORMED``
+     - users is 0 or above 8, some ``nss`` is 0 or above 4, the ``nss`` sum is above 8, the FFT
+       code is above 4, or the antenna mask is zero
+   * - 1
+     - ``BUSY``
+     - the bank is ``WRITING``
+   * - 2
+     - ``EMPTY``
+     - the bank is ``EMPTY``
+   * - 3
+     - ``STALE``
+     - ``tsf - bank TSF > CSI_MAX_AGE`` (unsigned 64-bit)
+   * - 4
+     - ``MODE``
+     - the FFT size or antenna mask differs from the bank's, a PPDU user names a job user at or
+       above the bank's user count, two PPDU users name one job user, or ``nss`` differs from that
+       job user's streams
+   * - 6
+     - ``FULL``
+     - two accepted vectors are already pending
+   * - 0
+     - ``OK``
+     - accepted
+
+Bank state and the pending count are taken at the start of the response cycle. A vector whose job
+finishes in the response cycle is therefore refused ``BUSY``.
+
+Pending vectors and commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Accepted vectors wait in order in a two-entry pending queue. A refused vector leaves the queue as
+it is. ``CTRL.CANCEL_COMMIT`` empties it.
+
+The tone that carries PPDU start takes the head of the queue as it stood at the start of that
+cycle, and that vector becomes the current configuration. Its bank becomes active if it was the
+shadow, and the other bank becomes the shadow. A vector accepted in the cycle of a PPDU start does
+not serve that PPDU. If the queue is empty, the PPDU is muted: its tones leave on time with zero
+data, ``COUNT_MUTED`` counts it and ``PPDU_MUTED`` is set. Until the first PPDU start after reset
+the current configuration is muted.
+
+Every tone carries its configuration, bank and slot through the pipeline, so tones of the previous
+PPDU still in flight read the old bank. A PPDU never mixes banks.
+
+Tone path
+---------
+
+Each input tone, valid or not, leaves exactly ``L = 16`` cycles later with its ``tuser`` and
+``tlast``. There is no other path from input to output timing, so a gap at the input is the same
+gap at the output.
+
+For a valid tone with index ``t`` in a PPDU that is not muted:
+
+* ``t`` at or above the FFT size mutes the tone, counts it in ``COUNT_TONE_RANGE`` and sets
+  ``TONE_RANGE``;
+* the tone-map entry of ``t`` in the configuration's slot gives occupancy and group; an unoccupied
+  tone, or a group at or above the bank's Ngroups, gives zero data;
+* otherwise the weight word of the group is read from the configuration's bank.
+
+PPDU user ``j`` takes ``nss_j`` consecutive input lanes, starting at the sum of the ``nss`` of
+the users before it. Stream ``q`` of PPDU user ``j`` feeds column ``first(u_j) + q``, where
+``first(u)`` is the number of streams of job users before ``u``. Lanes past the ``nss`` sum are
+unused.
+
+The output of antenna ``p`` in the mask is ``y_p = sum over used lanes s of x_s · w(p, column(s))``
+with exact integer arithmetic (``re = xr·wr - xi·wi``, ``im = xr·wi + xi·wr``). Each part is then
+rounded and shifted by ``TONE_SHIFT``: ``(y + 2^(shift-1)) >>> shift`` (no rounding term when the
+shift is 0), and saturated to -32,768..32,767. A tone with a saturated part counts once in
+``COUNT_TONE_SAT`` and sets ``TONE_SAT``. Antennas outside the mask give zero. The shift in force
+is the value of ``TONE_SHIFT`` at the PPDU's commit.
