@@ -1,0 +1,17 @@
+rtl/ram/models/czf_fakeram_model.sv
+rtl/ram/models/czf_fakeregfile_model.sv
+rtl/ram/models/fakeram7_64x21.sv
+rtl/ram/models/fakeram7_64x25.sv
+rtl/ram/models/fakeram7_64x28.sv
+rtl/ram/models/fakeram7_64x256.sv
+rtl/ram/models/fakeram7_128x64.sv
+rtl/ram/models/fakeram7_256x32.sv
+rtl/ram/models/fakeram7_256x34.sv
+rtl/ram/models/fakeram7_256x256.sv
+rtl/ram/models/fakeram7_2048x39.sv
+rtl/ram/models/fakeregfile_32x46.sv
+rtl/ram/models/fakeregfile_64x64.sv
+rtl/ram/models/fakeregfile_128x64.sv
+rtl/check/czf_ram_1p_check.sv
+rtl/check/czf_ram_1r1w_check.sv
+rtl/check/czf_ram_bind.sv
