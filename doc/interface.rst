@@ -206,7 +206,7 @@ A write to a read-only register is ignored without error.
    * - 0x00C
      - ``STATUS``
      - RO
-     - queued jobs (2:0), engine busy (3), results held (6:4), bank 0 state (9:8), bank 1 state
+     - jobs in the queue (2:0), engine busy (3), entries in the result FIFO (6:4), bank 0 state (9:8), bank 1 state
        (11:10), active bank (12), pending TX vectors (14:13), current PPDU muted (15), reads owed
        (16)
    * - 0x010
@@ -448,7 +448,7 @@ and no read beat is owed. It is then checked, in this order of priority:
 4. ``STALE``: ``tsf - job TSF > CSI_MAX_AGE`` (unsigned 64-bit difference).
 
 A job that fails ends there, with its result pushed ``CHECK_LAT`` cycles after it was taken. No
-read is issued and no bank changes. A job that passes requests a dispatch grant from the bank
+read is issued and no bank changes. A job leaves the queue when it is taken, so ``STATUS`` no longer counts it. A job that passes requests a dispatch grant from the bank
 table. The grant moves the shadow bank to ``WRITING`` and records it in the job. The grant is
 given when the shadow bank is ``EMPTY`` or ``USED``, no pending TX vector and no TX-vector check
 in flight names it, and no commit has swapped the banks in the last ``L`` cycles.
@@ -670,7 +670,10 @@ order and streams within a user in order, and row ``k`` of ``H`` is the conjugat
    ``A[i][j] = A[i][j] - A[i][p] · A'[p][j]`` for ``i ≠ p, j ≠ p``, where ``A'[p][j]`` is the
    scaled pivot row and the product is a complex multiply;
    ``A[i][p] = A[i][p] · neg(r)`` for ``i ≠ p``; ``A[p][p] = r + 0j``.
-   ``X = A``. In an SU job, or for a flagged group, ``X = I``.
+   ``X = A``. For a flagged group ``X = I``.
+
+   An SU job bypasses steps 1 and 2. ``X = I`` for every group, no group is flagged, and nothing
+   that those steps compute can raise the float-overflow bit.
 3. ``W[a][k]`` is the dot product over ``m`` of ``conj(H[m][a]) · X[m][k]``.
 4. Unless ``X = I``: ``T[k][c]`` is the dot product over ``a`` of ``H[k][a] · W[a][c]``,
    ``E[k][c] = δ(k,c) - (T[k][c] + X[k][c] · λ)``, and
