@@ -1,0 +1,768 @@
+from collections import deque
+from dataclasses import dataclass, field
+import math
+
+import numpy as np
+
+import czf_float as fp
+
+# SIZES
+NANT = 8
+NSTREAM = 8
+NUSER = 8
+MAX_GROUPS = 1024
+NTONE = 4096
+NSLOT = 4
+NLAYOUT = 8
+TONE_LAT = 16
+TXV_LAT = 4
+TXV_QUEUE_DEPTH = 2
+TONE_SHIFT_RESET = 11
+
+# JOB TIME
+# T0 is given by the specification. The other four constants are still to be set by the design
+# and must be copied from the specification's job-time table once they are; until then every
+# expected cycle count that depends on them is wrong by their sum.
+T_GRANT = 0
+T0 = 640
+T_PIPE_A = 0
+T_PIPE_B = 0
+T_DONE = 0
+
+
+def group_period(k):
+    return 8 * k
+
+
+def job_time(k, ngroups, skipped=0):
+    period = group_period(k)
+    t_pipe = T_PIPE_A + T_PIPE_B * period
+    return T_GRANT + T0 + (ngroups - 1 + skipped) * period + t_pipe + T_DONE
+
+
+def dispatch_time(k, ngroups, skipped=0):
+    return job_time(k, ngroups, skipped) - T_GRANT
+
+
+# ENCODINGS
+NFFT_CODES = {256: 0, 512: 1, 1024: 2, 2048: 3, 4096: 4}
+NG_CODES = {1: 0, 2: 1, 4: 2, 8: 3, 16: 4}
+
+BANK_EMPTY, BANK_WRITING, BANK_READY, BANK_USED = range(4)
+
+JOB_OK = 0
+JOB_AXI_ERROR = 1
+JOB_SHORT_REPORT = 2
+JOB_STALE = 3
+JOB_BAD_LAYOUT = 4
+JOB_BAD_MODE = 5
+JOB_ABORTED = 6
+
+TXV_OK = 0
+TXV_BUSY = 1
+TXV_EMPTY = 2
+TXV_STALE = 3
+TXV_MODE = 4
+TXV_MALFORMED = 5
+TXV_FULL = 6
+
+FIELD_PHI, FIELD_PSI, FIELD_SKIP = 0, 1, 2
+
+
+def nfft_tones(code):
+    return 256 << code
+
+
+def active_antennas(mask):
+    return [p for p in range(NANT) if (mask >> p) & 1]
+
+
+# SIN AND COS
+
+
+def _sin_table():
+    table = []
+    for i in range(257):
+        value = math.sin(2 * math.pi * i / 1024)
+        # Rounding the float64 sine is only safe away from a tie of the 17-bit grid.
+        if value != 0:
+            _, exponent = math.frexp(value)
+            scaled = value * 2.0 ** (17 - exponent)
+            assert abs(scaled - math.floor(scaled) - 0.5) > 1e-6
+        table.append(int(fp.from_float(value)))
+    return np.array(table, dtype=np.int64)
+
+
+SIN_TABLE = _sin_table()
+
+
+def sin_cos(index):
+    index = np.asarray(index, dtype=np.int64) & 1023
+    quadrant = index >> 8
+    offset = index & 255
+    low = SIN_TABLE[offset]
+    high = SIN_TABLE[256 - offset]
+    sin = np.choose(quadrant, [low, high, fp.neg(low), fp.neg(high)])
+    cos = np.choose(quadrant, [high, fp.neg(low), fp.neg(high), low])
+    return sin, cos
+
+
+def phi_index(code, width):
+    return (2 * np.asarray(code, dtype=np.int64) + 1) << (9 - width)
+
+
+def psi_index(code, width):
+    return (2 * np.asarray(code, dtype=np.int64) + 1) << (7 - width)
+
+
+def angle_indices(phi_code, psi_code, nt, nc, codebook):
+    """Index arrays (groups, 8, 8) of quantised angles, codebook given as (b_psi, b_phi)."""
+    b_psi, b_phi = codebook
+    groups = phi_code.shape[0]
+    m = min(nc, nt - 1)
+    phi_idx = np.zeros((groups, 8, 8), dtype=np.int64)
+    psi_idx = np.zeros((groups, 8, 8), dtype=np.int64)
+    phi_idx[:, :nt - 1, :m] = phi_index(phi_code[:, :nt - 1, :m], b_phi)
+    psi_idx[:, :nt, :m] = psi_index(psi_code[:, :nt, :m], b_psi)
+    return phi_idx, psi_idx
+
+
+# RECONSTRUCTION OF V
+
+
+def rebuild_v(phi_idx, psi_idx, nt, nc):
+    """Bit-true V as (re, im) arrays of shape (groups, nt, nc), and an overflow flag.
+
+    phi_idx[:, k, i] and psi_idx[:, l, i] are angle indices in units of 2*pi/1024.
+    """
+    groups = phi_idx.shape[0]
+    re = np.zeros((groups, nt, nc), dtype=np.int64)
+    im = np.zeros((groups, nt, nc), dtype=np.int64)
+    re[:, np.arange(nc), np.arange(nc)] = fp.FP_ONE
+    overflow = np.zeros(groups, dtype=bool)
+
+    for i in reversed(range(min(nc, nt - 1))):
+        # rotations
+        for l in range(nt - 1, i, -1):
+            s, c = sin_cos(psi_idx[:, l, i])
+            s = s[:, None]
+            c = c[:, None]
+            for part in (re, im):
+                x = part[:, i, :].copy()
+                y = part[:, l, :].copy()
+                cx, o1 = fp.mul(c, x)
+                sy, o2 = fp.mul(s, y)
+                sx, o3 = fp.mul(s, x)
+                cy, o4 = fp.mul(c, y)
+                part[:, i, :], o5 = fp.add(cx, fp.neg(sy))
+                part[:, l, :], o6 = fp.add(sx, cy)
+                overflow |= (o1 | o2 | o3 | o4 | o5 | o6).any(axis=-1)
+
+        # phases
+        for k in range(i, nt - 1):
+            s, c = sin_cos(phi_idx[:, k, i])
+            row, o = fp.cmul((re[:, k, :], im[:, k, :]), (c[:, None], s[:, None]))
+            re[:, k, :], im[:, k, :] = row
+            overflow |= o.any(axis=-1)
+    return (re, im), overflow
+
+
+# WEIGHTS
+
+
+def gram(h, k, nt, lam):
+    """G = H H^H + lambda I on the K x K block, H padded to (groups, 8, 8)."""
+    rows = (h[0][:, :, None, :], h[1][:, :, None, :])
+    cols = (h[0][:, None, :, :], h[1][:, None, :, :])
+    g, overflow = fp.cdot8(rows, cols, conj_b=True)
+    g = (g[0][:, :k, :k].copy(), g[1][:, :k, :k].copy())
+    overflow = overflow[:, :k, :k]
+    upper = np.triu(np.ones((k, k), dtype=bool))
+    overflow = (overflow & upper).any(axis=(1, 2))
+
+    diag, o = fp.add(np.diagonal(g[0], axis1=1, axis2=2), lam)
+    overflow |= o.any(axis=-1)
+    g[0][:, np.arange(k), np.arange(k)] = diag
+
+    # lower triangle mirrors the upper one
+    lower = np.tril(np.ones((k, k), dtype=bool), -1)
+    g[0][:, lower] = g[0].transpose(0, 2, 1)[:, lower]
+    g[1][:, lower] = fp.neg(g[1].transpose(0, 2, 1)[:, lower])
+    return g, overflow
+
+
+def gauss_jordan(g, threshold):
+    """In-place Gauss-Jordan of the specification. Returns X, flagged, overflow and the pivots."""
+    re = g[0].copy()
+    im = g[1].copy()
+    groups, k, _ = re.shape
+    flagged = np.zeros(groups, dtype=bool)
+    overflow = np.zeros(groups, dtype=bool)
+    others = np.arange(k)
+    pivots = np.zeros((groups, k), dtype=np.int64)
+
+    for p in range(k):
+        d = re[:, p, p].copy()
+        pivots[:, p] = d
+        r, o = fp.recip(d)
+        overflow |= o
+        flagged |= ~(fp.to_float(d) > 0) | fp.less(d, threshold)
+
+        keep = others != p
+        pivot_row, o1 = fp.cscale((re[:, p, :], im[:, p, :]), r[:, None])
+        column = (re[:, :, p].copy(), im[:, :, p].copy())
+        product, o2 = fp.cmul((column[0][:, :, None], column[1][:, :, None]),
+                              (pivot_row[0][:, None, :], pivot_row[1][:, None, :]))
+        updated, o3 = fp.cadd((re, im), product, subtract=True)
+        new_column, o4 = fp.cscale(column, fp.neg(r)[:, None])
+
+        inner = keep[:, None] & keep[None, :]
+        overflow |= (o1 & keep).any(axis=-1)
+        overflow |= ((o2 | o3) & inner).any(axis=(1, 2))
+        overflow |= (o4 & keep).any(axis=-1)
+
+        re = np.where(inner, updated[0], re)
+        im = np.where(inner, updated[1], im)
+        re[:, p, keep] = pivot_row[0][:, keep]
+        im[:, p, keep] = pivot_row[1][:, keep]
+        re[:, keep, p] = new_column[0][:, keep]
+        im[:, keep, p] = new_column[1][:, keep]
+        re[:, p, p] = r
+        im[:, p, p] = 0
+    return (re, im), flagged, overflow, pivots
+
+
+def identity(groups, k):
+    re = np.zeros((groups, k, k), dtype=np.int64)
+    re[:, np.arange(k), np.arange(k)] = fp.FP_ONE
+    return re, np.zeros_like(re)
+
+
+def pad_square(x, size=8):
+    k = x[0].shape[-1]
+    pad = [(0, 0), (0, size - k), (0, size - k)]
+    return np.pad(x[0], pad), np.pad(x[1], pad)
+
+
+@dataclass
+class WeightResult:
+    q11: np.ndarray  # (groups, 8 active antennas, 8 columns, 2) Q1.11 I and Q
+    w: tuple  # corrected W before scaling, floats
+    scale: np.ndarray  # s_c per group and column
+    x: tuple
+    flagged: np.ndarray
+    overflow: np.ndarray
+    saturated: np.ndarray  # saturated parts per group
+
+
+def weights(h, k, nt, lam=0, threshold=0, gain=fp.FP_ONE, su=False, frobenius=False):
+    """Steps 1 to 6 of the weight computation for H of shape (groups, 8, 8)."""
+    groups = h[0].shape[0]
+
+    # G and its inverse
+    g, overflow = gram(h, k, nt, lam)
+    x, flagged, o, _ = gauss_jordan(g, threshold)
+    overflow = overflow | o
+    use_identity = flagged | su
+    eye = identity(groups, k)
+    x = (np.where(use_identity[:, None, None], eye[0], x[0]),
+         np.where(use_identity[:, None, None], eye[1], x[1]))
+    x8 = pad_square(x)
+
+    # W = H^H X
+    hh = (h[0].transpose(0, 2, 1)[:, :, None, :], h[1].transpose(0, 2, 1)[:, :, None, :])
+    xt = (x8[0].transpose(0, 2, 1)[:, None, :, :], x8[1].transpose(0, 2, 1)[:, None, :, :])
+    w, o = fp.cdot8(xt, hh, conj_b=True)
+    overflow |= o.any(axis=(1, 2))
+
+    # residual correction
+    t, o1 = fp.cdot8((h[0][:, :, None, :], h[1][:, :, None, :]),
+                     (w[0].transpose(0, 2, 1)[:, None, :, :], w[1].transpose(0, 2, 1)[:, None, :, :]))
+    xl, o2 = fp.cscale(x8, np.int64(lam))
+    s, o3 = fp.cadd(t, xl)
+    delta = np.zeros((8, 8), dtype=np.int64)
+    delta[np.arange(8), np.arange(8)] = fp.FP_ONE
+    e, o4 = fp.cadd((np.broadcast_to(delta, s[0].shape), np.zeros_like(s[1])), s, subtract=True)
+    live = np.zeros((8, 8), dtype=bool)
+    live[:k, :k] = True
+    e = (np.where(live, e[0], 0), np.where(live, e[1], 0))
+    correction, o5 = fp.cdot8((w[0][:, :, None, :], w[1][:, :, None, :]),
+                              (e[0].transpose(0, 2, 1)[:, None, :, :], e[1].transpose(0, 2, 1)[:, None, :, :]))
+    corrected, o6 = fp.cadd(w, correction)
+    correct_overflow = ((o1 | o2 | o3 | o4) & live).any(axis=(1, 2))
+    active = np.zeros((8, 8), dtype=bool)
+    active[:nt, :k] = True
+    correct_overflow |= ((o5 | o6) & active).any(axis=(1, 2))
+    skip = use_identity[:, None, None]
+    w = (np.where(skip, w[0], corrected[0]), np.where(skip, w[1], corrected[1]))
+    overflow |= ~use_identity & correct_overflow
+
+    # normalisation
+    rr, o1 = fp.mul(w[0], w[0])
+    ii, o2 = fp.mul(w[1], w[1])
+    power, o3 = fp.add(rr, ii)
+    norm, o4 = fp.sum8(power.transpose(0, 2, 1))
+    used = np.arange(8) < k
+    overflow |= ((o1 | o2 | o3) & active).any(axis=(1, 2)) | (o4 & used).any(axis=-1)
+    if frobenius:
+        total, o = fp.sum8(np.where(used, norm, 0))
+        overflow |= o
+        root, o = fp.rsqrt(total)
+        overflow |= o
+        root = np.repeat(root[:, None], 8, axis=1)
+    else:
+        root, o = fp.rsqrt(norm)
+        overflow |= (o & used).any(axis=-1)
+    scale, o = fp.mul(root, np.int64(gain))
+    overflow |= (o & used).any(axis=-1)
+
+    # Q1.11
+    scaled, o = fp.cscale(w, scale[:, None, :])
+    overflow |= (o & active).any(axis=(1, 2))
+    qi, sat_i = fp.to_q11(scaled[0])
+    qq, sat_q = fp.to_q11(scaled[1])
+    qi = np.where(active, qi, 0)
+    qq = np.where(active, qq, 0)
+    saturated = ((sat_i & active).sum(axis=(1, 2)) + (sat_q & active).sum(axis=(1, 2)))
+    q11 = np.stack([qi, qq], axis=-1)
+    return WeightResult(q11, w, scale, x, flagged, overflow, saturated)
+
+
+def stack_h(vs):
+    """H (groups, 8, 8) from each user's bit-true V (re, im) of shape (groups, nt, nc)."""
+    groups = vs[0][0].shape[0]
+    re = np.zeros((groups, 8, 8), dtype=np.int64)
+    im = np.zeros((groups, 8, 8), dtype=np.int64)
+    row = 0
+    for v in vs:
+        nt, nc = v[0].shape[1:]
+        for n in range(nc):
+            re[:, row, :nt] = v[0][:, :, n]
+            im[:, row, :nt] = fp.neg(v[1][:, :, n])
+            row += 1
+    return re, im
+
+
+def to_words(q11, ant_mask):
+    """Place active antenna rows at their physical antennas."""
+    words = np.zeros_like(q11)
+    for a, p in enumerate(active_antennas(ant_mask)):
+        words[:, p] = q11[:, a]
+    return words
+
+
+def word_hex(word):
+    """1,536-bit weight word of one group as 384 hex digits."""
+    value = 0
+    for p in range(NANT):
+        for c in range(NSTREAM):
+            coef = (int(word[p, c, 0]) & 0xFFF) | ((int(word[p, c, 1]) & 0xFFF) << 12)
+            value |= coef << (24 * (8 * p + c))
+    return "%0384x" % value
+
+
+# MEMORY
+
+
+class Memory:
+    BEAT = 16
+
+    def __init__(self):
+        self.beats = {}
+
+    def write(self, address, data):
+        for offset, byte in enumerate(data):
+            beat, lane = divmod(address + offset, self.BEAT)
+            self.beats.setdefault(beat * self.BEAT, bytearray(self.BEAT))[lane] = byte
+
+    def read(self, address, length):
+        out = bytearray(length)
+        for offset in range(length):
+            beat, lane = divmod(address + offset, self.BEAT)
+            data = self.beats.get(beat * self.BEAT)
+            if data is not None:
+                out[offset] = data[lane]
+        return bytes(out)
+
+    def lines(self):
+        for address in sorted(self.beats):
+            yield "%x %s" % (address, bytes(reversed(self.beats[address])).hex())
+
+
+# JOBS
+
+
+@dataclass
+class LayoutRegs:
+    entries: list  # 16-bit descriptor entries
+    header_bits: int
+    group_bits: int
+
+    @property
+    def num_fields(self):
+        return len(self.entries)
+
+
+@dataclass
+class UserCfg:
+    address: int
+    length: int
+    layout: int
+    nc: int
+
+
+@dataclass
+class Job:
+    tag: int
+    ant_mask: int
+    users: list
+    ngroups: int
+    nfft_code: int = 0
+    ng_code: int = 0
+    slot: int = 0
+    su: bool = False
+    frobenius: bool = False
+    lam: int = 0
+    threshold: int = 0
+    gain: int = fp.FP_ONE
+    tsf: int = 0
+
+    @property
+    def nt(self):
+        return bin(self.ant_mask).count("1")
+
+    @property
+    def k(self):
+        return sum(u.nc for u in self.users)
+
+    @property
+    def period(self):
+        return group_period(self.k)
+
+
+@dataclass
+class JobResult:
+    status: int
+    bank: int = 0
+    overflow: bool = False
+    singular: int = 0
+    weight_sat: int = 0
+    words: np.ndarray = None  # (groups, 8, 8, 2)
+    v: list = None
+    h: tuple = None
+    detail: WeightResult = None
+    complete: bool = True
+
+
+def check_job(job, layouts, tsf=0, csi_max_age=0xFFFFFFFF):
+    """Dispatch checks in order of priority. Returns a status code."""
+    nt = job.nt
+    if (job.ant_mask == 0 or any(u.nc > nt for u in job.users) or job.k > 8 or job.k > nt
+            or not 1 <= job.ngroups <= MAX_GROUPS or job.nfft_code > 4 or job.ng_code > 4
+            or (job.su and len(job.users) > 1)):
+        return JOB_BAD_MODE
+    fields = 0
+    for u in job.users:
+        layout = layouts[u.layout]
+        if layout.num_fields == 0 or layout.group_bits == 0:
+            return JOB_BAD_LAYOUT
+        fields += -(-layout.num_fields // 2)
+    if fields > job.period:
+        return JOB_BAD_LAYOUT
+    for u in job.users:
+        layout = layouts[u.layout]
+        if u.length < -(-(layout.header_bits + job.ngroups * layout.group_bits) // 8):
+            return JOB_SHORT_REPORT
+    if ((tsf - job.tsf) & ((1 << 64) - 1)) > csi_max_age:
+        return JOB_STALE
+    return JOB_OK
+
+
+def unpack_angles(data, layout, ngroups, nt, nc):
+    """Angle indices of one user from its report bytes, and whether every angle was named."""
+    bits = np.unpackbits(np.frombuffer(data, dtype=np.uint8), bitorder="little").astype(np.int64)
+    m = min(nc, nt - 1)
+    phi = np.zeros((ngroups, 8, 8), dtype=np.int64)
+    psi = np.zeros((ngroups, 8, 8), dtype=np.int64)
+    named = set()
+    starts = layout.header_bits + np.arange(ngroups) * layout.group_bits
+    offset = 0
+    for entry in layout.entries:
+        kind = (entry >> 14) & 3
+        width = ((entry >> 10) & 15) + 1
+        row = (entry >> 7) & 7
+        col = (entry >> 4) & 7
+        positions = starts[:, None] + offset + np.arange(width)[None, :]
+        code = (bits[positions] << np.arange(width)[None, :]).sum(axis=1)
+        if kind == FIELD_PHI:
+            phi[:, row, col] = phi_index(code, width)
+            named.add((FIELD_PHI, row, col))
+        elif kind == FIELD_PSI:
+            psi[:, row, col] = psi_index(code, width)
+            named.add((FIELD_PSI, row, col))
+        offset += width
+    needed = set()
+    for i in range(m):
+        needed |= {(FIELD_PHI, kk, i) for kk in range(i, nt - 1)}
+        needed |= {(FIELD_PSI, l, i) for l in range(i + 1, nt)}
+    return phi, psi, needed <= named
+
+
+def run_job(job, layouts, memory, tsf=0, csi_max_age=0xFFFFFFFF):
+    """Weights and result of a job that gets its grant and no read error."""
+    status = check_job(job, layouts, tsf, csi_max_age)
+    if status != JOB_OK:
+        return JobResult(status)
+
+    vs = []
+    complete = True
+    overflow = np.zeros(job.ngroups, dtype=bool)
+    for u in job.users:
+        layout = layouts[u.layout]
+        data = memory.read(u.address, -(-(layout.header_bits + job.ngroups * layout.group_bits) // 8))
+        phi, psi, named = unpack_angles(data, layout, job.ngroups, job.nt, u.nc)
+        complete &= named
+        v, o = rebuild_v(phi, psi, job.nt, u.nc)
+        overflow |= o
+        vs.append(v)
+    h = stack_h(vs)
+    detail = weights(h, job.k, job.nt, job.lam, job.threshold, job.gain, job.su, job.frobenius)
+    return JobResult(
+        status=JOB_OK,
+        overflow=bool((overflow | detail.overflow).any()),
+        singular=int(detail.flagged.sum()),
+        weight_sat=int(detail.saturated.sum()),
+        words=to_words(detail.q11, job.ant_mask),
+        v=vs,
+        h=h,
+        detail=detail,
+        complete=complete,
+    )
+
+
+def result_info(job, result):
+    return (job.tag | (result.status << 8) | (result.bank << 12) | (1 << 13)
+            | (int(result.overflow) << 14) | (result.singular << 16))
+
+
+# TX VECTORS AND BANKS
+
+
+@dataclass
+class TxVector:
+    bank: int
+    nfft_code: int
+    ant_mask: int
+    users: list  # job user of each PPDU user
+    nss: list
+    count: int = None  # txv_users when it differs from the lists
+
+    @property
+    def user_count(self):
+        return len(self.users) if self.count is None else self.count
+
+    def user_field(self):
+        return sum((u & 7) << (3 * j) for j, u in enumerate(self.users[:8]))
+
+    def nss_field(self):
+        return sum((n & 7) << (3 * j) for j, n in enumerate(self.nss[:8]))
+
+
+@dataclass
+class BankMeta:
+    tag: int
+    tsf: int
+    ant_mask: int
+    nc: list
+    nfft_code: int
+    ng_code: int
+    ngroups: int
+    slot: int
+    su: bool
+
+    @property
+    def k(self):
+        return sum(self.nc)
+
+
+def meta_of(job):
+    return BankMeta(job.tag, job.tsf, job.ant_mask, [u.nc for u in job.users], job.nfft_code,
+                    job.ng_code, job.ngroups, job.slot, job.su)
+
+
+@dataclass
+class PpduCfg:
+    muted: bool
+    bank: int = 0
+    slot: int = 0
+    nfft_code: int = 0
+    ant_mask: int = 0
+    lane_column: dict = field(default_factory=dict)  # input lane -> W column
+    shift: int = TONE_SHIFT_RESET
+    ngroups: int = 0
+
+
+MUTED = PpduCfg(muted=True)
+
+
+class BankTable:
+    """Bank states, the pending TX-vector queue and commit, at transaction level."""
+
+    def __init__(self):
+        self.state = [BANK_EMPTY, BANK_EMPTY]
+        self.meta = [None, None]
+        self.words = [None, None]
+        self.active = 0
+        self.pending = deque()
+        self.current = MUTED
+        self.tone_shift = TONE_SHIFT_RESET
+        self.csi_max_age = 0xFFFFFFFF
+        self.muted_count = 0
+        self.refused_count = 0
+
+    @property
+    def shadow(self):
+        return 1 - self.active
+
+    def check(self, txv, tsf=0):
+        count = txv.user_count
+        nss = txv.nss[:count]
+        if (not 1 <= count <= 8 or any(n == 0 or n > 4 for n in nss) or sum(nss) > 8
+                or txv.nfft_code > 4 or txv.ant_mask == 0):
+            return TXV_MALFORMED
+        state = self.state[txv.bank]
+        if state == BANK_WRITING:
+            return TXV_BUSY
+        if state == BANK_EMPTY:
+            return TXV_EMPTY
+        meta = self.meta[txv.bank]
+        if ((tsf - meta.tsf) & ((1 << 64) - 1)) > self.csi_max_age:
+            return TXV_STALE
+        if (txv.nfft_code != meta.nfft_code or txv.ant_mask != meta.ant_mask
+                or any(u >= len(meta.nc) for u in txv.users[:count])
+                or len(set(txv.users[:count])) != count
+                or any(n != meta.nc[u] for u, n in zip(txv.users, nss))):
+            return TXV_MODE
+        if len(self.pending) >= TXV_QUEUE_DEPTH:
+            return TXV_FULL
+        return TXV_OK
+
+    def present(self, txv, tsf=0):
+        """Check a TX vector and queue it when accepted. Returns (accept, code)."""
+        code = self.check(txv, tsf)
+        if code == TXV_OK:
+            self.pending.append(txv)
+        else:
+            self.refused_count += 1
+        return code == TXV_OK, code
+
+    def names_shadow(self):
+        return any(t.bank == self.shadow for t in self.pending)
+
+    def grantable(self):
+        return self.state[self.shadow] in (BANK_EMPTY, BANK_USED) and not self.names_shadow()
+
+    def grant(self):
+        assert self.grantable()
+        bank = self.shadow
+        self.state[bank] = BANK_WRITING
+        return bank
+
+    def finish(self, bank, job, result):
+        assert self.state[bank] == BANK_WRITING
+        result.bank = bank
+        if result.status == JOB_OK:
+            self.state[bank] = BANK_READY
+            self.meta[bank] = meta_of(job)
+            self.words[bank] = result.words
+        else:
+            self.state[bank] = BANK_EMPTY
+
+    def release(self, bank):
+        if bank != self.active and self.state[bank] != BANK_WRITING and not any(t.bank == bank for t in self.pending):
+            self.state[bank] = BANK_EMPTY
+
+    def cancel(self):
+        self.pending.clear()
+
+    def commit(self):
+        """PPDU start: the head of the queue becomes the current configuration."""
+        if not self.pending:
+            self.current = MUTED
+            self.muted_count += 1
+            return self.current
+        txv = self.pending.popleft()
+        if txv.bank != self.active:
+            self.active = txv.bank
+        if self.state[self.active] == BANK_READY:
+            self.state[self.active] = BANK_USED
+        meta = self.meta[txv.bank]
+        lanes = {}
+        lane = 0
+        for user, nss in zip(txv.users[:txv.user_count], txv.nss):
+            first = sum(meta.nc[:user])
+            for q in range(nss):
+                lanes[lane] = first + q
+                lane += 1
+        self.current = PpduCfg(False, txv.bank, meta.slot, txv.nfft_code, txv.ant_mask, lanes,
+                               self.tone_shift, meta.ngroups)
+        return self.current
+
+
+# TONE PATH
+
+
+@dataclass
+class ToneCounts:
+    range_errors: int = 0
+    saturated: int = 0
+
+
+def precode(cfg, words, tone_map, tone_index, lanes, counts=None):
+    """Outputs of valid tones of one PPDU configuration.
+
+    tone_index: (n,) tone indices; lanes: (n, 8, 2) input I and Q; words: the bank's words;
+    tone_map: the slot's 4,096 entries. Returns (n, 8, 2) antenna I and Q.
+    """
+    tone_index = np.asarray(tone_index, dtype=np.int64)
+    lanes = np.asarray(lanes, dtype=np.int64)
+    n = tone_index.shape[0]
+    out = np.zeros((n, NANT, 2), dtype=np.int64)
+    if cfg.muted:
+        return out
+    in_range = tone_index < nfft_tones(cfg.nfft_code)
+    entry = np.asarray(tone_map, dtype=np.int64)[tone_index & (NTONE - 1)]
+    occupied = ((entry >> 11) & 1) == 1
+    group = entry & 0x3FF
+    live = in_range & occupied & (group < cfg.ngroups)
+    if counts is not None:
+        counts.range_errors += int((~in_range).sum())
+
+    w = words[np.where(live, group, 0)]
+    acc = np.zeros((n, NANT, 2), dtype=np.int64)
+    for lane, column in cfg.lane_column.items():
+        xr = lanes[:, lane, 0][:, None]
+        xi = lanes[:, lane, 1][:, None]
+        wr = w[:, :, column, 0]
+        wi = w[:, :, column, 1]
+        acc[:, :, 0] += xr * wr - xi * wi
+        acc[:, :, 1] += xr * wi + xi * wr
+    shifted = round_shift(acc, cfg.shift)
+    clipped = np.clip(shifted, -32768, 32767)
+    mask = np.array([(cfg.ant_mask >> p) & 1 for p in range(NANT)], dtype=bool)
+    clipped = np.where(mask[None, :, None], clipped, 0)
+    saturated = ((shifted != clipped) & mask[None, :, None]).any(axis=(1, 2)) & live
+    if counts is not None:
+        counts.saturated += int(saturated.sum())
+    out[live] = clipped[live]
+    return out
+
+
+def round_shift(y, shift):
+    if shift == 0:
+        return y
+    return (y + (1 << (shift - 1))) >> shift
+
+
+def tuser(tone, symbol_start=False, ppdu_start=False):
+    return (tone & 0xFFF) | (int(symbol_start) << 12) | (int(ppdu_start) << 13)

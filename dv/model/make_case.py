@@ -1,0 +1,898 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import sys
+from dataclasses import dataclass
+
+import numpy as np
+
+import czf_channel as ch
+import czf_float as fp
+import czf_model as model
+
+# Testbench timing assumed where a case races the two threads to the cycle. `signal` and `wait`
+# take no cycle, so a thread released by `wait` issues its next line in the cycle the signal was
+# raised, and an APB transfer spends one setup cycle before its access cycle.
+APB_SETUP_CYCLES = 1
+
+REPORT_BASE = 0x12_3400_0000
+REPORT_REGION = 0x10_0000
+IRQ_MARGIN = 20000
+DRAIN = model.TONE_LAT + 4
+
+# REGISTERS
+REG_ID = 0x000
+REG_VERSION = 0x004
+REG_STATUS = 0x00C
+REG_IRQ_STATUS = 0x010
+REG_IRQ_ENABLE = 0x014
+REG_FAULT = 0x018
+REG_TONE_SHIFT = 0x020
+REG_COUNT_MUTED = 0x024
+REG_COUNT_TONE_SAT = 0x028
+REG_COUNT_TONE_RANGE = 0x02C
+REG_COUNT_SLOT_DELAY = 0x030
+REG_COUNT_TXV_REFUSED = 0x034
+REG_JOB_MODE = 0x100
+REG_JOB_GROUPS = 0x104
+REG_JOB_LAMBDA = 0x108
+REG_JOB_THRESHOLD = 0x10C
+REG_JOB_GAIN = 0x110
+REG_JOB_ID = 0x114
+REG_USER_BASE = 0x140
+REG_RESULT_INFO = 0x180
+REG_RESULT_WEIGHT_SAT = 0x184
+REG_RESULT_CYCLES_DOORBELL = 0x188
+REG_RESULT_CYCLES_DISPATCH = 0x18C
+REG_RESULT_SLOT_DELAY = 0x190
+REG_RESULT_POP = 0x194
+REG_LAYOUT_BASE = 0x200
+DESC_WINDOW_BASE = 0x1000
+TMAP_WINDOW_BASE = 0x10000
+
+ID_VALUE = 0x435A4642
+VERSION_VALUE = 0x00010000
+
+FAULT_PPDU_MUTED = 4
+FAULT_TONE_RANGE = 5
+FAULT_TONE_SAT = 6
+FAULT_WEIGHT_SAT = 7
+FAULT_TXV_REFUSED = 9
+FAULT_SINGULAR = 12
+
+
+@dataclass
+class Plan:
+    job: model.Job
+    result: model.JobResult
+    bank: int = None
+
+
+def hex_lanes(values):
+    """(n, 8, 2) I/Q to 64 hex digits a row, lane 0 in the low bits."""
+    raw = (np.asarray(values, dtype=np.int64) & 0xFFFF).astype("<u2").reshape(len(values), 16)
+    data = raw.view(np.uint8)
+    return [row[::-1].tobytes().hex() for row in data]
+
+
+class Case:
+    def __init__(self, name, seed, description, findings):
+        self.name = name
+        self.seed = seed
+        self.description = description
+        self.findings = findings
+        self.rng = np.random.default_rng(seed)
+        self.firmware = []
+        self.tones = []
+        self.expect = []
+        self.memory = model.Memory()
+        self.memory_options = []
+        self.table = model.BankTable()
+        self.tone_maps = [None] * model.NSLOT
+        self.layouts = [None] * model.NLAYOUT
+        self.layout_keys = {}
+        self.regions = 0
+        self.counts = model.ToneCounts()
+        self.faults = 0
+        self.weight_lines = []
+        self.tone_cycle = 0
+        self.in_flight = []  # (response cycle, line, txv, expected code, user count)
+
+    # FIRMWARE THREAD
+
+    def fw(self, line):
+        self.firmware.append(line)
+
+    def write(self, address, data):
+        self.fw("write %x %x" % (address, data))
+
+    def read(self, address, expect, mask=0xFFFFFFFF):
+        self.fw("read %x %x %x" % (address, expect & mask, mask))
+
+    def preamble(self):
+        self.read(REG_ID, ID_VALUE)
+        self.read(REG_VERSION, VERSION_VALUE)
+        self.write(REG_IRQ_ENABLE, 1)
+
+    def layout_index(self, layout):
+        key = (tuple(layout.entries()), layout.header_bits, layout.group_bits)
+        if key not in self.layout_keys:
+            index = len(self.layout_keys)
+            assert index < model.NLAYOUT, "too many layouts in one case"
+            self.layout_keys[key] = index
+            self.layouts[index] = model.LayoutRegs(layout.entries(), layout.header_bits, layout.group_bits)
+        return self.layout_keys[key]
+
+    def program_layouts(self):
+        self.fw("# descriptor layouts")
+        for index, regs in enumerate(self.layouts):
+            if regs is None:
+                continue
+            base = REG_LAYOUT_BASE + 8 * index
+            self.write(base, regs.num_fields | (regs.header_bits << 16))
+            self.write(base + 4, regs.group_bits)
+            entries = regs.entries + [0] * (len(regs.entries) % 2)
+            for j in range(len(entries) // 2):
+                self.write(DESC_WINDOW_BASE + 128 * index + 4 * j, entries[2 * j] | (entries[2 * j + 1] << 16))
+
+    def program_tone_map(self, slot, entries, nfft):
+        self.fw("# tone map slot %d" % slot)
+        full = np.zeros(model.NTONE, dtype=np.int64)
+        full[:nfft] = entries[:nfft]
+        self.tone_maps[slot] = full
+        for tone in range(nfft):
+            self.write(TMAP_WINDOW_BASE + 0x4000 * slot + 4 * tone, int(full[tone]))
+
+    def status(self, muted=None, idle=False):
+        """STATUS with the bank and pending fields, and optionally the muted and queue fields."""
+        expect = ((self.table.state[0] << 8) | (self.table.state[1] << 10) | (self.table.active << 12)
+                  | (len(self.table.pending) << 13))
+        mask = (3 << 8) | (3 << 10) | (1 << 12) | (3 << 13) | (1 << 16)
+        if muted is not None:
+            expect |= int(muted) << 15
+            mask |= 1 << 15
+        if idle:
+            mask |= 0xF
+        self.read(REG_STATUS, expect, mask)
+
+    def counters(self):
+        self.read(REG_COUNT_MUTED, self.table.muted_count)
+        self.read(REG_COUNT_TONE_SAT, self.counts.saturated)
+        self.read(REG_COUNT_TONE_RANGE, self.counts.range_errors)
+        self.read(REG_COUNT_SLOT_DELAY, 0)
+        self.read(REG_COUNT_TXV_REFUSED, self.table.refused_count)
+        faults = self.faults
+        faults |= (self.table.muted_count > 0) << FAULT_PPDU_MUTED
+        faults |= (self.counts.range_errors > 0) << FAULT_TONE_RANGE
+        faults |= (self.counts.saturated > 0) << FAULT_TONE_SAT
+        faults |= (self.table.refused_count > 0) << FAULT_TXV_REFUSED
+        self.read(REG_FAULT, faults)
+
+    def set_tone_shift(self, shift):
+        self.write(REG_TONE_SHIFT, shift)
+        self.read(REG_TONE_SHIFT, shift)
+        self.table.tone_shift = shift
+
+    # JOBS
+
+    def add_job(self, tag, ncs, ngroups, nfft, ng, slot, channel="iid", lam=0.0, frobenius=False,
+                gain=1.0, threshold=2.0 ** -20, ant_mask=0xFF, su=False, addresses=None, identical=None):
+        """Channel, reports in memory and the model's result for one job."""
+        nt = bin(ant_mask).count("1")
+        users = []
+        vs = []
+        for u, nc in enumerate(ncs):
+            if channel == "iid":
+                v = ch.steering(ch.rayleigh(self.rng, ngroups, nc, nt), nc)
+            elif channel == "correlated":
+                v = ch.steering(ch.correlated(self.rng, ngroups, nc, nt), nc)
+            else:
+                v = ch.random_unitary(self.rng, ngroups, nt, nc)
+            vs.append(v)
+        if identical is not None:
+            group, first, second = identical
+            vs[second][group] = vs[first][group]
+
+        for u, nc in enumerate(ncs):
+            layout = self.default_layout(nt, nc, u)
+            codebook = self.layout_codebook(layout)
+            phi, psi = ch.decompose(vs[u])
+            phi_code, psi_code = ch.quantise(phi, psi, codebook)
+            extra = int(self.rng.integers(0, 17))
+            data = ch.pack_report(self.rng, layout, phi_code, psi_code, extra)
+            if addresses is None:
+                address = REPORT_BASE + self.regions * REPORT_REGION + int(self.rng.integers(0, 4096))
+            else:
+                address = addresses[u]
+            self.regions += 1
+            self.memory.write(address, data)
+            users.append(model.UserCfg(address, len(data), self.layout_index(layout), nc))
+
+        job = model.Job(tag, ant_mask, users, ngroups, model.NFFT_CODES[nfft], model.NG_CODES[ng], slot,
+                        su, frobenius, int(fp.from_float(lam)), int(fp.from_float(threshold)),
+                        int(fp.from_float(gain)))
+        result = model.run_job(job, self.layouts, self.memory)
+        assert result.status == model.JOB_OK and result.complete
+        for group in range(ngroups):
+            self.weight_lines.append("%02x %03x %s" % (tag, group, model.word_hex(result.words[group])))
+        return Plan(job, result)
+
+    def default_layout(self, nt, nc, user):
+        """Two layouts a shape: alternate users differ in codebook, header, skip fields and padding."""
+        if user % 2 == 0:
+            return ch.make_layout(nt, nc, ch.CODEBOOKS[1], header_bits=40 + 8 * nc,
+                                  skip_after=[4] * min(nc, 2), pad_bits=3)
+        return ch.make_layout(nt, nc, ch.CODEBOOKS[0], header_bits=8 * nc, skip_before=[4])
+
+    @staticmethod
+    def layout_codebook(layout):
+        b_phi = next((f.width for f in layout.fields if f.kind == ch.FIELD_PHI), 9)
+        b_psi = next((f.width for f in layout.fields if f.kind == ch.FIELD_PSI), 7)
+        return b_psi, b_phi
+
+    def stage(self, plan):
+        job = plan.job
+        self.fw("# stage job %d" % job.tag)
+        mode = (job.ant_mask | ((len(job.users) - 1) << 8) | (int(job.su) << 12) | (int(job.frobenius) << 13)
+                | (job.slot << 16) | (job.nfft_code << 20) | (job.ng_code << 24))
+        self.write(REG_JOB_MODE, mode)
+        self.write(REG_JOB_GROUPS, job.ngroups)
+        self.write(REG_JOB_LAMBDA, job.lam)
+        self.write(REG_JOB_THRESHOLD, job.threshold)
+        self.write(REG_JOB_GAIN, job.gain)
+        self.write(REG_JOB_ID, job.tag)
+        for u, user in enumerate(job.users):
+            base = REG_USER_BASE + 16 * u
+            self.write(base, user.address & 0xFFFFFFFF)
+            self.write(base + 4, user.address >> 32)
+            self.write(base + 8, user.length)
+            self.write(base + 12, user.layout | ((user.nc - 1) << 4))
+
+    def grant(self, plan):
+        plan.bank = self.table.grant()
+
+    def finish(self, plan):
+        self.table.finish(plan.bank, plan.job, plan.result)
+        result = plan.result
+        self.faults |= (result.weight_sat > 0) << FAULT_WEIGHT_SAT
+        self.faults |= (result.singular > 0) << FAULT_SINGULAR
+
+    def timeout(self, plan):
+        return model.job_time(plan.job.k, plan.job.ngroups) + IRQ_MARGIN
+
+    def wait_job(self, plan, formula=True, last_doorbell=True, extra_timeout=0):
+        """Wait for the job's interrupt, check its result and pop it.
+
+        formula: the job's doorbell found the engine idle and the shadow grantable. last_doorbell: no
+        doorbell followed it, so the testbench's own count from the doorbell applies too.
+        """
+        job = plan.job
+        result = plan.result
+        self.fw("wait_irq %d" % (self.timeout(plan) + extra_timeout))
+        self.finish(plan)
+        cycles = model.job_time(job.k, job.ngroups)
+        if formula and last_doorbell:
+            self.fw("expect_job_cycles %d" % cycles)
+        self.read(REG_IRQ_STATUS, 1, 1)
+        self.read(REG_RESULT_INFO, model.result_info(job, result))
+        self.read(REG_RESULT_WEIGHT_SAT, result.weight_sat)
+        if formula:
+            self.read(REG_RESULT_CYCLES_DOORBELL, cycles)
+        self.read(REG_RESULT_CYCLES_DISPATCH, model.dispatch_time(job.k, job.ngroups))
+        self.read(REG_RESULT_SLOT_DELAY, 0)
+        self.write(REG_IRQ_STATUS, 1)
+        self.read(REG_IRQ_STATUS, 0, 1)
+        self.write(REG_RESULT_POP, 0)
+        self.read(REG_RESULT_INFO, 0)
+
+    def run_job(self, plan):
+        self.stage(plan)
+        self.fw("doorbell")
+        self.grant(plan)
+        self.wait_job(plan)
+
+    # TONE THREAD
+    # Cycles are counted from the last `wait`, and a TX vector takes effect in its response cycle.
+
+    def tone_line(self, line):
+        self.tones.append(line)
+
+    def signal(self, name, thread):
+        (self.fw if thread == "fw" else self.tone_line)("signal %s" % name)
+
+    def wait(self, name, thread):
+        if thread == "fw":
+            self.fw("wait %s" % name)
+            return
+        self.resolve(lambda response: True)
+        self.tone_line("wait %s" % name)
+        self.tone_cycle = 0
+
+    def occupy(self, cycles, commit=False):
+        """Advance the tone thread, committing at its first cycle when asked."""
+        start = self.tone_cycle
+        self.resolve(lambda response: response < start)
+        cfg = None
+        if commit:
+            # a vector answered in the PPDU-start cycle is checked before the commit, queued after it
+            coincident = [v for v in self.in_flight if v[0] == start]
+            self.in_flight = [v for v in self.in_flight if v[0] != start]
+            decided = [(v, self.table.check(v[2])) for v in coincident]
+            cfg = self.table.commit()
+            for v, code in decided:
+                self.settle(v, code)
+        self.resolve(lambda response: response < start + cycles)
+        self.tone_cycle += cycles
+        return cfg
+
+    def resolve(self, due):
+        ready = [v for v in self.in_flight if due(v[0])]
+        self.in_flight = [v for v in self.in_flight if not due(v[0])]
+        for v in sorted(ready, key=lambda v: v[0]):
+            self.settle(v, self.table.check(v[2]))
+
+    def settle(self, vector, code):
+        response, line, txv, expect_code, count = vector
+        assert code == expect_code, "%s: vector %s expected code %d, model gives %d" % (
+            self.name, txv, expect_code, code)
+        if code == model.TXV_OK:
+            self.table.pending.append(txv)
+        else:
+            self.table.refused_count += 1
+        self.tones[line] = "txv %x %x %02x %x %06x %06x %x %x" % (
+            txv.bank, txv.nfft_code, txv.ant_mask, count, txv.user_field(), txv.nss_field(),
+            int(code == model.TXV_OK), code)
+
+    def idle(self, cycles):
+        if cycles > 0:
+            self.tone_line("idle %d" % cycles)
+            self.occupy(cycles)
+
+    def txv(self, txv, expect_code):
+        self.in_flight.append((self.tone_cycle + model.TXV_LAT, len(self.tones), txv, expect_code,
+                               txv.user_count))
+        self.tone_line("txv")
+
+    def full_txv(self, plan, bank=None):
+        job = plan.job
+        return model.TxVector(plan.bank if bank is None else bank, job.nfft_code, job.ant_mask,
+                              list(range(len(job.users))), [u.nc for u in job.users])
+
+    def ppdu(self, symbols, txv_at=None, on_commit=None):
+        """One PPDU from (tone indices, lanes) symbols. txv_at = (symbol, tone, txv, code)."""
+        if txv_at is not None and txv_at[:2] == (0, 0):
+            self.txv(txv_at[2], txv_at[3])
+        cfg = self.occupy(1, commit=True)
+        if on_commit is not None:
+            on_commit()
+        words = None if cfg.muted else self.table.words[cfg.bank]
+        tone_map = None if cfg.muted else self.tone_maps[cfg.slot]
+        for number, (index, lanes) in enumerate(symbols):
+            out = model.precode(cfg, words, tone_map, index, lanes, self.counts)
+            inputs = hex_lanes(lanes)
+            outputs = hex_lanes(out)
+            count = len(index)
+            for n in range(count):
+                first = number == 0 and n == 0
+                if not first:
+                    if txv_at is not None and txv_at[:2] == (number, n):
+                        self.txv(txv_at[2], txv_at[3])
+                    self.occupy(1)
+                user = model.tuser(int(index[n]), n == 0, first)
+                last = int(n == count - 1)
+                self.tone_line("tone %s %04x %x" % (inputs[n], user, last))
+                self.expect.append("%s %04x %x" % (outputs[n], user, last))
+        return cfg
+
+    def probe_symbols(self, nfft, lanes_used, shift):
+        symbols = []
+        for lane in lanes_used:
+            data = np.zeros((nfft, 8, 2), dtype=np.int64)
+            data[:, lane, 0] = 1 << shift
+            symbols.append((np.arange(nfft), data))
+        return symbols
+
+    def random_symbols(self, nfft, count, amplitude=8192, extra_tones=()):
+        symbols = []
+        for _ in range(count):
+            index = np.concatenate([np.arange(nfft), np.asarray(extra_tones, dtype=np.int64)])
+            data = self.rng.integers(-amplitude, amplitude + 1, size=(len(index), 8, 2))
+            symbols.append((index, data))
+        return symbols
+
+    def ppdu_gap(self):
+        self.idle(64)
+
+    # OUTPUT
+
+    def write_files(self, folder):
+        self.resolve(lambda response: True)
+        assert not self.tones or not self.tones[-1].startswith("txv")
+        os.makedirs(folder, exist_ok=True)
+        with open(os.path.join(folder, "memory.txt"), "w") as out:
+            for line in self.memory_options:
+                out.write(line + "\n")
+            for line in self.memory.lines():
+                out.write(line + "\n")
+        with open(os.path.join(folder, "firmware.txt"), "w") as out:
+            out.write("\n".join(self.firmware) + "\n")
+        with open(os.path.join(folder, "tones.txt"), "w") as out:
+            out.write("\n".join(self.tones) + "\n")
+        with open(os.path.join(folder, "expect.txt"), "w") as out:
+            out.write("\n".join(self.expect) + ("\n" if self.expect else ""))
+        with open(os.path.join(folder, "weights.txt"), "w") as out:
+            out.write("# job group word\n")
+            out.write("\n".join(self.weight_lines) + ("\n" if self.weight_lines else ""))
+        with open(os.path.join(folder, "case.txt"), "w") as out:
+            out.write("name %s\n" % self.name)
+            out.write("seed %d\n" % self.seed)
+            out.write("description %s\n" % self.description)
+            out.write("findings %s\n" % (" ".join(str(f) for f in self.findings) or "none"))
+
+
+# TONE MAPS
+
+
+def tone_map(nfft, ngroups, rng, unoccupied=(), beyond=()):
+    """Groups spread evenly over the tones, with unoccupied tones and tones past Ngroups."""
+    entries = np.zeros(model.NTONE, dtype=np.int64)
+    groups = np.arange(nfft) * ngroups // nfft
+    entries[:nfft] = (1 << 11) | groups
+    for tone in unoccupied:
+        entries[tone] = int(rng.integers(0, 1024))
+    for tone in beyond:
+        entries[tone] = (1 << 11) | int(rng.integers(ngroups, 1024))
+    return entries
+
+
+def standard_map(case, nfft, ngroups):
+    guard = [nfft // 2 - 1, nfft // 2, nfft // 2 + 1]
+    beyond = [nfft // 2 + 5] if ngroups < 1024 else []
+    return tone_map(nfft, ngroups, case.rng, unoccupied=[0] + guard, beyond=beyond)
+
+
+# CASES
+
+
+@dataclass
+class Mode:
+    streams: list
+    subset: tuple  # job users and streams of a PPDU that serves part of the job
+    channel: str
+    options: dict
+    ant_mask: int = 0xFF
+
+
+MODES = {
+    "u8s1": Mode([1] * 8, ([7, 2, 5], [1, 1, 1]), "iid", {}),
+    "u2s4": Mode([4, 4], ([1], [4]), "correlated", {"lam": 2.0 ** -8, "frobenius": True}),
+    "u4s2": Mode([2, 2, 2, 2], ([3, 1], [2, 2]), "unitary", {"gain": 1.25, "threshold": 2.0 ** -10}),
+    "u1s1": Mode([1], ([0], [1]), "correlated", {}),
+    "su": Mode([3], ([0], [3]), "iid", {"su": True, "gain": 1.25}, ant_mask=0b10110100),
+}
+
+
+def job_case(name, mode, ngroups, seed, findings=(2, 3)):
+    nt = bin(mode.ant_mask).count("1")
+    case = Case(name, seed, "Nt %d, K %d job (users of %s streams, mask %02x) with %d groups: job time, "
+                "result, then probe and random PPDUs on its bank" % (
+                    nt, sum(mode.streams), mode.streams, mode.ant_mask, ngroups), list(findings))
+    nfft = 4096 if ngroups > 256 else 256 if ngroups <= 64 else 1024
+    ng = max(1, min(16, nfft // ngroups))
+    ng = 1 << (ng.bit_length() - 1)
+    slot = int(case.rng.integers(0, 4))
+    options = dict(mode.options)
+    if mode.streams == [2, 2, 2, 2] and ngroups == 5:
+        options["identical"] = (2, 0, 1)
+    plan = case.add_job(0x40 + ngroups % 64, mode.streams, ngroups, nfft, ng, slot, mode.channel,
+                        ant_mask=mode.ant_mask, **options)
+
+    # firmware
+    case.preamble()
+    case.program_layouts()
+    case.program_tone_map(slot, standard_map(case, nfft, ngroups), nfft)
+    case.status(muted=True, idle=True)
+    case.run_job(plan)
+    case.status(muted=True, idle=True)
+    case.signal("job_done", "fw")
+
+    # tones: probe every coefficient, then random data, then a subset of users at another shift
+    case.wait("job_done", "tones")
+    case.txv(case.full_txv(plan), model.TXV_OK)
+    case.ppdu_gap()
+    case.ppdu(case.probe_symbols(nfft, range(plan.job.k), case.table.tone_shift))
+    case.idle(3)
+    case.txv(case.full_txv(plan), model.TXV_OK)
+    case.ppdu_gap()
+    case.ppdu(case.random_symbols(nfft, 2))
+    case.idle(DRAIN)
+    case.signal("probe_done", "tones")
+    case.wait("shift_set", "tones")
+    users, nss = mode.subset
+    case.txv(model.TxVector(plan.bank, plan.job.nfft_code, plan.job.ant_mask, users, nss), model.TXV_OK)
+    case.ppdu_gap()
+    case.ppdu(case.random_symbols(nfft, 1, amplitude=32767))
+    case.idle(DRAIN)
+    case.signal("tones_done", "tones")
+
+    case.wait("probe_done", "fw")
+    case.set_tone_shift(int(case.rng.choice([0, 7, 9, 12])))
+    case.signal("shift_set", "fw")
+    case.wait("tones_done", "fw")
+    case.counters()
+    case.status(muted=False, idle=True)
+    return case
+
+
+def boundary_case(seed):
+    case = Case("report_4k_boundary", seed, "eight one-stream users whose reports start 4 or 8 bytes "
+                "below a 4 KB boundary, every read at the 256-cycle limit: job time equals the formula", [6])
+    case.memory_options.append("latency 256 256")
+    ngroups = 64
+    addresses = [REPORT_BASE + (u + 1) * REPORT_REGION - (4 if u % 2 == 0 else 8) for u in range(8)]
+    plan = case.add_job(0x66, [1] * 8, ngroups, 256, 4, 0, "iid", addresses=addresses)
+    case.preamble()
+    case.program_layouts()
+    case.program_tone_map(0, standard_map(case, 256, ngroups), 256)
+    case.run_job(plan)
+    case.signal("job_done", "fw")
+
+    case.wait("job_done", "tones")
+    case.txv(case.full_txv(plan), model.TXV_OK)
+    case.ppdu_gap()
+    case.ppdu(case.probe_symbols(256, range(8), case.table.tone_shift))
+    case.idle(DRAIN)
+    case.signal("tones_done", "tones")
+    case.wait("tones_done", "fw")
+    case.counters()
+    case.status(muted=False, idle=True)
+    return case
+
+
+def back_to_back_case(seed):
+    case = Case("jobs_back_to_back", seed, "two jobs doorbelled back to back: the second waits for the "
+                "first job's bank to be committed, PPDUs on both banks are exact", [1])
+    first = case.add_job(0x11, [2, 2, 2, 2], 5, 256, 16, 0, "iid")
+    second = case.add_job(0x12, [1] * 8, 3, 512, 16, 1, "correlated")
+    case.preamble()
+    case.program_layouts()
+    case.program_tone_map(0, standard_map(case, 256, 5), 256)
+    case.program_tone_map(1, standard_map(case, 512, 3), 512)
+
+    case.stage(first)
+    case.fw("doorbell")
+    case.stage(second)
+    case.fw("doorbell")
+    case.grant(first)
+    case.wait_job(first, last_doorbell=False)
+    case.status()
+    case.signal("first_done", "fw")
+
+    # the second job is granted only after the first job's bank is committed
+    case.wait("first_done", "tones")
+    case.txv(case.full_txv(first), model.TXV_OK)
+    case.ppdu_gap()
+    busy = model.TxVector(0, second.job.nfft_code, second.job.ant_mask, [0], [1])
+    case.ppdu(case.probe_symbols(256, range(8), case.table.tone_shift),
+              txv_at=(1, 44, busy, model.TXV_BUSY), on_commit=lambda: case.grant(second))
+    case.idle(DRAIN)
+
+    case.wait_job(second, formula=False, extra_timeout=10000)
+    case.signal("second_done", "fw")
+
+    case.wait("second_done", "tones")
+    case.txv(case.full_txv(second), model.TXV_OK)
+    case.ppdu_gap()
+    case.ppdu(case.probe_symbols(512, range(8), case.table.tone_shift))
+    case.idle(DRAIN)
+    case.signal("tones_done", "tones")
+
+    case.wait("tones_done", "fw")
+    case.counters()
+    case.status(muted=False, idle=True)
+    return case
+
+
+def small_job(case, tag, ncs, slot, channel="iid", nfft=256, ngroups=2):
+    return case.add_job(tag, ncs, ngroups, nfft, 16, slot, channel)
+
+
+def muted_case(seed):
+    case = Case("ppdu_muted", seed, "PPDUs without an accepted TX vector are muted on time, a vector "
+                "accepted in the PPDU-start cycle serves the next PPDU, and out-of-range tones are muted", [])
+    plan = small_job(case, 0x21, [2, 1], 2, nfft=256, ngroups=4)
+    case.preamble()
+    case.program_layouts()
+    case.program_tone_map(2, standard_map(case, 256, 4), 256)
+    case.status(muted=True, idle=True)
+    case.signal("start", "fw")
+
+    # before any job
+    case.wait("start", "tones")
+    case.ppdu(case.random_symbols(256, 1))
+    case.idle(DRAIN)
+    case.signal("muted_done", "tones")
+
+    case.wait("muted_done", "fw")
+    case.status(muted=True, idle=True)
+    case.run_job(plan)
+    case.signal("job_done", "fw")
+
+    # accepted, then a PPDU with tone indices past the FFT size
+    case.wait("job_done", "tones")
+    case.txv(case.full_txv(plan), model.TXV_OK)
+    case.ppdu_gap()
+    case.ppdu(case.random_symbols(256, 2, extra_tones=[256, 300, 4095]))
+    case.idle(5)
+
+    # the response cycle of this vector is the PPDU-start cycle, so it serves the next PPDU
+    case.txv(case.full_txv(plan), model.TXV_OK)
+    case.idle(model.TXV_LAT)
+    cfg = case.ppdu(case.random_symbols(256, 1))
+    assert cfg.muted
+    case.idle(1)
+    cfg = case.ppdu(case.random_symbols(256, 1))
+    assert not cfg.muted
+    case.ppdu(case.random_symbols(256, 1))
+    case.idle(DRAIN)
+    case.signal("tones_done", "tones")
+
+    case.wait("tones_done", "fw")
+    case.counters()
+    case.status(muted=True, idle=True)
+    return case
+
+
+def refused_case(seed):
+    case = Case("txv_refused", seed, "refused TX vectors (EMPTY, MODE, MALFORMED, BUSY) leave the pending "
+                "queue and the active bank unchanged", [])
+    first = small_job(case, 0x31, [1, 1, 1], 0)
+    second = small_job(case, 0x32, [2, 2], 1, channel="unitary", nfft=512, ngroups=5)
+    case.preamble()
+    case.program_layouts()
+    case.program_tone_map(0, standard_map(case, 256, 2), 256)
+    case.program_tone_map(1, standard_map(case, 512, 5), 512)
+    case.run_job(first)
+    case.signal("first_done", "fw")
+
+    case.wait("first_done", "tones")
+    job = first.job
+    case.txv(model.TxVector(0, job.nfft_code, job.ant_mask, [0, 1, 2], [1, 1, 1]), model.TXV_EMPTY)
+    case.idle(8)
+    case.txv(case.full_txv(first), model.TXV_OK)
+    case.ppdu_gap()
+    case.ppdu(case.random_symbols(256, 1))
+
+    # bank 1 is active: a refused vector leaves nothing pending, so the next PPDU is muted
+    case.idle(10)
+    case.txv(model.TxVector(1, job.nfft_code + 1, job.ant_mask, [0], [1]), model.TXV_MODE)
+    case.ppdu_gap()
+    cfg = case.ppdu(case.random_symbols(256, 1))
+    assert cfg.muted and case.table.active == 1
+    case.idle(DRAIN)
+
+    # a refused vector behind an accepted one leaves the accepted one at the head
+    case.txv(case.full_txv(first), model.TXV_OK)
+    case.idle(6)
+    case.txv(model.TxVector(1, job.nfft_code, job.ant_mask, [0, 0], [1, 1]), model.TXV_MODE)
+    case.idle(6)
+    case.txv(model.TxVector(1, job.nfft_code, job.ant_mask, [3], [1]), model.TXV_MODE)
+    case.idle(6)
+    case.txv(model.TxVector(1, job.nfft_code, job.ant_mask, [0], [2]), model.TXV_MODE)
+    case.idle(6)
+    case.txv(model.TxVector(1, job.nfft_code, 0x7F, [0], [1]), model.TXV_MODE)
+    case.idle(6)
+    case.txv(model.TxVector(1, job.nfft_code, job.ant_mask, [], []), model.TXV_MALFORMED)
+    case.idle(6)
+    case.txv(model.TxVector(1, job.nfft_code, job.ant_mask, list(range(8)), [1] * 8, count=9),
+             model.TXV_MALFORMED)
+    case.idle(6)
+    case.txv(model.TxVector(1, job.nfft_code, job.ant_mask, [0], [5]), model.TXV_MALFORMED)
+    case.idle(6)
+    case.txv(model.TxVector(1, 5, job.ant_mask, [0], [1]), model.TXV_MALFORMED)
+    case.idle(6)
+    case.txv(model.TxVector(1, job.nfft_code, 0, [0], [1]), model.TXV_MALFORMED)
+    case.ppdu_gap()
+    cfg = case.ppdu(case.random_symbols(256, 1))
+    assert cfg.bank == 1 and not cfg.muted
+    case.idle(DRAIN)
+    case.signal("ppdu_done", "tones")
+
+    # a vector naming the shadow while the second job writes it
+    case.wait("ppdu_done", "fw")
+    case.stage(second)
+    case.fw("doorbell")
+    case.grant(second)
+    case.signal("second_running", "fw")
+    case.wait("second_running", "tones")
+    case.idle(300)
+    busy = model.TxVector(0, second.job.nfft_code, second.job.ant_mask, [0, 1], [2, 2])
+    case.txv(busy, model.TXV_BUSY)
+    case.idle(10)
+
+    case.wait_job(second)
+    case.signal("second_done", "fw")
+    case.wait("second_done", "tones")
+    case.txv(case.full_txv(second), model.TXV_OK)
+    case.ppdu_gap()
+    cfg = case.ppdu(case.probe_symbols(512, range(4), case.table.tone_shift))
+    assert cfg.bank == 0
+    case.idle(DRAIN)
+    case.signal("tones_done", "tones")
+
+    case.wait("tones_done", "fw")
+    case.counters()
+    case.status(muted=False, idle=True)
+    return case
+
+
+def pending_case(seed):
+    case = Case("txv_pending_two", seed, "TX vectors two PPDUs early: a queue of two, FULL on the third, "
+                "back-to-back PPDUs on alternating banks with no gap", [])
+    first = small_job(case, 0x51, [1, 2, 1], 0, nfft=256, ngroups=3)
+    second = small_job(case, 0x52, [3], 1, channel="correlated", nfft=256, ngroups=4)
+    case.preamble()
+    case.program_layouts()
+    case.program_tone_map(0, standard_map(case, 256, 3), 256)
+    case.program_tone_map(1, standard_map(case, 256, 4), 256)
+    case.run_job(first)
+    case.signal("first_done", "fw")
+
+    # the second job goes to bank 0 after bank 1 is committed
+    case.wait("first_done", "tones")
+    case.txv(case.full_txv(first), model.TXV_OK)
+    case.ppdu_gap()
+    case.ppdu(case.random_symbols(256, 1))
+    case.idle(DRAIN)
+    case.signal("committed", "tones")
+
+    case.wait("committed", "fw")
+    case.run_job(second)
+    case.signal("second_done", "fw")
+
+    case.wait("second_done", "tones")
+    case.txv(case.full_txv(first), model.TXV_OK)
+    case.idle(5)
+    case.txv(case.full_txv(second), model.TXV_OK)
+    case.idle(5)
+    case.txv(model.TxVector(1, first.job.nfft_code, first.job.ant_mask, [2, 0], [1, 1]), model.TXV_FULL)
+    case.idle(70)
+    cfg = case.ppdu(case.probe_symbols(256, range(4), case.table.tone_shift),
+                    txv_at=(2, 17, model.TxVector(1, 0, 0xFF, [2, 1], [1, 2]), model.TXV_OK))
+    assert cfg.bank == 1
+    cfg = case.ppdu(case.probe_symbols(256, range(3), case.table.tone_shift))
+    assert cfg.bank == 0
+    cfg = case.ppdu(case.random_symbols(256, 1))
+    assert cfg.bank == 1 and cfg.lane_column == {0: 3, 1: 1, 2: 2}
+    cfg = case.ppdu(case.random_symbols(256, 1))
+    assert cfg.muted
+    case.idle(DRAIN)
+    case.signal("tones_done", "tones")
+
+    case.wait("tones_done", "fw")
+    case.counters()
+    case.status(muted=True, idle=True)
+    return case
+
+
+def race_case(offset, seed):
+    label = "same" if offset == 0 else ("before%d" % -offset if offset < 0 else "after%d" % offset)
+    case = Case("txv_race_%s" % label, seed, "TX vector naming the USED shadow %d cycles from the dispatch "
+                "grant of a new job (negative: earlier)" % offset, [5])
+    first = small_job(case, 0x71, [1, 1], 0)
+    second = small_job(case, 0x72, [2], 1, channel="unitary")
+    third = small_job(case, 0x73, [1, 1, 1, 1], 2, ngroups=3)
+    case.preamble()
+    case.program_layouts()
+    case.program_tone_map(0, standard_map(case, 256, 2), 256)
+    case.program_tone_map(1, standard_map(case, 256, 2), 256)
+    case.program_tone_map(2, standard_map(case, 256, 3), 256)
+
+    # bank 1 with the first job, then bank 0 with the second, both committed once
+    case.run_job(first)
+    case.signal("first_done", "fw")
+    case.wait("first_done", "tones")
+    case.txv(case.full_txv(first), model.TXV_OK)
+    case.ppdu_gap()
+    case.ppdu(case.random_symbols(256, 1))
+    case.idle(DRAIN)
+    case.signal("first_used", "tones")
+    case.wait("first_used", "fw")
+    case.run_job(second)
+    case.signal("second_done", "fw")
+    case.wait("second_done", "tones")
+    case.txv(case.full_txv(second), model.TXV_OK)
+    case.ppdu_gap()
+    case.ppdu(case.random_symbols(256, 1))
+    case.idle(DRAIN)
+    case.signal("second_used", "tones")
+    assert case.table.state == [model.BANK_USED, model.BANK_USED] and case.table.shadow == 1
+
+    # race: doorbell access at c + lead + APB_SETUP_CYCLES, grant T_GRANT later, vector at c + n
+    lead = 20
+    case.wait("second_used", "fw")
+    case.stage(third)
+    case.status(muted=False, idle=True)
+    case.signal("race", "fw")
+    case.fw("idle %d" % lead)
+    case.fw("doorbell")
+    vector_cycle = offset + lead + APB_SETUP_CYCLES + model.T_GRANT
+    assert vector_cycle >= 0
+    case.wait("race", "tones")
+    case.idle(vector_cycle)
+    shadow_txv = case.full_txv(first, bank=1)
+
+    if offset <= 0:
+        # the vector is in flight at the grant, so the job waits for the commit of bank 1
+        case.txv(shadow_txv, model.TXV_OK)
+        case.ppdu_gap()
+        cfg = case.ppdu(case.random_symbols(256, 1))
+        assert cfg.bank == 1
+        case.grant(third)
+        assert third.bank == 0
+        case.wait_job(third, formula=False)
+    else:
+        case.grant(third)
+        case.txv(shadow_txv, model.TXV_BUSY)
+        case.idle(4)
+        case.txv(case.full_txv(second), model.TXV_OK)
+        case.ppdu_gap()
+        cfg = case.ppdu(case.random_symbols(256, 1))
+        assert cfg.bank == 0 and third.bank == 1
+        case.wait_job(third)
+    case.signal("third_done", "fw")
+    case.idle(DRAIN)
+    case.wait("third_done", "tones")
+    case.txv(case.full_txv(third), model.TXV_OK)
+    case.ppdu_gap()
+    case.ppdu(case.probe_symbols(256, range(4), case.table.tone_shift))
+    case.idle(DRAIN)
+    case.signal("tones_done", "tones")
+
+    case.wait("tones_done", "fw")
+    case.counters()
+    case.status(muted=False, idle=True)
+    return case
+
+
+def registry():
+    cases = {}
+    for mode in ("u8s1", "u2s4", "u4s2"):
+        for ngroups in (1, 5, 1024):
+            name = "job_%s_g%d" % (mode, ngroups)
+            cases[name] = (lambda n, m, g: lambda seed: job_case(n, MODES[m], g, seed))(name, mode, ngroups)
+    cases["job_u1s1_g64"] = lambda seed: job_case("job_u1s1_g64", MODES["u1s1"], 64, seed, findings=(2,))
+    cases["job_su_g100"] = lambda seed: job_case("job_su_g100", MODES["su"], 100, seed, findings=())
+    cases["report_4k_boundary"] = boundary_case
+    cases["jobs_back_to_back"] = back_to_back_case
+    cases["ppdu_muted"] = muted_case
+    cases["txv_refused"] = refused_case
+    cases["txv_pending_two"] = pending_case
+    for offset in range(-8, 9):
+        label = "same" if offset == 0 else ("before%d" % -offset if offset < 0 else "after%d" % offset)
+        cases["txv_race_%s" % label] = (lambda o: lambda seed: race_case(o, seed))(offset)
+    return cases
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("name", nargs="?")
+    parser.add_argument("--out")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--list", action="store_true")
+    args = parser.parse_args()
+    cases = registry()
+    if args.list:
+        print("\n".join(cases))
+        return 0
+    if args.name not in cases or not args.out:
+        parser.error("give a case name from --list and --out")
+    case = cases[args.name](args.seed)
+    case.write_files(args.out)
+    print("%s: %d firmware lines, %d tone lines, %d expected tones" % (
+        args.name, len(case.firmware), len(case.tones), len(case.expect)))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

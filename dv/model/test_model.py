@@ -1,0 +1,622 @@
+from fractions import Fraction
+import math
+
+import numpy as np
+import pytest
+
+import czf_channel as ch
+import czf_float as fp
+import czf_model as model
+
+# EXACT REFERENCE
+
+
+def exact_value(x):
+    x = int(x)
+    sign, exponent, fraction = (x >> 24) & 1, (x >> 16) & 0xFF, x & 0xFFFF
+    if exponent == 0:
+        return Fraction(0)
+    value = Fraction((1 << 16) | fraction, 1 << 16) * Fraction(2) ** (exponent - 127)
+    return -value if sign else value
+
+
+def exact_round(value):
+    """Round a rational to the format: 17-bit significand, ties to even, flush and saturate."""
+    if value == 0:
+        return 0, False
+    sign = 1 if value < 0 else 0
+    magnitude = abs(value)
+    exponent = math.floor(math.log2(magnitude.numerator) - math.log2(magnitude.denominator))
+    while Fraction(2) ** exponent > magnitude:
+        exponent -= 1
+    while Fraction(2) ** (exponent + 1) <= magnitude:
+        exponent += 1
+    scaled = magnitude / Fraction(2) ** (exponent - 16)
+    whole = scaled.numerator // scaled.denominator
+    rest = scaled - whole
+    if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and whole % 2 == 1):
+        whole += 1
+    if whole == 1 << 17:
+        whole >>= 1
+        exponent += 1
+    biased = exponent + 127
+    if biased < 1:
+        return 0, False
+    if biased > 255:
+        return (sign << 24) | fp.FP_MAX, True
+    return (sign << 24) | (biased << 16) | (whole & 0xFFFF), False
+
+
+def random_floats(rng, count, exponents=(1, 255)):
+    sign = rng.integers(0, 2, count)
+    exponent = rng.integers(exponents[0], exponents[1] + 1, count)
+    fraction = rng.integers(0, 1 << 16, count)
+    return (sign << 24) | (exponent << 16) | fraction
+
+
+def operand_sets(rng, count):
+    sets = []
+    # wide exponents, near exponents and cancellation
+    a = random_floats(rng, count)
+    sets.append((a, random_floats(rng, count)))
+    near = random_floats(rng, count, (100, 140))
+    other = (near + rng.integers(-40, 40, count) * (1 << 16)) & fp.FP_MASK
+    sets.append((near, other))
+    flip = near ^ (rng.integers(0, 2, count) << 24)
+    sets.append((near, (flip + rng.integers(-3, 4, count)) & fp.FP_MASK))
+    small = random_floats(rng, count, (1, 20))
+    sets.append((small, random_floats(rng, count, (100, 150))))
+    large = random_floats(rng, count, (200, 255))
+    sets.append((large, random_floats(rng, count, (120, 255))))
+    zero = rng.integers(0, 1 << 16, count) | (rng.integers(0, 2, count) << 24)
+    sets.append((zero, a))
+    return sets
+
+
+# FLOAT UNITS
+
+
+def test_add_against_fractions():
+    rng = np.random.default_rng(11)
+    for a, b in operand_sets(rng, 4000):
+        y, overflow = fp.add(a, b)
+        for i in range(len(a)):
+            expect, flag = exact_round(exact_value(a[i]) + exact_value(b[i]))
+            assert (int(y[i]), bool(overflow[i])) == (expect, flag), (hex(a[i]), hex(b[i]))
+
+
+def test_mul_against_fractions():
+    rng = np.random.default_rng(12)
+    for a, b in operand_sets(rng, 4000):
+        y, overflow = fp.mul(a, b)
+        for i in range(len(a)):
+            expect, flag = exact_round(exact_value(a[i]) * exact_value(b[i]))
+            assert (int(y[i]), bool(overflow[i])) == (expect, flag), (hex(a[i]), hex(b[i]))
+
+
+def test_add_ties_to_even():
+    one = fp.FP_ONE
+    # 1 + 2^-17 is a tie that stays at 1; 1 + 3 * 2^-17 rounds up to the even neighbour
+    half_ulp = (127 - 17) << 16
+    assert int(fp.add(one, half_ulp)[0]) == one
+    three_half = ((127 - 16) << 16) | 0x8000
+    assert int(fp.add(one, three_half)[0]) == one + 2
+
+
+def test_flush_and_saturate():
+    tiny = 1 << 16  # 2^-126
+    assert int(fp.mul(tiny, (126 << 16))[0]) == 0  # 2^-127 flushes
+    assert int(fp.mul(tiny, fp.FP_ONE)[0]) == tiny
+    y, overflow = fp.mul(fp.FP_MAX, fp.FP_MAX | fp.SIGN_BIT)
+    assert int(y) == fp.FP_MAX | fp.SIGN_BIT and bool(overflow)
+    y, overflow = fp.add(fp.FP_MAX, fp.FP_MAX)
+    assert int(y) == fp.FP_MAX and bool(overflow)
+    assert int(fp.add(fp.FP_ONE, fp.FP_ONE | fp.SIGN_BIT)[0]) == 0
+    assert int(fp.neg(0x1000000)) == 0
+
+
+def test_recip_matches_note_figures():
+    fraction = np.arange(1, 1 << 16)
+    y, z = fp.recip_core(fraction)
+    assert ((y >= 1 << 33) & (y < 1 << 34)).all()
+    assert ((z >= 1 << 16) & (z < 1 << 17)).all()
+    ideal = 2.0 ** 33 / (fraction + 65536.0)
+    error = np.abs(z - ideal)
+    assert error.max() < 0.5221
+    assert (error > 0.5).sum() == 257
+    assert model.SIN_TABLE.shape == (257,)
+    assert int(fp.recip(127 << 16)[0]) == 127 << 16
+    assert int(fp.recip(fp.FP_ONE | fp.SIGN_BIT | 0x8000)[0]) == fp.SIGN_BIT | (126 << 16) | 0x5555
+    y, overflow = fp.recip(0x1234)
+    assert int(y) == fp.FP_MAX and bool(overflow)
+    assert int(fp.recip(254 << 16)[0]) == 0
+
+
+def test_rsqrt_matches_note_figures():
+    worst = 0.0
+    misses = 0
+    for exponent in (127, 128):
+        fraction = np.arange(0, 1 << 16)
+        y, z = fp.rsqrt_core(np.full_like(fraction, exponent), fraction)
+        used = ~((fraction == 0) & (exponent % 2 == 1))
+        assert ((y[used] >= 1 << 33) & (y[used] < 1 << 34)).all()
+        assert ((z[used] >= 1 << 16) & (z[used] < 1 << 17)).all()
+        parity = 1 - exponent % 2
+        ideal = 2.0 ** 17 / np.sqrt((fraction + 65536.0) / 65536.0 * 2 ** parity)
+        error = np.abs(z - ideal)[used]
+        worst = max(worst, error.max())
+        misses += int((error > 0.5).sum())
+    assert worst < 0.517
+    assert misses == 773
+    assert int(fp.rsqrt(129 << 16)[0]) == 126 << 16  # 1/sqrt(4)
+    y, overflow = fp.rsqrt(fp.FP_ONE | fp.SIGN_BIT)
+    assert int(y) == fp.FP_MAX and bool(overflow)
+
+
+def test_rsqrt_close_to_exact():
+    rng = np.random.default_rng(3)
+    x = random_floats(rng, 20000) & ~fp.SIGN_BIT
+    y = fp.to_float(fp.rsqrt(x)[0])
+    exact = 1 / np.sqrt(fp.to_float(x))
+    assert (np.abs(y / exact - 1) < 2 ** -16 * 0.52 * 2).all()
+
+
+def test_q11_rounding():
+    values = [0.5, -0.5, 2 ** -12, 3 * 2 ** -12, -3 * 2 ** -12, 2047 / 2048, 2047.5 / 2048, -1.0, -1.0 - 2 ** -12, -1.0 - 2 ** -11, 0.0]
+    q, sat = fp.to_q11(fp.from_float(values))
+    assert list(q) == [1024, -1024, 0, 2, -2, 2047, 2047, -2048, -2048, -2048, 0]
+    assert list(sat) == [False] * 6 + [True, False, False, True, False]
+
+
+def test_tree_order():
+    # the tree is not associative, so a wrong order shows
+    big = fp.from_float(2.0 ** 20)
+    terms = np.array([big, fp.FP_ONE, fp.neg(big), fp.FP_ONE, 0, 0, 0, 0])
+    total, _ = fp.sum8(terms)
+    ones = fp.add(big, fp.FP_ONE)[0]
+    expect = fp.add(fp.add(ones, fp.add(fp.neg(big), fp.FP_ONE)[0])[0], 0)[0]
+    assert int(total) == int(expect)
+
+
+def test_cmul_matches_complex():
+    rng = np.random.default_rng(4)
+    x = fp.from_complex(rng.standard_normal(1000) + 1j * rng.standard_normal(1000))
+    y = fp.from_complex(rng.standard_normal(1000) + 1j * rng.standard_normal(1000))
+    z, _ = fp.cmul(x, y, conj_y=True)
+    exact = fp.to_complex(x) * np.conj(fp.to_complex(y))
+    assert np.abs(fp.to_complex(z) - exact).max() < 1e-3 * np.abs(exact).max()
+
+
+# ANGLES AND V
+
+
+def test_sin_table():
+    for index in range(0, 1024, 7):
+        s, c = model.sin_cos(index)
+        assert abs(fp.to_float(s) - math.sin(2 * math.pi * index / 1024)) < 2 ** -16
+        assert abs(fp.to_float(c) - math.cos(2 * math.pi * index / 1024)) < 2 ** -16
+
+
+@pytest.mark.parametrize("nt", range(2, 9))
+def test_decomposition_round_trip(nt):
+    rng = np.random.default_rng(nt)
+    for nc in range(1, min(4, nt) + 1):
+        v = ch.random_unitary(rng, 100, nt, nc)
+        phi, psi = ch.decompose(v)
+        assert np.abs(ch.rebuild(phi, psi, nt, nc) - ch.phase_normalised(v)).max() < 1e-12
+        for codebook in ch.CODEBOOKS:
+            phi_code, psi_code = ch.quantise(phi, psi, codebook)
+            rebuilt = ch.rebuild(*ch.dequantise(phi_code, psi_code, codebook), nt, nc)
+            b_psi, b_phi = codebook
+            step = math.pi / 2 ** b_phi + math.pi / 2 ** (b_psi + 2)
+            bound = step * ch.angle_count(nt, nc) / 2
+            assert np.abs(rebuilt - ch.phase_normalised(v)).max() < bound
+
+
+@pytest.mark.parametrize("nt", range(1, 9))
+def test_bit_true_v(nt):
+    rng = np.random.default_rng(100 + nt)
+    for nc in range(1, min(4, nt) + 1):
+        channel = ch.rayleigh(rng, 200, nc, nt)
+        v = ch.steering(channel, nc)
+        phi, psi = ch.decompose(v)
+        phi_code, psi_code = ch.quantise(phi, psi, (7, 9))
+        phi_idx = np.zeros((200, 8, 8), dtype=np.int64)
+        psi_idx = np.zeros((200, 8, 8), dtype=np.int64)
+        m = min(nc, nt - 1)
+        phi_idx[:, :nt - 1, :m] = model.phi_index(phi_code[:, :nt - 1, :m], 9)
+        psi_idx[:, :nt, :m] = model.psi_index(psi_code[:, :nt, :m], 7)
+        bit_true, overflow = model.rebuild_v(phi_idx, psi_idx, nt, nc)
+        assert not overflow.any()
+        vq = fp.to_complex(bit_true)
+
+        # orthonormal within 2^-10
+        gram = np.conj(vq).transpose(0, 2, 1) @ vq
+        assert np.abs(gram - np.eye(nc)).max() < 2 ** -10
+
+        # same V as the float64 rebuild of the same angles
+        rebuilt = ch.rebuild(*ch.dequantise(phi_code, psi_code, (7, 9)), nt, nc)
+        assert np.abs(vq - rebuilt).max() < 2 ** -12
+
+
+def test_givens_order_matters():
+    # Nt = 2, Nc = 1 with phi11 and psi21: V = [e^{j phi} cos psi, sin psi]
+    phi = np.zeros((1, 8, 8), dtype=np.int64)
+    psi = np.zeros((1, 8, 8), dtype=np.int64)
+    phi[0, 0, 0] = 256  # pi/2
+    psi[0, 1, 0] = 64  # pi/8
+    v, _ = model.rebuild_v(phi, psi, 2, 1)
+    value = fp.to_complex(v)[0, :, 0]
+    assert abs(value[0] - 1j * math.cos(math.pi / 8)) < 2 ** -15
+    assert abs(value[1] - math.sin(math.pi / 8)) < 2 ** -15
+
+
+# GAUSS-JORDAN AND WEIGHTS
+
+
+def random_h(rng, groups, nt, ncs, correlated=False):
+    vs = []
+    for nc in ncs:
+        make = ch.correlated if correlated else ch.rayleigh
+        v = ch.steering(make(rng, groups, nc, nt), nc)
+        phi, psi = ch.decompose(v)
+        phi_code, psi_code = ch.quantise(phi, psi, (7, 9))
+        phi_idx, psi_idx = model.angle_indices(phi_code, psi_code, nt, nc, (7, 9))
+        vs.append(model.rebuild_v(phi_idx, psi_idx, nt, nc)[0])
+    return model.stack_h(vs)
+
+
+def test_gauss_jordan_against_numpy():
+    rng = np.random.default_rng(21)
+    for ncs in ([1] * 8, [2, 2, 2, 2], [4, 4], [1, 2, 1], [3]):
+        k = sum(ncs)
+        h = random_h(rng, 300, 8, ncs)
+        g, _ = model.gram(h, k, 8, 0)
+        x, flagged, overflow, _ = model.gauss_jordan(g, 0)
+        gc = fp.to_complex(g)
+        cond = np.linalg.cond(gc)
+        xc = fp.to_complex(x)
+        inverse = np.linalg.inv(gc)
+        error = np.linalg.norm(xc - inverse, axis=(1, 2), ord=2) / np.linalg.norm(inverse, axis=(1, 2), ord=2)
+        # 17-bit significands: relative error within 2^-14 times the condition number of G
+        assert (error < 2 ** -14 * cond).all()
+        assert not flagged.any() and not overflow.any()
+
+
+def test_gram_is_hermitian():
+    rng = np.random.default_rng(22)
+    h = random_h(rng, 50, 6, [2, 2])
+    g, _ = model.gram(h, 4, 6, fp.from_float(0.25))
+    gc = fp.to_complex(g)
+    assert np.array_equal(gc, np.conj(gc.transpose(0, 2, 1)))
+    assert (np.diagonal(gc, axis1=1, axis2=2).imag == 0).all()
+
+
+def test_singular_group_flagged():
+    rng = np.random.default_rng(23)
+    h = random_h(rng, 20, 8, [1, 1, 1])
+    h[0][:, 1] = h[0][:, 0]
+    h[1][:, 1] = h[1][:, 0]
+    result = model.weights(h, 3, 8, lam=0, threshold=fp.from_float(2.0 ** -10))
+    assert result.flagged.all()
+    # matched filter: W is H^H, scaled per column
+    w = fp.to_complex(result.w)[:, :8, :3]
+    hc = fp.to_complex(h)[:, :3, :8]
+    assert np.array_equal(w, np.conj(hc).transpose(0, 2, 1))
+
+
+def test_weights_null_other_streams():
+    rng = np.random.default_rng(24)
+    h = random_h(rng, 500, 8, [1] * 8)
+    result = model.weights(h, 8, 8)
+    hc = fp.to_complex(h)
+    w = fp.to_complex(result.w)
+    product = hc @ w
+    leak = np.abs(product - np.eye(8) * np.diagonal(product, axis1=1, axis2=2)[:, None, :]) ** 2
+    ratio = leak.sum(axis=1) / np.abs(np.diagonal(product, axis1=1, axis2=2)) ** 2
+    assert np.percentile(10 * np.log10(ratio + 1e-30), 99) < -60
+
+
+def test_su_weights_are_v():
+    rng = np.random.default_rng(25)
+    h = random_h(rng, 50, 4, [2])
+    result = model.weights(h, 2, 4, su=True, gain=fp.FP_ONE)
+    hc = fp.to_complex(h)[:, :2, :4]
+    expect = np.conj(hc).transpose(0, 2, 1)
+    q = result.q11[:, :4, :2, 0] + 1j * result.q11[:, :4, :2, 1]
+    assert np.abs(q / 2048 - expect).max() < 2 ** -10
+    assert (result.q11[:, 4:] == 0).all() and (result.q11[:, :, 2:] == 0).all()
+
+
+def test_frobenius_normalisation():
+    rng = np.random.default_rng(26)
+    h = random_h(rng, 50, 8, [2, 2])
+    result = model.weights(h, 4, 8, frobenius=True)
+    q = (result.q11[..., 0] + 1j * result.q11[..., 1]) / 2048
+    total = (np.abs(q) ** 2).sum(axis=(1, 2))
+    assert np.abs(total - 1).max() < 0.01
+    assert (result.scale[:, 0] == result.scale[:, 3]).all()
+
+
+# TONE PATH
+
+
+def tone_setup(shift=11, ant_mask=0xFF, lanes=None):
+    words = np.zeros((4, 8, 8, 2), dtype=np.int64)
+    tone_map = np.zeros(4096, dtype=np.int64)
+    tone_map[:256] = (1 << 11) | (np.arange(256) % 4)
+    cfg = model.PpduCfg(False, 0, 0, 0, ant_mask, lanes if lanes is not None else {0: 0, 1: 1}, shift, 4)
+    return words, tone_map, cfg
+
+
+def test_tone_hand_computed():
+    words, tone_map, cfg = tone_setup()
+    # antenna 0: w(0,0) = 1000 + 500j, w(0,1) = -300 + 0j; antenna 3: w(3,1) = 2047 - 2048j
+    words[2, 0, 0] = [1000, 500]
+    words[2, 0, 1] = [-300, 0]
+    words[2, 3, 1] = [2047, -2048]
+    lanes = np.zeros((1, 8, 2), dtype=np.int64)
+    lanes[0, 0] = [2048, -1024]
+    lanes[0, 1] = [100, 3]
+    out = model.precode(cfg, words, tone_map, [2], lanes)
+    # y0 = (2048 - 1024j)(1000 + 500j) + (100 + 3j)(-300) = 2560000 - 300j... exact integers
+    re0 = 2048 * 1000 - (-1024) * 500 + 100 * -300
+    im0 = 2048 * 500 + (-1024) * 1000 + 3 * -300
+    assert list(out[0, 0]) == [(re0 + 1024) >> 11, (im0 + 1024) >> 11]
+    re3 = 100 * 2047 - 3 * -2048
+    im3 = 100 * -2048 + 3 * 2047
+    assert list(out[0, 3]) == [(re3 + 1024) >> 11, (im3 + 1024) >> 11]
+    assert list(out[0, 3]) == [103, -97]
+
+
+def test_tone_rounding_saturation_and_mask():
+    words, tone_map, cfg = tone_setup(shift=1, ant_mask=0x0F)
+    words[1, 0, 0] = [3, 0]
+    words[1, 1, 0] = [-3, 0]
+    words[1, 2, 0] = [2047, 0]
+    words[1, 5, 0] = [5, 0]
+    lanes = np.zeros((1, 8, 2), dtype=np.int64)
+    lanes[0, 0] = [1, 0]
+    counts = model.ToneCounts()
+    out = model.precode(cfg, words, tone_map, [1], lanes, counts)
+    # (3 + 1) >> 1 = 2 and (-3 + 1) >> 1 = -1: the shift rounds half up
+    assert out[0, 0, 0] == 2 and out[0, 1, 0] == -1
+    assert out[0, 5, 0] == 0  # outside the mask
+    lanes[0, 0] = [32767, 0]
+    out = model.precode(cfg, words, tone_map, [1], lanes, counts)
+    assert out[0, 2, 0] == 32767 and counts.saturated == 1
+
+
+def test_tone_unoccupied_range_and_groups():
+    words, tone_map, cfg = tone_setup(shift=0)
+    words[:, 0, 0] = [1, 0]
+    tone_map[5] = 2  # unoccupied
+    tone_map[6] = (1 << 11) | 9  # group above Ngroups
+    lanes = np.ones((4, 8, 2), dtype=np.int64)
+    counts = model.ToneCounts()
+    out = model.precode(cfg, words, tone_map, [4, 5, 6, 300], lanes, counts)
+    assert list(out[:, 0, 0]) == [1, 0, 0, 0]
+    assert counts.range_errors == 1
+
+
+def test_lane_map_and_commit():
+    table = model.BankTable()
+    job = model.Job(1, 0xFF, [model.UserCfg(0, 0, 0, n) for n in (2, 1, 3)], 4)
+    result = model.JobResult(model.JOB_OK, words=np.zeros((4, 8, 8, 2), dtype=np.int64))
+    bank = table.grant()
+    table.finish(bank, job, result)
+    assert bank == 1 and table.state[1] == model.BANK_READY
+    txv = model.TxVector(1, 0, 0xFF, [2, 0], [3, 2])
+    assert table.present(txv) == (True, model.TXV_OK)
+    assert table.present(model.TxVector(1, 0, 0xFF, [2, 0], [3, 1])) == (False, model.TXV_MODE)
+    assert table.present(model.TxVector(0, 0, 0xFF, [0], [2])) == (False, model.TXV_EMPTY)
+    assert table.present(model.TxVector(1, 5, 0xFF, [0], [2])) == (False, model.TXV_MALFORMED)
+    assert not table.grantable()
+    cfg = table.commit()
+    assert cfg.lane_column == {0: 3, 1: 4, 2: 5, 3: 0, 4: 1}
+    assert table.active == 1 and table.state[1] == model.BANK_USED
+    assert table.grantable() and table.shadow == 0
+    table.present(txv)
+    table.present(txv)
+    assert table.present(txv) == (False, model.TXV_FULL)
+    assert table.commit().bank == 1 and table.commit().bank == 1
+    assert table.commit().muted and table.muted_count == 1
+
+
+def test_release_and_cancel():
+    table = model.BankTable()
+    job = model.Job(1, 0x0F, [model.UserCfg(0, 0, 0, 1)], 1)
+    table.finish(table.grant(), job, model.JobResult(model.JOB_OK, words=np.zeros((1, 8, 8, 2), dtype=np.int64)))
+    txv = model.TxVector(1, 0, 0x0F, [0], [1])
+    table.present(txv)
+    table.release(1)
+    assert table.state[1] == model.BANK_READY  # named by a pending vector
+    table.cancel()
+    assert not table.pending and table.grantable() is False
+    table.release(1)
+    assert table.state[1] == model.BANK_EMPTY and table.grantable()
+    assert table.present(txv) == (False, model.TXV_EMPTY)
+
+
+def test_job_time_formula():
+    assert model.job_time(8, 1024) - model.job_time(8, 1) == 1023 * 64
+    assert model.job_time(1, 3) - model.job_time(1, 1) == 16
+
+
+# REPORTS
+
+
+def test_report_round_trip():
+    rng = np.random.default_rng(31)
+    nt, nc, groups = 6, 3, 17
+    layout = ch.make_layout(nt, nc, (5, 7), header_bits=29, skip_before=[3], skip_after=[4, 4], pad_bits=5)
+    v = ch.random_unitary(rng, groups, nt, nc)
+    phi, psi = ch.decompose(v)
+    phi_code, psi_code = ch.quantise(phi, psi, (5, 7))
+    data = ch.pack_report(rng, layout, phi_code, psi_code)
+    regs = model.LayoutRegs(layout.entries(), layout.header_bits, layout.group_bits)
+    phi_idx, psi_idx, complete = model.unpack_angles(data, regs, groups, nt, nc)
+    assert complete
+    m = min(nc, nt - 1)
+    for i in range(m):
+        for k in range(i, nt - 1):
+            assert np.array_equal(phi_idx[:, k, i], model.phi_index(phi_code[:, k, i], 7))
+        for l in range(i + 1, nt):
+            assert np.array_equal(psi_idx[:, l, i], model.psi_index(psi_code[:, l, i], 5))
+
+
+def test_dispatch_checks():
+    layouts = [model.LayoutRegs([0] * 14, 16, 120)] * 8
+    user = model.UserCfg(0, 1000, 0, 1)
+    job = model.Job(1, 0xFF, [user] * 8, 60)
+    assert model.check_job(job, layouts) == model.JOB_OK
+    assert model.check_job(model.Job(1, 0x0F, [user] * 8, 60), layouts) == model.JOB_BAD_MODE
+    wide = [model.LayoutRegs([0] * 17, 16, 120)] * 8
+    assert model.check_job(job, wide) == model.JOB_BAD_LAYOUT
+    assert model.check_job(model.Job(1, 0xFF, [user] * 8, 67), layouts) == model.JOB_SHORT_REPORT
+    assert model.check_job(job, layouts, tsf=101, csi_max_age=100) == model.JOB_STALE
+
+
+# TOP-LEVEL CASES
+
+
+def read_case(folder):
+    def lines(name):
+        with open(folder / name) as f:
+            return [line.split() for line in f if line.strip() and not line.startswith("#")]
+    return {name: lines(name + ".txt") for name in ("memory", "firmware", "tones", "expect", "weights", "case")}
+
+
+def test_case_files(tmp_path):
+    import make_case
+    for name in make_case.registry():
+        if name.endswith("g1024"):
+            continue
+        case = make_case.registry()[name](3)
+        case.write_files(str(tmp_path / name))
+        files = read_case(tmp_path / name)
+        tones = [line for line in files["tones"] if line[0] == "tone"]
+        assert len(tones) == len(files["expect"])
+        for address, data in (line for line in files["memory"] if line[0] not in ("latency", "error")):
+            assert int(address, 16) % 16 == 0 and len(data) == 32
+        for line in files["tones"]:
+            assert line[0] in ("tone", "idle", "txv", "signal", "wait")
+        signals = {line[1] for line in files["tones"] + files["firmware"] if line[0] == "signal"}
+        waits = {line[1] for line in files["tones"] + files["firmware"] if line[0] == "wait"}
+        assert waits <= signals
+
+
+def test_probe_recovers_weights(tmp_path):
+    import make_case
+    case = make_case.job_case("probe", make_case.MODES["u4s2"], 5, 7)
+    case.write_files(str(tmp_path))
+    files = read_case(tmp_path)
+    words = {int(group, 16): int(word, 16) for _, group, word in files["weights"]}
+    tone_map = next(m for m in case.tone_maps if m is not None)
+    tones = [line for line in files["tones"] if line[0] == "tone"]
+    checked = 0
+    # the probe PPDU is the first K symbols of 256 tones, lane s carrying 2^11 on I
+    for number in range(8 * 256):
+        lane, tone = divmod(number, 256)
+        entry = int(tone_map[tone])
+        out = int(files["expect"][number][0], 16)
+        data = int(tones[number][1], 16)
+        assert (data >> (32 * lane)) & 0xFFFF == 2048
+        if not entry >> 11 & 1 or (entry & 0x3FF) >= 5:
+            assert out == 0
+            continue
+        word = words[entry & 0x3FF]
+        for antenna in range(8):
+            coef = (word >> (24 * (8 * antenna + lane))) & 0xFFFFFF
+            expect_i = coef & 0xFFF
+            expect_q = coef >> 12
+            got = (out >> (32 * antenna)) & 0xFFFFFFFF
+            assert (got & 0xFFFF) == (expect_i | (0xF000 if expect_i & 0x800 else 0))
+            assert (got >> 16) == (expect_q | (0xF000 if expect_q & 0x800 else 0))
+            checked += 1
+    assert checked > 8 * 200 * 8 * 0.9
+
+
+# UNIT VECTORS
+
+
+def test_arith_vectors_against_fractions(tmp_path):
+    import subprocess
+    import sys
+    subprocess.run([sys.executable, "gen_arith_vectors.py", "--out", str(tmp_path), "--seed", "5", "--count", "300"],
+                   check=True, cwd=__file__.rsplit("/", 1)[0] or ".", capture_output=True)
+    for name, operation in (("fadd.txt", lambda a, b: a + b), ("fmul.txt", lambda a, b: a * b)):
+        with open(tmp_path / name) as f:
+            for line in f:
+                a, b, y, overflow = (int(word, 16) for word in line.split())
+                expect, flag = exact_round(operation(exact_value(a), exact_value(b)))
+                assert (y, bool(overflow)) == (expect, flag), line
+    with open(tmp_path / "cmul.txt") as f:
+        for line in f:
+            a, b, conj_b, y, overflow = (int(word, 16) for word in line.split())
+            ar, ai = a & fp.FP_MASK, a >> 25
+            br, bi = b & fp.FP_MASK, b >> 25
+            if conj_b:
+                bi = int(fp.neg(bi))
+            products = [exact_round(exact_value(x) * exact_value(z)) for x, z in ((ar, br), (ai, bi), (ar, bi), (ai, br))]
+            re = exact_round(exact_value(products[0][0]) - exact_value(products[1][0]))
+            im = exact_round(exact_value(products[2][0]) + exact_value(products[3][0]))
+            assert y == (im[0] << 25) | re[0], line
+            assert bool(overflow) == (any(p[1] for p in products) or re[1] or im[1]), line
+
+
+def test_unit_vectors_consistent(tmp_path):
+    import subprocess
+    import sys
+    here = __file__.rsplit("/", 1)[0] or "."
+    for unit in ("givens", "gj"):
+        subprocess.run([sys.executable, "gen_unit_vectors.py", "--unit", unit, "--out", str(tmp_path), "--seed", "9",
+                        "--count", "60"], check=True, cwd=here, capture_output=True)
+
+    # V against a float64 rebuild of the same angle indices
+    blocks = 0
+    with open(tmp_path / "givens.txt") as f:
+        for line in f:
+            words = line.split()
+            if words[0] == "case":
+                nt, nc = int(words[1]), int(words[2])
+                phi = np.zeros((1, 8, 8))
+                psi = np.zeros((1, 8, 8))
+                v = np.zeros((nt, nc), dtype=complex)
+                angles = []
+            elif words[0] == "angle":
+                is_psi, row, col, index = (int(w) for w in words[1:])
+                (psi if is_psi else phi)[0, row, col] = 2 * math.pi * index / 1024
+                angles.append((is_psi, row, col))
+            elif words[0] == "v":
+                v[int(words[1]), int(words[2])] = fp.to_float(int(words[3], 16)) + 1j * fp.to_float(int(words[4], 16))
+            elif words[0] == "end":
+                assert angles == [(int(kind == ch.FIELD_PSI), r, c) for kind, r, c in ch.angle_order(nt, nc)]
+                assert np.abs(ch.rebuild(phi, psi, nt, nc)[0] - v).max() < 2 ** -12
+                blocks += 1
+    assert blocks == 60
+
+    # X against the float64 inverse of G
+    flagged = 0
+    with open(tmp_path / "gj.txt") as f:
+        for line in f:
+            words = line.split()
+            if words[0] == "case":
+                k, su = int(words[1]), int(words[2])
+                g = np.zeros((k, k), dtype=complex)
+                x = np.zeros((k, k), dtype=complex)
+            elif words[0] in ("g", "x"):
+                value = fp.to_float(int(words[3], 16)) + 1j * fp.to_float(int(words[4], 16))
+                (g if words[0] == "g" else x)[int(words[1]), int(words[2])] = value
+            elif words[0] == "flag":
+                flag = int(words[1])
+            elif words[0] == "end":
+                g = np.triu(g) + np.conj(np.triu(g, 1)).T
+                if su or flag:
+                    assert np.array_equal(x, np.eye(k))
+                    flagged += flag
+                else:
+                    inverse = np.linalg.inv(g)
+                    error = np.linalg.norm(x - inverse, 2) / np.linalg.norm(inverse, 2)
+                    assert error < 2 ** -14 * np.linalg.cond(g)
+    assert flagged > 0
