@@ -1,0 +1,55 @@
+# Cleat-ZFBF build and test entry points.
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD ?= build
+LOGS := $(BUILD)/logs
+SEED ?= 1
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+
+TOP := czf_top
+RTL_F := rtl/czf_top.f
+CHECK_F := rtl/czf_check.f
+MODELS_F := rtl/czf_ram_models.f
+MACRO_MODELS := $(shell sed -e 's/\#.*//' $(MODELS_F) 2>/dev/null)
+
+VERILATOR ?= verilator
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module
+SLANG ?= slang
+
+.PHONY: all lint test elab model clean
+
+all: lint test elab
+
+$(LOGS):
+	mkdir -p $@
+
+# LINT
+# Each shipped file list on its own, then the simulation build with checkers and macro models.
+lint: | $(LOGS)
+	$(VERILATOR_LINT) $(TOP) -f $(RTL_F) 2>&1 | tee $(LOGS)/lint_verilator.log
+	$(SLANG) --top $(TOP) -f $(RTL_F) 2>&1 | tee $(LOGS)/lint_slang.log
+	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME --top-module $(TOP) \
+	  -f $(RTL_F) -f $(CHECK_F) -f $(MODELS_F) 2>&1 | tee $(LOGS)/lint_sim.log
+	$(SLANG) --top $(TOP) -f $(RTL_F) -f $(CHECK_F) -f $(MODELS_F) 2>&1 | tee $(LOGS)/lint_sim_slang.log
+
+# ELABORATION
+elab: | $(LOGS)
+	$(call elab_check,$(TOP),$(RTL_F),$(MACRO_MODELS)) 2>&1 | tee $(LOGS)/elab.log
+
+# TESTS
+include dv/model/model.mk
+include dv/unit/arith/arith.mk
+-include dv/unit/givens/givens.mk
+-include dv/unit/gj/gj.mk
+-include dv/tb/tb.mk
+
+test: test-model test-arith test-givens test-gj test-top
+
+clean:
+	rm -rf $(BUILD)
