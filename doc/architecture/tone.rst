@@ -1,0 +1,144 @@
+czf_tone
+========
+
+czf_tone multiplies each tone by the weight word of its group. It selects the input lane that
+feeds each W column, forms the 8x8 complex matrix-vector product with exact integer sums,
+rounds and shifts each part by the PPDU's ``TONE_SHIFT``, saturates to 16 bits, and zeroes
+antennas outside the mask and tones that czf_seq marked ``zero`` (muted PPDU, index out of range,
+unoccupied tone, group at or above Ngroups). It takes one tone every cycle and never stalls.
+
+Tone path
+---------
+
+The path from ``s_axis`` to ``m_axis`` is 16 register stages (``L = TONE_LAT``) in every mode.
+Stage ``k`` holds a tone ``k`` cycles after it was on the input port, and ``m_axis`` is driven by
+stage 16. ``tvalid``, ``tuser`` and ``tlast`` travel beside the data, so the output markers are
+the input's delayed by ``L``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - stage
+     - unit
+     - work
+   * - 1
+     - czf_seq
+     - input register, commit and configuration select
+   * - 2
+     - czf_seq
+     - tone range check
+   * - 3
+     - czf_seq
+     - tone-map request
+   * - 4, 5
+     - czf_regs
+     - tone-map RAM read (``TMAP_LAT`` = 2)
+   * - 6
+     - czf_seq
+     - tone-map entry register
+   * - 7
+     - czf_seq
+     - occupancy and group check, weight request
+   * - 8
+     - czf_wmem
+     - request register, bank port select
+   * - 9
+     - czf_wmem
+     - weight RAM read
+   * - 10
+     - czf_wmem
+     - bank select, weight register, czf_tone_if
+   * - 11
+     - czf_tone
+     - lane select, 256 products of 16 by 12 bits
+   * - 12
+     - czf_tone
+     - complex terms (``rr - ii``, ``ri + ir``) and first adder level
+   * - 13
+     - czf_tone
+     - second adder level
+   * - 14
+     - czf_tone
+     - third adder level
+   * - 15
+     - czf_tone
+     - rounding term added
+   * - 16
+     - czf_tone
+     - arithmetic shift, saturation, antenna mask and zeroing, output register
+
+The plan estimated 14 stages. The spare stages are registers on both sides of the tone-map read
+in czf_regs (stages 3 and 6), so that no cycle has logic on both sides of that unit boundary, and
+the adder tree does one add per stage after its first.
+
+Arithmetic
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - value
+     - bits
+     - range
+   * - product of a tone part and a weight part
+     - 28
+     - at most ``2^26`` in magnitude
+   * - part of one complex product
+     - 29
+     - at most ``2^27``
+   * - pair, quad and full sums over the eight columns
+     - 30, 31, 32
+     - the full sum is at most ``2^30``
+   * - rounded sum
+     - 32
+     - the rounding term is at most ``2^14``, so no overflow
+
+Each part is ``(y + 2^(shift-1)) >>> shift`` (no rounding term at shift 0) and is then saturated
+to -32,768..32,767. The lane map of a PPDU is one-to-one from used lanes to columns, so each column
+takes the OR of the lanes mapped to it, which is a plain mux. A column that no lane feeds gets
+zero.
+
+The ``sat`` pulse goes back to czf_seq on czf_tone_if, in the cycle the tone leaves, when any part
+of an antenna in the mask saturated on a tone that was not zeroed. It counts the tone once.
+
+A synthesis of czf_tone alone with the slow-corner ASAP7 library at 3,125 ps met the clock by
+the synthesis estimate, with about 109,000 cells of which 11,500 are registers. The latest path
+is the lane select into a product.
+
+czf_tone_if
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - signal
+     - from
+     - meaning
+   * - ``valid``, ``data``, ``user``, ``last``
+     - czf_seq
+     - the input beat, 10 cycles after the port
+   * - ``zero``
+     - czf_seq
+     - no weight word was read, the output is zero
+   * - ``ant_mask``, ``lane_enable``, ``lane_column``, ``shift``
+     - czf_seq
+     - the PPDU's configuration
+   * - ``weights``
+     - czf_wmem
+     - the group's weight word, aligned with the beat
+   * - ``sat``
+     - czf_tone
+     - one-cycle pulse, the leaving tone saturated
+
+``PRODUCT_LAT`` (6) in czf_tone_if is the latency from ``valid`` to ``m_axis_tvalid``.
+
+Checker
+-------
+
+czf_tone_check is bound into czf_tone and asserts that every tone leaves exactly
+``PRODUCT_LAT`` cycles after it arrives and no tone leaves otherwise, that ``tuser`` and ``tlast``
+pass unchanged, that a zeroed tone and every antenna outside the mask leave as zero, that ``sat``
+comes only with a multiplied tone, and that no two enabled lanes feed one column.

@@ -1,0 +1,96 @@
+// Assertions on the tone product: fixed latency, pass-through of TUSER and TLAST, and the masks.
+module czf_tone_check
+  import czf_pkg::*;
+#(
+    parameter int STAGES = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                 tone_valid,
+    input logic [AXIS_USER_W-1:0]               tone_user,
+    input logic                                 tone_last,
+    input logic                                 tone_zero,
+    input logic [       NANT-1:0]               tone_ant_mask,
+    input logic [    NSTREAM-1:0]               tone_lane_enable,
+    input logic [    NSTREAM-1:0][STREAM_W-1:0] tone_lane_column,
+    input logic                                 tone_sat,
+    input logic                                 m_axis_tvalid,
+    input logic [AXIS_DATA_W-1:0]               m_axis_tdata,
+    input logic [AXIS_USER_W-1:0]               m_axis_tuser,
+    input logic                                 m_axis_tlast
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // The lane map must be one-to-one, because the lane select ORs the lanes of a column.
+  function automatic logic columns_distinct(input logic [NSTREAM-1:0] enable,
+                                            input logic [NSTREAM-1:0][STREAM_W-1:0] column);
+    for (int s = 0; s < NSTREAM; s++) begin
+      for (int t = s + 1; t < NSTREAM; t++) begin
+        if (enable[s] && enable[t] && column[s] == column[t]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_latency :
+  assert property (tone_valid |-> ##STAGES m_axis_tvalid)
+  else $error("tone lost in czf_tone");
+
+  a_origin :
+  assert property (m_axis_tvalid |-> $past(tone_valid, STAGES))
+  else $error("output tone without an input tone");
+
+  a_user_last :
+  assert property (m_axis_tvalid |-> m_axis_tuser == $past(
+      tone_user, STAGES
+  ) && m_axis_tlast == $past(
+      tone_last, STAGES
+  ))
+  else $error("TUSER or TLAST changed on the way through czf_tone");
+
+  a_zeroed :
+  assert property (m_axis_tvalid && $past(tone_zero, STAGES) |-> m_axis_tdata == '0)
+  else $error("zeroed tone left with data");
+
+  a_sat_valid :
+  assert property (tone_sat |-> m_axis_tvalid && !$past(tone_zero, STAGES))
+  else $error("saturation flag on a tone that was not multiplied");
+
+  a_lane_map :
+  assert property (tone_valid && !tone_zero |-> columns_distinct(
+      tone_lane_enable, tone_lane_column
+  ))
+  else $error("two lanes feed one column");
+
+  for (genvar p = 0; p < NANT; p++) begin : g_antenna
+    a_masked :
+    assert property (m_axis_tvalid && !$past(
+        tone_ant_mask[p], STAGES
+    ) |-> m_axis_tdata[2*IQ_W*p+:2*IQ_W] == '0)
+    else $error("antenna %0d outside the mask has data", p);
+  end
+
+endmodule
+
+bind czf_tone czf_tone_check #(
+    .STAGES(STAGES)
+) u_tone_check (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .tone_valid      (tone.valid),
+    .tone_user       (tone.user),
+    .tone_last       (tone.last),
+    .tone_zero       (tone.zero),
+    .tone_ant_mask   (tone.ant_mask),
+    .tone_lane_enable(tone.lane_enable),
+    .tone_lane_column(tone.lane_column),
+    .tone_sat        (tone.sat),
+    .m_axis_tvalid   (m_axis_tvalid),
+    .m_axis_tdata    (m_axis_tdata),
+    .m_axis_tuser    (m_axis_tuser),
+    .m_axis_tlast    (m_axis_tlast)
+);

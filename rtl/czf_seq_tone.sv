@@ -1,0 +1,135 @@
+// Per-tone control pipeline of czf_seq: tone range, tone-map lookup and weight request.
+module czf_seq_tone
+  import czf_pkg::*;
+#(
+    parameter int STAGES        = 10,  // input port to czf_tone_if
+    parameter int LOOKUP_STAGE  = 3,   // tone-map request
+    parameter int LOOKUP_LAT    = 2,   // tone-map rd_en to rd_data
+    parameter int REQUEST_STAGE = 7    // weight request
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Tone input and its configuration
+    input logic                        s_axis_tvalid,
+    input logic      [AXIS_DATA_W-1:0] s_axis_tdata,
+    input logic      [AXIS_USER_W-1:0] s_axis_tuser,
+    input logic                        s_axis_tlast,
+    input ppdu_cfg_t                   tone_cfg,
+    input logic      [  NGROUPS_W-1:0] tone_ngroups,
+
+    // Tone-map lookup
+    output logic                     tmap_rd_en,
+    output logic        [SLOT_W-1:0] tmap_rd_slot,
+    output logic        [TONE_W-1:0] tmap_rd_tone,
+    input  tmap_entry_t              tmap_rd_data,
+
+    // Weight request
+    output logic               wread_rd_en,
+    output logic               wread_rd_bank,
+    output logic [GROUP_W-1:0] wread_rd_addr,
+
+    // To czf_tone
+    output logic                                  out_valid,
+    output logic [ AXIS_DATA_W-1:0]               out_data,
+    output logic [ AXIS_USER_W-1:0]               out_user,
+    output logic                                  out_last,
+    output logic                                  out_zero,
+    output logic [        NANT-1:0]               out_ant_mask,
+    output logic [     NSTREAM-1:0]               out_lane_enable,
+    output logic [     NSTREAM-1:0][STREAM_W-1:0] out_lane_column,
+    output logic [TONE_SHIFT_W-1:0]               out_shift,
+
+    output logic range_event
+);
+
+  localparam int RANGE_STAGE = LOOKUP_STAGE - 1;
+  localparam int ENTRY_STAGE = LOOKUP_STAGE + LOOKUP_LAT + 1;
+
+  if (ENTRY_STAGE >= REQUEST_STAGE) begin : g_stage_error
+    $error("tone-map entry arrives after the weight request stage");
+  end
+
+  typedef struct packed {
+    logic [AXIS_USER_W-1:0] user;
+    logic                   last;
+    ppdu_cfg_t              cfg;
+    logic [NGROUPS_W-1:0]   ngroups;
+    logic                   range;    // index at or above the FFT size
+    logic                   lookup;   // tone-map read issued
+    tmap_entry_t            entry;
+    logic                   need;     // weight word read
+  } tone_ctl_t;
+
+  // Stage k holds the tone that entered k cycles earlier.
+  logic      [       STAGES:1] valid;
+  tone_ctl_t                   ctl     [STAGES:1];
+  logic      [AXIS_DATA_W-1:0] data    [STAGES:1];
+  tone_ctl_t                   ctl_in;
+  tone_ctl_t                   ctl_next[STAGES:2];
+
+  // INPUT REGISTER
+  always_comb begin
+    ctl_in         = '0;
+    ctl_in.user    = s_axis_tuser;
+    ctl_in.last    = s_axis_tlast;
+    ctl_in.cfg     = tone_cfg;
+    ctl_in.ngroups = tone_ngroups;
+  end
+
+  // STAGE UPDATES
+  always_comb begin
+    for (int k = 2; k <= STAGES; k++) begin
+      ctl_next[k] = ctl[k-1];
+      if (k == RANGE_STAGE) begin
+        ctl_next[k].range = {1'b0, ctl[k-1].user[TONE_W-1:0]} >= nfft_tones(ctl[k-1].cfg.nfft);
+      end
+      if (k == LOOKUP_STAGE) begin
+        ctl_next[k].lookup = valid[k-1] & ~ctl[k-1].cfg.muted & ~ctl[k-1].range;
+      end
+      if (k == ENTRY_STAGE) ctl_next[k].entry = tmap_rd_data;
+      if (k == REQUEST_STAGE) begin
+        ctl_next[k].need = ctl[k-1].lookup & ctl[k-1].entry.occupied
+            & ({1'b0, ctl[k-1].entry.group} < ctl[k-1].ngroups);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) valid <= '0;
+    else valid <= {valid[STAGES-1:1], s_axis_tvalid};
+  end
+
+  always_ff @(posedge clk) begin
+    ctl[1]  <= ctl_in;
+    data[1] <= s_axis_tdata;
+    for (int k = 2; k <= STAGES; k++) begin
+      ctl[k]  <= ctl_next[k];
+      data[k] <= data[k-1];
+    end
+  end
+
+  // TONE-MAP LOOKUP
+  assign tmap_rd_en = valid[LOOKUP_STAGE] & ctl[LOOKUP_STAGE].lookup;
+  assign tmap_rd_slot = ctl[LOOKUP_STAGE].cfg.tmap_slot;
+  assign tmap_rd_tone = ctl[LOOKUP_STAGE].user[TONE_W-1:0];
+
+  assign range_event = valid[RANGE_STAGE] & ~ctl[RANGE_STAGE].cfg.muted & ctl[RANGE_STAGE].range;
+
+  // WEIGHT REQUEST
+  assign wread_rd_en = valid[REQUEST_STAGE] & ctl[REQUEST_STAGE].need;
+  assign wread_rd_bank = ctl[REQUEST_STAGE].cfg.bank;
+  assign wread_rd_addr = ctl[REQUEST_STAGE].entry.group;
+
+  // TO CZF_TONE
+  assign out_valid = valid[STAGES];
+  assign out_data = data[STAGES];
+  assign out_user = ctl[STAGES].user;
+  assign out_last = ctl[STAGES].last;
+  assign out_zero = ~ctl[STAGES].need;
+  assign out_ant_mask = ctl[STAGES].cfg.ant_mask;
+  assign out_lane_enable = ctl[STAGES].cfg.lane_enable;
+  assign out_lane_column = ctl[STAGES].cfg.lane_column;
+  assign out_shift = ctl[STAGES].cfg.shift;
+
+endmodule

@@ -1,0 +1,212 @@
+// Tone product: lane select, 8x8 complex matrix-vector product, rounding, saturation and masks.
+module czf_tone
+  import czf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    czf_tone_if.tone tone,
+
+    output logic                   m_axis_tvalid,
+    output logic [AXIS_DATA_W-1:0] m_axis_tdata,
+    output logic [AXIS_USER_W-1:0] m_axis_tuser,
+    output logic                   m_axis_tlast
+);
+
+  localparam int STAGES = tone.PRODUCT_LAT;
+  localparam int PRODUCT_W = IQ_W + WQ_W;  // one real product
+  localparam int TERM_W = PRODUCT_W + 1;  // one part of a complex product
+  localparam int PAIR_W = TERM_W + 1;
+  localparam int QUAD_W = TERM_W + 2;
+  localparam int SUM_W = TERM_W + 3;  // exact sum of eight complex products
+  localparam logic signed [SUM_W-1:0] IQ_MAX = SUM_W'((1 << (IQ_W - 1)) - 1);
+  localparam logic signed [SUM_W-1:0] IQ_MIN = -SUM_W'(1 << (IQ_W - 1));
+
+  if (STAGES != 6) begin : g_stage_error
+    $error("czf_tone has six stages");
+  end
+
+  typedef logic signed [IQ_W-1:0] iq_t;
+  typedef logic signed [WQ_W-1:0] coef_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+
+  typedef struct packed {
+    logic [AXIS_USER_W-1:0]  user;
+    logic                    last;
+    logic                    zero;
+    logic [NANT-1:0]         ant_mask;
+    logic [TONE_SHIFT_W-1:0] shift;
+  } product_ctl_t;
+
+  // CONTROL
+  logic         [STAGES:1] valid;
+  product_ctl_t            ctl    [STAGES:1];
+  product_ctl_t            ctl_in;
+
+  assign ctl_in = '{
+          user: tone.user,
+          last: tone.last,
+          zero: tone.zero,
+          ant_mask: tone.ant_mask,
+          shift: tone.shift
+      };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) valid <= '0;
+    else valid <= {valid[STAGES-1:1], tone.valid};
+  end
+
+  always_ff @(posedge clk) begin
+    ctl[1] <= ctl_in;
+    for (int k = 2; k <= STAGES; k++) ctl[k] <= ctl[k-1];
+  end
+
+  // STAGE 1: LANE SELECT AND PRODUCTS
+  // Each column takes the one lane mapped to it. The map is one-to-one, so the OR is a mux.
+  iq_t   [NSTREAM-1:0] column_re;
+  iq_t   [NSTREAM-1:0] column_im;
+  coef_t [   NANT-1:0][NSTREAM-1:0] weight_re;
+  coef_t [   NANT-1:0][NSTREAM-1:0] weight_im;
+
+  always_comb begin
+    for (int c = 0; c < NSTREAM; c++) begin
+      column_re[c] = '0;
+      column_im[c] = '0;
+      for (int s = 0; s < NSTREAM; s++) begin
+        if (tone.lane_enable[s] && tone.lane_column[s] == STREAM_W'(c)) begin
+          column_re[c] = column_re[c] | tone.data[2*IQ_W*s+:IQ_W];
+          column_im[c] = column_im[c] | tone.data[2*IQ_W*s+IQ_W+:IQ_W];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NANT; p++) begin
+      for (int c = 0; c < NSTREAM; c++) begin
+        weight_re[p][c] = tone.weights[WCOEF_W*(NSTREAM*p+c)+:WQ_W];
+        weight_im[p][c] = tone.weights[WCOEF_W*(NSTREAM*p+c)+WQ_W+:WQ_W];
+      end
+    end
+  end
+
+  product_t product_rr[NANT][NSTREAM];
+  product_t product_ii[NANT][NSTREAM];
+  product_t product_ri[NANT][NSTREAM];
+  product_t product_ir[NANT][NSTREAM];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NANT; p++) begin
+      for (int c = 0; c < NSTREAM; c++) begin
+        product_rr[p][c] <= PRODUCT_W'(column_re[c]) * PRODUCT_W'(weight_re[p][c]);
+        product_ii[p][c] <= PRODUCT_W'(column_im[c]) * PRODUCT_W'(weight_im[p][c]);
+        product_ri[p][c] <= PRODUCT_W'(column_re[c]) * PRODUCT_W'(weight_im[p][c]);
+        product_ir[p][c] <= PRODUCT_W'(column_im[c]) * PRODUCT_W'(weight_re[p][c]);
+      end
+    end
+  end
+
+  // STAGE 2: COMPLEX TERMS AND FIRST ADDER LEVEL
+  logic signed [TERM_W-1:0] term_re[NANT][  NSTREAM];
+  logic signed [TERM_W-1:0] term_im[NANT][  NSTREAM];
+  logic signed [PAIR_W-1:0] pair_re[NANT][NSTREAM/2];
+  logic signed [PAIR_W-1:0] pair_im[NANT][NSTREAM/2];
+
+  always_comb begin
+    for (int p = 0; p < NANT; p++) begin
+      for (int c = 0; c < NSTREAM; c++) begin
+        term_re[p][c] = TERM_W'(product_rr[p][c]) - TERM_W'(product_ii[p][c]);
+        term_im[p][c] = TERM_W'(product_ri[p][c]) + TERM_W'(product_ir[p][c]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NANT; p++) begin
+      for (int k = 0; k < NSTREAM / 2; k++) begin
+        pair_re[p][k] <= PAIR_W'(term_re[p][2*k]) + PAIR_W'(term_re[p][2*k+1]);
+        pair_im[p][k] <= PAIR_W'(term_im[p][2*k]) + PAIR_W'(term_im[p][2*k+1]);
+      end
+    end
+  end
+
+  // STAGE 3: SECOND ADDER LEVEL
+  logic signed [QUAD_W-1:0] quad_re[NANT][NSTREAM/4];
+  logic signed [QUAD_W-1:0] quad_im[NANT][NSTREAM/4];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NANT; p++) begin
+      for (int k = 0; k < NSTREAM / 4; k++) begin
+        quad_re[p][k] <= QUAD_W'(pair_re[p][2*k]) + QUAD_W'(pair_re[p][2*k+1]);
+        quad_im[p][k] <= QUAD_W'(pair_im[p][2*k]) + QUAD_W'(pair_im[p][2*k+1]);
+      end
+    end
+  end
+
+  // STAGE 4: LAST ADDER LEVEL
+  logic signed [SUM_W-1:0] sum_re[NANT];
+  logic signed [SUM_W-1:0] sum_im[NANT];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NANT; p++) begin
+      sum_re[p] <= SUM_W'(quad_re[p][0]) + SUM_W'(quad_re[p][1]);
+      sum_im[p] <= SUM_W'(quad_im[p][0]) + SUM_W'(quad_im[p][1]);
+    end
+  end
+
+  // STAGE 5: ROUNDING
+  logic signed [SUM_W-1:0] round_term;
+  logic signed [SUM_W-1:0] rounded_re [NANT];
+  logic signed [SUM_W-1:0] rounded_im [NANT];
+
+  assign round_term = (ctl[4].shift == '0) ? '0 : SUM_W'(1) <<< (ctl[4].shift - 1'b1);
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NANT; p++) begin
+      rounded_re[p] <= sum_re[p] + round_term;
+      rounded_im[p] <= sum_im[p] + round_term;
+    end
+  end
+
+  // STAGE 6: SHIFT, SATURATION AND MASKS
+  function automatic logic [IQ_W:0] saturate(input logic signed [SUM_W-1:0] value);
+    if (value > IQ_MAX) return {1'b1, IQ_MAX[IQ_W-1:0]};
+    if (value < IQ_MIN) return {1'b1, IQ_MIN[IQ_W-1:0]};
+    return {1'b0, value[IQ_W-1:0]};
+  endfunction
+
+  logic [AXIS_DATA_W-1:0] out_data;
+  logic                   out_sat;
+
+  always_comb begin
+    logic drive;
+    logic [IQ_W:0] part_re;
+    logic [IQ_W:0] part_im;
+    out_data = '0;
+    out_sat  = 1'b0;
+    for (int p = 0; p < NANT; p++) begin
+      drive   = ctl[5].ant_mask[p] & ~ctl[5].zero;
+      part_re = saturate(rounded_re[p] >>> ctl[5].shift);
+      part_im = saturate(rounded_im[p] >>> ctl[5].shift);
+      if (drive) begin
+        out_data[2*IQ_W*p+:2*IQ_W] = {part_im[IQ_W-1:0], part_re[IQ_W-1:0]};
+        out_sat = out_sat | part_re[IQ_W] | part_im[IQ_W];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tone.sat <= 1'b0;
+    else tone.sat <= valid[5] & out_sat;
+  end
+
+  always_ff @(posedge clk) begin
+    m_axis_tdata <= out_data;
+  end
+
+  // OUTPUT
+  assign m_axis_tvalid = valid[STAGES];
+  assign m_axis_tuser  = ctl[STAGES].user;
+  assign m_axis_tlast  = ctl[STAGES].last;
+
+endmodule

@@ -1,0 +1,53 @@
+// One tone a cycle into czf_tone: data and control from czf_seq, weights from czf_wmem, aligned.
+interface czf_tone_if;
+  import czf_pkg::*;
+
+  localparam int PRODUCT_LAT = 6;  // valid to m_axis_tvalid
+
+  // From czf_seq
+  logic                                    valid;
+  logic   [ AXIS_DATA_W-1:0]               data;
+  logic   [ AXIS_USER_W-1:0]               user;
+  logic                                    last;
+  logic                                    zero;  // muted, out of range, unoccupied or no group
+  logic   [        NANT-1:0]               ant_mask;
+  logic   [     NSTREAM-1:0]               lane_enable;
+  logic   [     NSTREAM-1:0][STREAM_W-1:0] lane_column;
+  logic   [TONE_SHIFT_W-1:0]               shift;
+
+  // From czf_wmem
+  wword_t                                  weights;
+
+  // From czf_tone
+  logic                                    sat;  // pulse, an output tone saturated
+
+  modport seq(
+      output valid,
+      output data,
+      output user,
+      output last,
+      output zero,
+      output ant_mask,
+      output lane_enable,
+      output lane_column,
+      output shift,
+      input sat
+  );
+
+  modport wmem(output weights);
+
+  modport tone(
+      input valid,
+      input data,
+      input user,
+      input last,
+      input zero,
+      input ant_mask,
+      input lane_enable,
+      input lane_column,
+      input shift,
+      input weights,
+      output sat
+  );
+
+endinterface
