@@ -774,7 +774,9 @@ cycle. The first failing check in this order gives the code:
      - accepted
 
 Bank state and the pending count are taken at the start of the response cycle. A vector whose job
-finishes in the response cycle is therefore refused ``BUSY``.
+finishes in the response cycle is therefore refused ``BUSY``. The ``STALE`` check uses ``tsf`` and
+``CSI_MAX_AGE`` as they were in the ``txv_valid`` cycle. A vector is *in flight* from its
+``txv_valid`` cycle through its response cycle.
 
 Pending vectors and commit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -791,6 +793,15 @@ the current configuration is muted.
 
 Every tone carries its configuration, bank and slot through the pipeline, so tones of the previous
 PPDU still in flight read the old bank. A PPDU never mixes banks.
+
+When several of these meet in one cycle, the pending queue is updated in this order: the PPDU start
+takes the head, ``CANCEL_COMMIT`` empties what is left, then an accepted vector is appended. A
+PPDU-start marker on a cycle with ``s_axis_tvalid`` low is ignored. A commit that names the bank
+already active is not a swap. After a swap no grant is given for ``L`` cycles, and the tone-map
+slot of the replaced configuration stays locked for the same ``L`` cycles. A grant and a release of
+the shadow in the same cycle: the grant is given and the release is ignored. A weight write that
+meets a tone read of the same bank is dropped and flagged as ``ACTIVE_WRITE`` (the grant rules
+prevent it).
 
 Tone path
 ---------
@@ -816,5 +827,7 @@ The output of antenna ``p`` in the mask is ``y_p = sum over used lanes s of x_s 
 with exact integer arithmetic (``re = xr·wr - xi·wi``, ``im = xr·wi + xi·wr``). Each part is then
 rounded and shifted by ``TONE_SHIFT``: ``(y + 2^(shift-1)) >>> shift`` (no rounding term when the
 shift is 0), and saturated to -32,768..32,767. A tone with a saturated part counts once in
-``COUNT_TONE_SAT`` and sets ``TONE_SAT``. Antennas outside the mask give zero. The shift in force
+``COUNT_TONE_SAT`` and sets ``TONE_SAT``. Only antennas in the mask of a tone that is not zeroed
+can saturate. ``COUNT_TONE_RANGE`` counts only valid tones of PPDUs that are not muted. Antennas
+outside the mask give zero. The shift in force
 is the value of ``TONE_SHIFT`` at the PPDU's commit.
