@@ -279,28 +279,28 @@ A write to a read-only register is ignored without error.
      - ``USER_CFG``
      - RW
      - descriptor layout (2:0), streams minus one (5:4)
-   * - 0x180
+   * - 0x1C0
      - ``RESULT_INFO``
      - RO
      - head of the result FIFO: job tag (7:0), status (11:8), bank (12), valid (13), float
        overflow (14), singular groups (26:16)
-   * - 0x184
+   * - 0x1C4
      - ``RESULT_WEIGHT_SAT``
      - RO
      - saturated weight values in the job
-   * - 0x188
+   * - 0x1C8
      - ``RESULT_CYCLES_DOORBELL``
      - RO
      - cycles from the doorbell to ``irq``
-   * - 0x18C
+   * - 0x1CC
      - ``RESULT_CYCLES_DISPATCH``
      - RO
      - cycles from the dispatch grant to ``irq``
-   * - 0x190
+   * - 0x1D0
      - ``RESULT_SLOT_DELAY``
      - RO
      - group slots skipped in the job
-   * - 0x194
+   * - 0x1D4
      - ``RESULT_POP``
      - WO
      - any write removes the head result
@@ -447,7 +447,9 @@ and no read beat is owed. It is then checked, in this order of priority:
    some user.
 4. ``STALE``: ``tsf - job TSF > CSI_MAX_AGE`` (unsigned 64-bit difference).
 
-A job that fails ends there, with its result pushed ``CHECK_LAT`` cycles after it was taken. No
+A job that fails ends there, with its result pushed ``CHECK_LAT`` = 6 cycles after it was taken
+(9 cycles after its doorbell when it finds the engine idle). A layout of more than 64 fields, or
+of more than 1,024 header or group bits, fails ``BAD_LAYOUT``. No
 read is issued and no bank changes. A job leaves the queue when it is taken, so ``STATUS`` no longer counts it. A job that passes requests a dispatch grant from the bank
 table. The grant moves the shadow bank to ``WRITING`` and records it in the job. The grant is
 given when the shadow bank is ``EMPTY`` or ``USED``, no pending TX vector and no TX-vector check
@@ -519,7 +521,7 @@ SU flag or λ. A skipped slot adds ``P``.
      - value
      - span
    * - ``T_GRANT``
-     - to be set by the design
+     - 7
      - doorbell access cycle to grant
    * - ``T0``
      - 640
@@ -528,7 +530,7 @@ SU flag or λ. A skipped slot adds ``P``.
      - ``A + B * P``, both to be set by the design
      - start of the last group to the write of its word
    * - ``T_DONE``
-     - to be set by the design
+     - 3
      - last word write to the first cycle of ``irq``
 
 At 8 antennas, eight users with one stream each and 1,024 groups, the job must finish within
@@ -556,8 +558,11 @@ Errors and abort
 
 SLVERR or DECERR on any beat of a running job ends it with ``AXI_ERROR``. ``CTRL.ABORT`` ends the
 running job with ``ABORTED``. In both cases the reader stops issuing, the sounding units drop their
-work, the shadow bank becomes ``EMPTY`` and the result is pushed ``ERR_LAT`` cycles after the beat
-or the APB write (or later, if the result FIFO is full). The active bank is never touched. Beats
+work, the shadow bank becomes ``EMPTY`` and the result is pushed ``ERR_LAT`` = 3 cycles after the
+beat or the access cycle of the APB write (or later, if the result FIFO is full). An abort while no
+job runs, or while a finished job waits to push its result, does nothing. Flushed jobs also wait
+until no beat is owed before they are taken, and each pushes its result one cycle after it is
+taken. The active bank is never touched. Beats
 still owed for reads that were outstanding are taken with ``RREADY`` high and discarded, and the
 next job is taken only when no beat is owed. ``STATUS`` bit 16 shows that beats are owed.
 
@@ -572,7 +577,10 @@ Rules for requests that meet
 * APB accesses are taken one at a time, so two of them never meet. A table lock is evaluated in the
   access cycle of the APB transfer.
 * An abort in the same cycle as the last word write of a job: the write completes, and the job
-  ends ``ABORTED`` with the bank ``EMPTY``.
+  ends ``ABORTED`` with the bank ``EMPTY``. An abort in the grant cycle ends the job ``ABORTED``
+  and returns the bank to ``EMPTY``.
+* A counter cleared in the same cycle as an event reads 1 afterwards. A fault or interrupt bit set
+  and cleared in the same cycle stays set.
 * An error beat and an abort in the same cycle: the status is ``AXI_ERROR``.
 * A doorbell in the same cycle as a pop frees no entry for it: the queue count is taken at the
   start of the cycle.

@@ -144,6 +144,7 @@ package czf_pkg;
   } txv_code_e;
 
   localparam int TXV_LAT = 4;  // txv_valid to txv_resp_valid
+  localparam int T0 = 640;  // dispatch grant to the start of group 0
   localparam int TXV_QUEUE_DEPTH = 2;
 
   // DESCRIPTOR ENTRY
@@ -284,12 +285,12 @@ package czf_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_JOB_ID = 18'h00114;
   localparam logic [APB_ADDR_W-1:0] REG_DOORBELL = 18'h00118;
   localparam logic [APB_ADDR_W-1:0] REG_USER_BASE = 18'h00140;  // 16 bytes a user
-  localparam logic [APB_ADDR_W-1:0] REG_RESULT_INFO = 18'h00180;
-  localparam logic [APB_ADDR_W-1:0] REG_RESULT_WEIGHT_SAT = 18'h00184;
-  localparam logic [APB_ADDR_W-1:0] REG_RESULT_CYCLES_DOORBELL = 18'h00188;
-  localparam logic [APB_ADDR_W-1:0] REG_RESULT_CYCLES_DISPATCH = 18'h0018c;
-  localparam logic [APB_ADDR_W-1:0] REG_RESULT_SLOT_DELAY = 18'h00190;
-  localparam logic [APB_ADDR_W-1:0] REG_RESULT_POP = 18'h00194;
+  localparam logic [APB_ADDR_W-1:0] REG_RESULT_INFO = 18'h001c0;
+  localparam logic [APB_ADDR_W-1:0] REG_RESULT_WEIGHT_SAT = 18'h001c4;
+  localparam logic [APB_ADDR_W-1:0] REG_RESULT_CYCLES_DOORBELL = 18'h001c8;
+  localparam logic [APB_ADDR_W-1:0] REG_RESULT_CYCLES_DISPATCH = 18'h001cc;
+  localparam logic [APB_ADDR_W-1:0] REG_RESULT_SLOT_DELAY = 18'h001d0;
+  localparam logic [APB_ADDR_W-1:0] REG_RESULT_POP = 18'h001d4;
   localparam logic [APB_ADDR_W-1:0] REG_LAYOUT_BASE = 18'h00200;  // 8 bytes a layout
   localparam logic [APB_ADDR_W-1:0] DESC_WINDOW_BASE = 18'h01000;  // 128 bytes a layout
   localparam logic [APB_ADDR_W-1:0] TMAP_WINDOW_BASE = 18'h10000;  // 16 KiB a slot

@@ -30,12 +30,12 @@
 #define CZF_USER_ADDR_HI(u)         (0x00144u + 16u * (u))
 #define CZF_USER_LEN(u)             (0x00148u + 16u * (u))
 #define CZF_USER_CFG(u)             (0x0014cu + 16u * (u))
-#define CZF_RESULT_INFO             0x00180u
-#define CZF_RESULT_WEIGHT_SAT       0x00184u
-#define CZF_RESULT_CYCLES_DOORBELL  0x00188u
-#define CZF_RESULT_CYCLES_DISPATCH  0x0018cu
-#define CZF_RESULT_SLOT_DELAY       0x00190u
-#define CZF_RESULT_POP              0x00194u
+#define CZF_RESULT_INFO             0x001c0u
+#define CZF_RESULT_WEIGHT_SAT       0x001c4u
+#define CZF_RESULT_CYCLES_DOORBELL  0x001c8u
+#define CZF_RESULT_CYCLES_DISPATCH  0x001ccu
+#define CZF_RESULT_SLOT_DELAY       0x001d0u
+#define CZF_RESULT_POP              0x001d4u
 #define CZF_LAYOUT_CFG(l)           (0x00200u + 8u * (l))
 #define CZF_LAYOUT_GROUP_BITS(l)    (0x00204u + 8u * (l))
 #define CZF_DESC_WORD(l, j)         (0x01000u + 128u * (l) + 4u * (j))
