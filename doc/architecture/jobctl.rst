@@ -1,0 +1,177 @@
+czf_jobctl
+==========
+
+czf_jobctl runs one sounding job at a time. It takes the head of the job queue, checks it in a
+fixed number of cycles, asks czf_seq for the shadow bank, issues the group tokens on the slot
+grid, ends the job on its last weight write, on an error beat or on an abort, and pushes the
+result into the FIFO in czf_regs.
+
+States
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - what happens
+     - leaves when
+   * - IDLE
+     - job registers follow the queue head
+     - the head is valid and ``rd.idle`` is high (take)
+   * - CHECK
+     - dispatch check pipeline
+     - the status is decided (``CHECK_LAT`` after the take) or an abort arrives
+   * - GRANT
+     - ``bank.disp_req`` high
+     - ``bank.disp_grant`` or an abort
+   * - RUN
+     - ``cfg.start``, slot grid, statistics
+     - last weight write, ``rd.error`` or an abort
+   * - END
+     - result offered to the FIFO
+     - the push
+
+A flushed head goes from IDLE straight to END with ``ABORTED`` and pushes in the next cycle. A
+result that finds the FIFO full stays in END, so the engine stays busy and takes nothing else.
+
+The job registers, the TSF sample and the cycle-count start are loaded in every IDLE cycle rather
+than on the take. The take depends on ``rd.idle`` late in the cycle, and this keeps it off the load
+enables of several hundred flops.
+
+Dispatch checks
+---------------
+
+Every stage is recomputed each cycle from the held job and the layout registers, which are locked
+while the job is in the engine, so the values settle one stage a cycle and the decision is read at
+a fixed count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - t
+     - take, job registers and TSF sampled
+   * - t + 1
+     - layout lookup for every user, mode checks, low half of ``tsf - job TSF``
+   * - t + 2
+     - ``Ngroups * GROUP_BITS`` for every user (11 x 11 bits), field pairs, layout limits, high half
+       of the age
+   * - t + 3
+     - ``HEADER_BITS + product``, partial pair sums, age against ``CSI_MAX_AGE``
+   * - t + 4
+     - ``8 * USER_LEN < bits`` for every user, pair total
+   * - t + 5
+     - status in priority order (``BAD_MODE``, ``BAD_LAYOUT``, ``SHORT_REPORT``, ``STALE``)
+   * - t + 6
+     - result push of a failing job, or first cycle of ``disp_req``
+
+``SHORT_REPORT`` uses ``USER_LEN < ceil(bits / 8)``, which equals ``8 * USER_LEN < bits`` and needs
+no rounding. ``STALE`` takes the TSF of the take cycle. Only the job's users are checked.
+
+Where the specification is silent we chose the following.
+
+* A layout also fails ``BAD_LAYOUT`` when its field count is above 64 or its header or group bits
+  are above 1,024. The registers are wide enough to hold such values.
+* The take waits for ``rd.idle`` for flushed jobs too, as for every other job.
+* An abort acts on a job in CHECK, GRANT or RUN in the cycle of the APB write. An abort in IDLE or
+  END does nothing, and the status of a job waiting in END to push is not changed. A job taken in
+  the cycle of the abort write was still queued and runs.
+* An abort during CHECK or GRANT ends the job with ``ABORTED`` without a bank change. If the grant
+  comes in the cycle of the abort, the bank has already gone to ``WRITING``, so the job ends through
+  ``job_end`` with ``job_ok`` low and a flush pulse.
+* The last weight write is recognised on ``wwrite.last`` for the job's bank, after the last token.
+
+Group slots
+-----------
+
+The slot timer is loaded at the grant so that the first slot falls ``T0 = 640`` cycles after the
+grant cycle, and every following slot ``P = 8K`` cycles after the previous one. In a slot cycle the
+token issues if ``cfg.grp_data_ready`` is high in that cycle. Otherwise the slot is skipped, counted
+in the job and pulsed to czf_regs. ``grp_first`` and ``grp_last`` come from the group counter and
+``Ngroups - 1``, and no token issues after the last group.
+
+End of a job
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - cycle of the cause
+     - next cycle
+   * - last weight write
+     - ``wwrite.valid`` and ``wwrite.last``
+     - ``job_end`` with ``job_ok``, result push
+   * - ``rd.error``
+     - error pulse in RUN
+     - ``job_end`` without ``job_ok``, ``cfg.flush``, push of ``AXI_ERROR``
+   * - abort
+     - APB write of ``CTRL.ABORT`` in RUN
+     - as for ``rd.error``, status ``ABORTED``, push held two more cycles
+
+An error and an abort in one cycle give ``AXI_ERROR``. An abort in the cycle of the last write
+gives ``ABORTED`` with the bank ``EMPTY``. A push comes later than this only when the FIFO is
+full, and ``job_end`` is never delayed by it.
+
+The result carries the tag, the status, the granted bank (0 without a grant), the number of
+``cfg.singular`` pulses, the sum of ``cfg.weight_sat`` over the written words, the skipped slots and
+the OR of the four overflow flags sampled from the cycle after ``cfg.start`` to the end. The two
+cycle counts run so that at any cycle they hold the value for a push in that cycle, counted to the
+cycle in which ``irq`` first rises (push plus 2). The dispatch count is zero for a job that was
+never granted.
+
+Timing constants
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - constant
+     - value
+     - derivation
+   * - ``CHECK_LAT``
+     - 6
+     - take to push of a failing job, or to the first ``disp_req`` (table above)
+   * - ``T_GRANT``
+     - 7
+     - doorbell access ``d``, head valid and take at ``d + 1``, ``disp_req`` at ``d + 7``, and
+       czf_seq grants in the first cycle of the request
+   * - ``T_DONE``
+     - 3
+     - last write ``w``, push at ``w + 1``, ``IRQ_STATUS`` set at ``w + 2``, ``irq`` at ``w + 3``
+   * - ``ERR_LAT``
+     - 3
+     - error beat ``b``, registered in czf_rdma at ``b + 1``, ``rd.error`` at ``b + 2``, push at
+       ``b + 3``. Abort write ``a``, ``job_end`` and flush at ``a + 1``, push held to ``a + 3``
+
+A failing job that finds the engine idle is pushed ``1 + CHECK_LAT = 7`` cycles after its doorbell
+and reports ``RESULT_CYCLES_DOORBELL = 9``. A flushed job is pushed one cycle after its take.
+
+The hold of an abort's push is the number of cycles that czf_rdma takes from a beat to
+``rd.error`` (``ABORT_HOLD`` = 2), so both causes give one ``ERR_LAT``. czf_jobctl relies on
+czf_seq giving ``disp_grant`` only in a cycle in which ``disp_req`` is high, because an abort can
+lower ``disp_req`` at any time.
+
+Checker
+-------
+
+czf_jobctl_check is bound into czf_jobctl. It asserts:
+
+* a pop only with a valid head, ``rd.idle`` and no job in the engine, one push for every take, a
+  push only with space, busy until the push and idle after it;
+* a flushed job pushes ``ABORTED`` in the next cycle and never requests a grant, and a job without
+  a grant reports a dispatch count of zero;
+* no ``disp_req`` and no push before ``CHECK_LAT``, and at ``CHECK_LAT`` exactly one of them (or a
+  full FIFO);
+* a grant only with a request, the request held until grant or abort and dropped after the grant,
+  ``start`` exactly one cycle after a grant, the granted bank in ``cfg.job`` and the job stable
+  while the bank is owned;
+* the first slot ``T0`` after the grant and each later slot ``P`` after the previous one, a token
+  exactly in a slot with data ready, groups in order with correct first and last flags, and no
+  token outside a running job;
+* ``job_end`` once for each grant and on the granted bank, ``cfg.flush`` only with a failed end,
+  the last write at address ``Ngroups - 1`` and only after every token, ``job_end`` with ``job_ok``
+  one cycle after the last write, ``job_end``, flush and push one cycle after ``rd.error`` with
+  ``AXI_ERROR``, ``job_end`` and flush one cycle after an abort with ``ABORTED``, and the push of an
+  aborted job exactly three cycles after the abort unless the FIFO is full.

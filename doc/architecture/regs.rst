@@ -1,0 +1,204 @@
+czf_regs
+========
+
+czf_regs is the APB4 slave of the block. It holds the register map, the job staging registers and
+the four-entry job queue, the four-entry result FIFO, the descriptor table, the layout registers,
+the four tone-map slots with their locks, and the fault, counter and interrupt registers. It talks
+to czf_jobctl through ``czf_jobq_if``, serves czf_unpack on ``czf_desc_if`` and czf_seq on
+``czf_tmap_if``, and exchanges controls and status with czf_seq on ``czf_seqctl_if``.
+
+The unit is split into three modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - czf_regs
+     - APB front end, address decode, CTRL commands, STATUS, IRQ, FAULT, settings, counters, the
+       read mux and the lock masks
+   * - czf_regs_jobs
+     - staging registers, derived job fields, the job queue, the cycle counter, the result FIFO
+   * - czf_regs_tables
+     - layout registers, descriptor RAM, tone-map RAMs, port sharing, entry validation and the
+       wait states of table reads
+
+APB access
+----------
+
+The request fields are stable from the setup phase on, so we register the word address every
+cycle and decode the access phase from that copy. This keeps the decode off the path from the APB
+inputs to ``pready``. An access presented in the first cycle out of reset completes normally,
+because the copy is taken during reset as well.
+
+Every write and every register read completes in its first access cycle. Table reads take wait
+states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - wait states
+     - notes
+   * - register read or write
+     - 0
+     -
+   * - table write
+     - 0
+     - the RAM is written in the next cycle
+   * - tone-map read
+     - 2
+     - request register, RAM, data on ``prdata``
+   * - descriptor read
+     - 2 plus the cycles in which czf_unpack holds the read port
+     - czf_unpack always wins the port
+
+A lock refusal, a bad entry, a full queue and an unmapped address all complete in the first access
+cycle with ``pslverr``. A locked table read is refused in its first access cycle and the lock is
+not looked at again while a read waits.
+
+The decode follows the ``REG_*`` constants of the package. The user window covers ``NUSER`` blocks
+of 16 bytes from ``USER_BASE``, and where one of its words has the address of a ``RESULT_*``
+register, the result register is decoded.
+
+Staging and doorbell
+--------------------
+
+The staging registers are reset to zero, except ``JOB_GAIN`` (1.0). czf_regs_jobs derives the
+fields of ``job_t`` from them one cycle later: ``users``, ``nc`` of every user, ``nt`` as the
+popcount of the mask, ``k`` as the sum of ``nc`` over the job's users, ``period = 8k`` and
+``first_stream`` as the running sum of ``nc``. A sum above 15 is held at 15 so that the dispatch
+check still sees it above eight. A doorbell comes at least two cycles after the last staging write
+(setup and access), so it always sees settled values.
+
+The doorbell writes the derived job, the TSF of the access cycle and the value of a free-running
+32-bit cycle counter into the queue. czf_jobctl subtracts that stamp from the same counter to give
+``RESULT_CYCLES_DOORBELL``.
+
+Job queue
+---------
+
+The queue is a ring of four entries with read and write pointers. A pop moves the read pointer and
+clears one valid bit, so the late take decision of czf_jobctl drives no payload. The head is the
+entry at the read pointer.
+
+* The doorbell is refused when the count at the start of the cycle is four, also when czf_jobctl
+  pops in the same cycle.
+* ``CTRL.FLUSH`` sets the flushed bit of every valid entry. A job popped in the cycle of the flush
+  write has already left the queue and is not flushed.
+* Each entry carries the layouts that its users name and a one-hot copy of its tone-map slot for
+  the locks.
+
+Result FIFO
+-----------
+
+The result FIFO is a four-entry shift register with the head in entry 0. czf_jobctl pushes only
+when ``result_space`` shows a free entry at the start of the cycle, so a pop and a push in one cycle
+with four entries held give the push no room until the next cycle. ``RESULT_POP`` on an empty FIFO
+is ignored, and every ``RESULT_*`` field reads zero while the FIFO is empty.
+
+Both queues are flops. Their depth of four is set by the requirements. In the terms of the
+queue-size rule in "System-on-Chip Architectures", chapter 11 (Systolic arrays), section 11.3.5
+(Queues), the FIFO is the arc between czf_jobctl and the firmware, with ``Q = (t2 - t1 + τ) / α``.
+The fastest push rate is one result every 7 cycles (failing jobs back to back, a take every
+``CHECK_LAT + 1`` cycles) and every 2 cycles for flushed jobs. With ``Q = 4`` the firmware can
+leave results unread for 28 cycles (8 for flushed jobs) before the engine holds a result. A held
+result stalls the engine and loses nothing.
+
+Descriptor table
+----------------
+
+The eight layouts of 64 entries are 256 words of 32 bits in one ``czf_ram_1r1w``. Word ``32l + j``
+holds entries ``2j`` (15:0) and ``2j + 1`` (31:16) of layout ``l``, so one read gives czf_unpack a
+pair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - czf_unpack read
+     - APB read
+   * - r
+     - ``rd_en``, layout and pair presented
+     - issued in a cycle without ``rd_en``
+   * - r + 1
+     - request register drives the RAM
+     - request register drives the RAM
+   * - r + 2
+     - ``rd_data`` (``DESC_LAT`` = 2)
+     - ``prdata`` with ``pready``
+
+The bound of 64 wait states for a descriptor read while a job runs holds when the job's layouts
+leave at least one free cycle in every group period, that is ``sum of ceil(FIELDS(u) / 2) < P``.
+Layouts that fill the period exactly keep the port busy and the read waits until the job ends.
+
+A descriptor write checks both entries. φ needs ``col <= row <= 6`` and a width of at most 9, ψ
+needs ``col < row`` and a width of at most 7, skip is valid at any width and type 3 is invalid.
+Reserved bits are stored as written. A write with an invalid entry leaves the word unchanged and
+raises ``BAD_ENTRY``. A write to a locked layout is refused with ``LOCKED_WRITE`` before the
+entries are looked at.
+
+Tone-map slots
+--------------
+
+Each slot is a ``czf_ram_1p`` of 4,096 entries of 12 bits. A czf_seq read is registered (slot,
+tone), the slot's RAM is read in the next cycle, and the data are selected by the slot two cycles
+after ``rd_en`` (``TMAP_LAT`` = 2). APB reaches a slot only when it is unlocked. Every slot that
+czf_seq reads for a tone in use is named by ``slot_ref`` and therefore locked, so an APB request
+takes the slot's port whenever it asks and a czf_seq read of that slot in the same cycle returns
+data that no tone uses.
+
+Locks
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - locked by
+   * - layout registers and descriptor words of layout ``l``
+     - a valid queue entry or the job in czf_jobctl whose users name ``l``
+   * - tone-map slot ``s``
+     - a valid queue entry or the job in czf_jobctl naming ``s``, or ``tmap.slot_ref[s]``
+
+Flushed entries still lock until they leave the queue. The job in czf_jobctl locks from its take
+until its result is pushed, and the slot of a job that ended ``OK`` stays locked two more cycles so
+the reference passes to the ``READY`` bank without a gap. Locks are evaluated in the first access
+cycle.
+
+Faults, interrupt and counters
+------------------------------
+
+* A fault event and a write-one-to-clear of the same ``FAULT`` or ``IRQ_STATUS`` bit in one cycle
+  leave the bit set.
+* ``IRQ_STATUS.FAULT`` is set by every fault event, ``IRQ_STATUS.JOB_DONE`` by every result push.
+* ``irq`` is a register of ``|(IRQ_STATUS & IRQ_ENABLE)``, so it rises two cycles after the push.
+* ``JOB_ERROR`` is set at the push of any status other than ``OK``. ``WEIGHT_SAT``, ``SINGULAR``,
+  ``SLOT_DELAY`` and ``AXI_ERROR`` are set one cycle after the event in czf_jobctl.
+* A counter write clears the counter. An event in the same cycle still counts, so the counter then
+  reads one. Counters stop at 0xFFFFFFFF.
+* ``CTRL.ABORT`` reaches czf_jobctl in the write cycle, and ``FLUSH`` marks the queue at the
+  write. ``CANCEL_COMMIT`` and ``RELEASEb`` leave as one-cycle pulses in the cycle after the write.
+* ``STATUS`` results held (6:4) is the result FIFO count, and reads owed (16) is the inverse of
+  ``rd.idle``.
+
+Checker
+-------
+
+czf_regs_check is bound into czf_regs. It asserts:
+
+* APB: no ``pready`` during reset or outside an access, ``pslverr`` only with ``pready`` and with
+  zero data, a stable request while waiting, the address copy equal to ``paddr`` in every access,
+  no wait state on writes and register reads, at most 2 on tone-map reads, and completion two
+  cycles after a pending descriptor read finds the port free;
+* job queue: count bound, valid bits equal to the count, write pointer ahead of the read pointer by
+  the count, doorbell accepted or refused by the count at the start of the cycle, pop only with a
+  valid head, head held without a pop, doorbell order of the stamps, flush marking and a new entry
+  unflushed;
+* result FIFO: count bound and update, push only with space;
+* locks: no RAM write to a slot locked in the cycle before, no descriptor or layout-register change
+  under a lock, a locked tone-map access refused in its first cycle;
+* read ports: a czf_unpack request reaches the RAM in the next cycle, and a czf_seq request reaches
+  its slot unless APB takes that slot;
+* faults and interrupt: each event sets its sticky bit and ``IRQ_STATUS.FAULT``, a push sets
+  ``JOB_DONE``, and ``irq`` follows ``IRQ_STATUS & IRQ_ENABLE`` by one cycle.

@@ -1,0 +1,279 @@
+// Assertions on job dispatch, the slot schedule and job results, bound into czf_jobctl.
+module czf_jobctl_check
+  import czf_pkg::*;
+#(
+    parameter int T0 = 640,
+    parameter int CHECK_LAT = 6,
+    parameter int ERROR_LAT = 1,  // rd.error pulse to job_end, flush and result push
+    parameter int ABORT_LAT = 3,  // abort pulse to result push
+    parameter int DONE_LAT = 1  // last word write to job_end and result push
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Queue and results
+    input logic                      head_valid,
+    input logic                      head_flushed,
+    input logic                      pop,
+    input logic                      abort_job,
+    input logic                      result_space,
+    input logic                      result_push,
+    input job_status_e               result_status,
+    input logic        [       31:0] result_cycles_dispatch,
+    input logic                      busy,
+    input logic        [NLAYOUT-1:0] run_layouts,
+    input logic                      ending,                  // result waiting for the push
+
+    // Sounding units
+    input job_t               job,
+    input logic               start,
+    input logic               flush,
+    input logic               grp_valid,
+    input logic [GROUP_W-1:0] grp,
+    input logic               grp_first,
+    input logic               grp_last,
+    input logic               grp_data_ready,
+
+    // Reader, bank table and weight writes
+    input logic               rd_error,
+    input logic               rd_idle,
+    input logic               disp_req,
+    input logic               disp_grant,
+    input logic               grant_bank,
+    input logic               job_end,
+    input logic               job_ok,
+    input logic               job_bank,
+    input logic               write_valid,
+    input logic               write_bank,
+    input logic [GROUP_W-1:0] write_addr,
+    input logic               write_last
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // CHECKER STATE
+  // One job is in the engine from its take to its push, and it owns the shadow from its grant to
+  // its job_end.
+  logic                 in_engine;
+  logic                 flushed_job;
+  logic                 granted_job;
+  logic                 own_bank;
+  logic                 owned_bank;
+  logic                 grant_taken;
+  logic                 tokens_open;
+  logic [  GROUP_W-1:0] expected_grp;
+  logic [NGROUPS_W-1:0] tokens_issued;
+  logic [          9:0] since_slot;
+  logic                 slot_seen;
+  logic                 slot_attempt;
+
+  assign grant_taken = disp_grant && disp_req && !abort_job;
+  assign slot_attempt = tokens_open &&
+      (since_slot == ((slot_seen ? 10'(job.period) : 10'(T0)) - 10'd1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_engine     <= 1'b0;
+      flushed_job   <= 1'b0;
+      granted_job   <= 1'b0;
+      own_bank      <= 1'b0;
+      owned_bank    <= 1'b0;
+      tokens_open   <= 1'b0;
+      expected_grp  <= '0;
+      tokens_issued <= '0;
+      since_slot    <= '0;
+      slot_seen     <= 1'b0;
+    end else begin
+      if (pop) begin
+        in_engine   <= 1'b1;
+        flushed_job <= head_flushed;
+        granted_job <= 1'b0;
+      end else if (result_push) begin
+        in_engine <= 1'b0;
+      end
+
+      if (disp_grant && disp_req) begin
+        granted_job <= 1'b1;
+        own_bank    <= 1'b1;
+        owned_bank  <= grant_bank;
+      end else if (job_end) begin
+        own_bank <= 1'b0;
+      end
+
+      if (grant_taken) begin
+        tokens_open   <= 1'b1;
+        expected_grp  <= '0;
+        tokens_issued <= '0;
+        since_slot    <= '0;
+        slot_seen     <= 1'b0;
+      end else if (tokens_open) begin
+        since_slot <= since_slot + 1'b1;
+        if (slot_attempt) begin
+          since_slot <= '0;
+          slot_seen  <= 1'b1;
+        end
+        if (grp_valid) begin
+          expected_grp  <= expected_grp + 1'b1;
+          tokens_issued <= tokens_issued + 1'b1;
+          if (grp_last) tokens_open <= 1'b0;
+        end
+        if (job_end) tokens_open <= 1'b0;
+      end
+    end
+  end
+
+  // QUEUE HEAD AND RESULTS
+  a_pop_valid :
+  assert property (pop |-> head_valid && rd_idle && !busy);
+
+  a_no_take_in_engine :
+  assert property (pop |-> !in_engine);
+
+  a_one_result_per_take :
+  assert property (result_push |-> in_engine);
+
+  a_push_has_space :
+  assert property (result_push |-> result_space);
+
+  a_busy_until_push :
+  assert property (in_engine && !result_push |=> busy);
+
+  a_idle_after_push :
+  assert property (result_push |=> !busy);
+
+  a_flushed_job_aborted :
+  assert property (pop && head_flushed ##1 result_space |->
+                   result_push && (result_status == JOB_ABORTED));
+
+  a_flushed_job_no_grant :
+  assert property (in_engine && flushed_job |-> !disp_req);
+
+  a_no_grant_no_dispatch_count :
+  assert property (result_push && !granted_job |-> result_cycles_dispatch == '0);
+
+  a_layouts_locked_in_engine :
+  assert property (in_engine |-> (run_layouts != '0));
+
+  // DISPATCH CHECKS
+  a_check_no_early_request :
+  assert property (pop && !head_flushed |=> !disp_req [* CHECK_LAT - 1]);
+
+  a_check_no_early_result :
+  assert property (pop && !head_flushed ##1 (!abort_job) [* 1: CHECK_LAT - 1] |-> !result_push);
+
+  a_check_latency :
+  assert property (pop && !head_flushed ##1 (!abort_job) [* CHECK_LAT - 1] |=>
+                   (disp_req || result_push || !result_space) && !(disp_req && result_push));
+
+  // GRANT AND START
+  a_grant_needs_request :
+  assert property (disp_grant |-> disp_req);
+
+  a_request_held :
+  assert property (disp_req && !disp_grant && !abort_job |=> disp_req);
+
+  a_request_drops_after_grant :
+  assert property (disp_req && disp_grant |=> !disp_req);
+
+  a_start_after_grant :
+  assert property (grant_taken |=> start);
+
+  a_start_only_after_grant :
+  assert property (start |-> $past(grant_taken));
+
+  a_job_bank_is_grant :
+  assert property (grant_taken |=> job.bank == $past(grant_bank));
+
+  a_job_stable_running :
+  assert property (own_bank && $past(own_bank) |-> $stable(job));
+
+  // GROUP TOKENS
+  a_token_on_slot :
+  assert property (grp_valid |-> slot_attempt && grp_data_ready);
+
+  a_slot_used_when_ready :
+  assert property (slot_attempt && grp_data_ready |-> grp_valid);
+
+  a_token_order :
+  assert property (grp_valid |-> (grp == expected_grp) && (grp_first == (grp == '0)));
+
+  a_token_last :
+  assert property (grp_valid |-> grp_last == (NGROUPS_W'(grp) == job.ngroups - 1'b1));
+
+  a_token_only_running :
+  assert property (grp_valid |-> tokens_open);
+
+  // JOB END
+  a_end_once :
+  assert property (job_end |-> own_bank && (job_bank == owned_bank));
+
+  a_flush_with_failed_end :
+  assert property (flush |-> job_end && !job_ok);
+
+  a_done_latency :
+  assert property (own_bank && !tokens_open && write_valid && write_last &&
+                   (write_bank == owned_bank) && !rd_error && !abort_job |->
+                   ##DONE_LAT job_end && job_ok && !flush && (result_space -> result_push));
+
+  a_done_needs_every_token :
+  assert property (job_end && job_ok |-> tokens_issued == job.ngroups);
+
+  a_last_write_address :
+  assert property (own_bank && write_valid && write_last && (write_bank == owned_bank) |->
+                   NGROUPS_W'(write_addr) == job.ngroups - 1'b1);
+
+  a_error_latency :
+  assert property (own_bank && !job_end && rd_error |->
+                   ##ERROR_LAT job_end && !job_ok && flush && (result_space -> result_push) &&
+                   (result_status == JOB_AXI_ERROR));
+
+  a_abort_end :
+  assert property (own_bank && !job_end && abort_job && !rd_error |->
+                   ##1 job_end && !job_ok && flush && (result_status == JOB_ABORTED));
+
+  a_abort_latency :
+  assert property (in_engine && !ending && abort_job && !(own_bank && rd_error) |->
+                   ##1 (!result_push [* ABORT_LAT - 1]) ##1 (result_space -> result_push));
+
+endmodule
+
+bind czf_jobctl czf_jobctl_check #(
+    .T0       (T0),
+    .CHECK_LAT(CHECK_STEPS + 1)
+) u_jobctl_check (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .head_valid            (jobq.head_valid),
+    .head_flushed          (jobq.head_flushed),
+    .pop                   (jobq.pop),
+    .abort_job             (jobq.abort_job),
+    .result_space          (jobq.result_space),
+    .result_push           (jobq.result_push),
+    .result_status         (jobq.result_status),
+    .result_cycles_dispatch(jobq.result_cycles_dispatch),
+    .busy                  (jobq.busy),
+    .run_layouts           (jobq.run_layouts),
+    .ending                (state == ST_END),
+    .job                   (cfg.job),
+    .start                 (cfg.start),
+    .flush                 (cfg.flush),
+    .grp_valid             (cfg.grp_valid),
+    .grp                   (cfg.grp),
+    .grp_first             (cfg.grp_first),
+    .grp_last              (cfg.grp_last),
+    .grp_data_ready        (cfg.grp_data_ready),
+    .rd_error              (rd.error),
+    .rd_idle               (rd.idle),
+    .disp_req              (bank.disp_req),
+    .disp_grant            (bank.disp_grant),
+    .grant_bank            (bank.grant_bank),
+    .job_end               (bank.job_end),
+    .job_ok                (bank.job_ok),
+    .job_bank              (bank.job_bank),
+    .write_valid           (wwrite.valid),
+    .write_bank            (wwrite.bank),
+    .write_addr            (wwrite.addr),
+    .write_last            (wwrite.last)
+);

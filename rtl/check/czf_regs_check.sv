@@ -1,0 +1,313 @@
+// Assertions on the APB slave, job queue, result FIFO, table locks and irq, bound into czf_regs.
+module czf_regs_check
+  import czf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pwrite,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic                  pready,
+    input logic                  pslverr,
+    input logic [APB_DATA_W-1:0] prdata,
+    input logic [APB_ADDR_W-1:2] addr,
+    input logic                  access,
+    input logic                  desc_area,
+    input logic                  tmap_area,
+
+    // Job queue
+    input logic [           2:0]       queue_count,
+    input logic [JOBQ_DEPTH-1:0][31:0] queue_stamp,
+    input logic [JOBQ_DEPTH-1:0]       queue_valid,
+    input logic [JOBQ_DEPTH-1:0]       queue_flushed,
+    input logic [           1:0]       read_ptr,
+    input logic [           1:0]       write_ptr,
+    input job_t                        head,
+    input logic [          31:0]       head_stamp,
+    input logic                        doorbell,
+    input logic                        flush,
+    input logic                        pop,
+    input logic                        head_valid,
+
+    // Result FIFO
+    input logic [2:0] result_count,
+    input logic       result_space,
+    input logic       result_push,
+    input logic       result_pop,
+
+    // Tables
+    input logic        [ NLAYOUT-1:0]             layout_lock,
+    input logic        [   NSLOT-1:0]             slot_lock,
+    input layout_cfg_t [ NLAYOUT-1:0]             layout_cfg,
+    input logic                                   desc_write,
+    input logic        [LAYOUT_W-1:0]             desc_wlayout,
+    input logic                                   desc_read,
+    input logic        [         7:0]             desc_raddr,
+    input logic                                   desc_rd_en,
+    input logic        [LAYOUT_W-1:0]             desc_rd_layout,
+    input logic        [ FIELD_W-2:0]             desc_rd_pair,
+    input logic                                   read_pending,
+    input logic        [   NSLOT-1:0]             slot_en,
+    input logic        [   NSLOT-1:0]             slot_we,
+    input logic        [   NSLOT-1:0][TONE_W-1:0] slot_addr,
+    input logic                                   tmap_apb,
+    input logic        [  SLOT_W-1:0]             tmap_slot,
+    input logic                                   tmap_rd_en,
+    input logic        [  SLOT_W-1:0]             tmap_rd_slot,
+    input logic        [  TONE_W-1:0]             tmap_rd_tone,
+
+    // Faults and interrupt
+    input logic [FAULT_W-1:0] fault_event,
+    input logic [FAULT_W-1:0] fault,
+    input logic [        1:0] irq_status,
+    input logic [        1:0] irq_enable,
+    input logic               irq
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  localparam int QUEUE_W = 3;
+
+  // APB
+  a_no_ready_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !pready && !pslverr);
+
+  a_ready_in_access :
+  assert property (pready |-> psel && penable);
+
+  a_error_with_ready :
+  assert property (pslverr |-> pready);
+
+  a_error_reads_zero :
+  assert property (pslverr |-> (prdata == '0));
+
+  a_setup_before_access :
+  assert property (psel && penable |-> $past(psel));
+
+  a_request_stable :
+  assert property (psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ));
+
+  a_decode_copy :
+  assert property (psel && penable |-> addr == paddr[APB_ADDR_W-1:2]);
+
+  a_write_no_wait :
+  assert property (access && pwrite |-> pready);
+
+  a_register_no_wait :
+  assert property (access && !desc_area && !tmap_area |-> pready);
+
+  a_tmap_read_wait :
+  assert property (access && tmap_area && !pwrite && !$past(access) |-> ##[0:2] pready);
+
+  a_desc_read_wait :
+  assert property (read_pending && !desc_rd_en |-> ##2 pready);
+
+  // JOB QUEUE
+  a_queue_bound :
+  assert property (queue_count <= QUEUE_W'(JOBQ_DEPTH));
+
+  a_head_valid :
+  assert property (head_valid == (queue_count != '0));
+
+  a_pop_valid :
+  assert property (pop |-> head_valid);
+
+  a_doorbell_refused :
+  assert property (doorbell && (queue_count == QUEUE_W'(JOBQ_DEPTH)) |->
+                   pslverr ##1 queue_count == $past(
+      queue_count
+  ) - QUEUE_W'($past(
+      pop
+  )));
+
+  a_doorbell_queued :
+  assert property (doorbell && (queue_count < QUEUE_W'(JOBQ_DEPTH)) |->
+                   !pslverr ##1 queue_count == $past(
+      queue_count
+  ) - QUEUE_W'($past(
+      pop
+  )) + 1'b1);
+
+  a_count_without_doorbell :
+  assert property (!doorbell |=> queue_count == $past(queue_count) - QUEUE_W'($past(pop)));
+
+  a_valid_count :
+  assert property ($countones(queue_valid) == queue_count);
+
+  a_write_behind_read :
+  assert property (write_ptr == read_ptr + 2'(queue_count));
+
+  logic [31:0] next_stamp;
+  logic [31:0] next_stamp_before;
+  assign next_stamp = queue_stamp[read_ptr+1'b1];
+  always_ff @(posedge clk) next_stamp_before <= next_stamp;
+
+  a_pop_advances :
+  assert property (pop && (queue_count > 1) |=> head_stamp == next_stamp_before);
+
+  a_head_held :
+  assert property (head_valid && !pop |=> $stable(head) && $stable(head_stamp));
+
+  for (genvar k = 0; k + 1 < JOBQ_DEPTH; k++) begin : g_order
+    a_queue_order :
+    assert property (QUEUE_W'(k + 1) < queue_count |-> $signed(
+        queue_stamp[read_ptr+2'(k+1)] - queue_stamp[read_ptr+2'(k)]
+    ) > 0);
+  end
+
+  a_flush_marks :
+  assert property (flush |=> (queue_flushed & queue_valid) == queue_valid);
+
+  logic [1:0] pushed_slot;
+  always_ff @(posedge clk) pushed_slot <= write_ptr;
+
+  a_doorbell_unflushed :
+  assert property (doorbell && !pslverr |=>
+                   queue_valid[pushed_slot] && !queue_flushed[pushed_slot]);
+
+  a_flushed_stays :
+  assert property (head_valid && !pop && queue_flushed[read_ptr] |=> queue_flushed[read_ptr]);
+
+  // RESULT FIFO
+  a_result_bound :
+  assert property (result_count <= QUEUE_W'(RESQ_DEPTH));
+
+  a_result_space :
+  assert property (result_space == (result_count < QUEUE_W'(RESQ_DEPTH)));
+
+  a_result_push_space :
+  assert property (result_push |-> result_space);
+
+  a_result_count :
+  assert property (1'b1 |=> result_count == $past(
+      result_count
+  ) + QUEUE_W'($past(
+      result_push
+  )) - QUEUE_W'($past(
+      result_pop
+  )));
+
+  // TABLE LOCKS
+  for (genvar s = 0; s < NSLOT; s++) begin : g_slot
+    a_locked_slot_unwritten :
+    assert property (slot_en[s] && slot_we[s] |-> !$past(slot_lock[s]));
+  end
+
+  for (genvar l = 0; l < NLAYOUT; l++) begin : g_layout
+    a_locked_layout_unchanged :
+    assert property ($past(layout_lock[l]) |-> $stable(layout_cfg[l]));
+  end
+
+  logic [NLAYOUT-1:0] layout_lock_before;
+  always_ff @(posedge clk) layout_lock_before <= layout_lock;
+
+  a_locked_desc_unwritten :
+  assert property (desc_write |-> !layout_lock_before[desc_wlayout]);
+
+  a_locked_tmap_refused :
+  assert property (access && tmap_area && slot_lock[tmap_slot] && !$past(
+      access
+  ) |-> pready && pslverr);
+
+  // TABLE READ PORTS
+  logic [SLOT_W-1:0] seq_slot;
+  logic [TONE_W-1:0] seq_tone;
+
+  always_ff @(posedge clk) begin
+    seq_slot <= tmap_rd_slot;
+    seq_tone <= tmap_rd_tone;
+  end
+
+  a_desc_request :
+  assert property (desc_rd_en |=> desc_read && (desc_raddr == $past(
+      {desc_rd_layout, desc_rd_pair}
+  )));
+
+  a_tmap_request :
+  assert property (tmap_rd_en && !(tmap_apb && (tmap_slot == tmap_rd_slot)) |=>
+                   slot_en[seq_slot] && !slot_we[seq_slot] && (slot_addr[seq_slot] == seq_tone));
+
+  // FAULTS AND INTERRUPT
+  a_fault_sticky :
+  assert property (fault_event != '0 |=> ((fault & $past(
+      fault_event
+  )) == $past(
+      fault_event
+  )) && irq_status[IRQ_FAULT]);
+
+  a_job_done :
+  assert property (result_push |=> irq_status[IRQ_JOB_DONE]);
+
+  a_irq_level :
+  assert property (1'b1 |=> irq == |($past(irq_status) & $past(irq_enable)));
+
+endmodule
+
+bind czf_regs czf_regs_check u_regs_check (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .paddr         (paddr),
+    .psel          (psel),
+    .penable       (penable),
+    .pwrite        (pwrite),
+    .pwdata        (pwdata),
+    .pready        (pready),
+    .pslverr       (pslverr),
+    .prdata        (prdata),
+    .addr          (addr),
+    .access        (access),
+    .desc_area     (desc_area),
+    .tmap_area     (tmap_area),
+    .queue_count   (u_jobs.queue_count),
+    .queue_stamp   (u_jobs.queue_stamp),
+    .queue_valid   (u_jobs.queue_valid),
+    .queue_flushed (u_jobs.queue_flushed),
+    .read_ptr      (u_jobs.read_ptr),
+    .write_ptr     (u_jobs.write_ptr),
+    .head          (jobq.head),
+    .head_stamp    (jobq.head_stamp),
+    .doorbell      (u_jobs.doorbell),
+    .flush         (u_jobs.flush),
+    .pop           (jobq.pop),
+    .head_valid    (jobq.head_valid),
+    .result_count  (u_jobs.result_count),
+    .result_space  (jobq.result_space),
+    .result_push   (jobq.result_push),
+    .result_pop    (u_jobs.result_pop),
+    .layout_lock   (u_tables.layout_lock),
+    .slot_lock     (u_tables.slot_lock),
+    .layout_cfg    (u_tables.layout_cfg),
+    .desc_write    (u_tables.desc_write),
+    .desc_wlayout  (u_tables.desc_waddr[7:5]),
+    .desc_read     (u_tables.desc_read),
+    .desc_raddr    (u_tables.desc_raddr),
+    .desc_rd_en    (desc.rd_en),
+    .desc_rd_layout(desc.rd_layout),
+    .desc_rd_pair  (desc.rd_pair),
+    .read_pending  (u_tables.read_pending),
+    .slot_en       (u_tables.slot_en),
+    .slot_we       (u_tables.slot_we),
+    .slot_addr     (u_tables.slot_addr),
+    .tmap_apb      (u_tables.tmap_apb),
+    .tmap_slot     (u_tables.tmap_slot),
+    .tmap_rd_en    (tmap.rd_en),
+    .tmap_rd_slot  (tmap.rd_slot),
+    .tmap_rd_tone  (tmap.rd_tone),
+    .fault_event   (fault_event),
+    .fault         (fault),
+    .irq_status    (irq_status),
+    .irq_enable    (irq_enable),
+    .irq           (irq)
+);

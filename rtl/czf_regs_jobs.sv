@@ -1,0 +1,396 @@
+// Job staging registers, the job queue with flush marking, and the result FIFO.
+module czf_regs_jobs
+  import czf_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic [TSF_W-1:0] tsf,
+
+    // Register access, page 0x100
+    input  logic                  sel,
+    input  logic                  write,
+    input  logic [           5:0] offset,
+    input  logic [APB_DATA_W-1:0] wdata,
+    output logic                  hit,
+    output logic                  refused,  // doorbell with the queue full
+    output logic [APB_DATA_W-1:0] rdata,
+
+    input logic flush,  // CTRL.FLUSH written
+
+    // Queue and FIFO state
+    output logic [        2:0] queue_count,
+    output logic [        2:0] result_count,
+    output logic [NLAYOUT-1:0] queue_layouts,
+    output logic [  NSLOT-1:0] queue_slots,
+    output logic               result_pushed,
+    output logic               result_failed,
+
+    czf_jobq_if.regs jobq
+);
+
+  localparam int COUNT_W = 32;
+  localparam int SINGULAR_W = NGROUPS_W;
+  localparam int QUEUE_W = $clog2(JOBQ_DEPTH + 1);
+  localparam int STREAM_SUM_W = $clog2(NUSER * MAX_NC + 1);
+  localparam logic [STREAM_SUM_W-1:0] K_SATURATE = STREAM_SUM_W'(15);
+
+  // Word offsets in the page
+  localparam logic [5:0] OFS_MODE = REG_JOB_MODE[7:2];
+  localparam logic [5:0] OFS_GROUPS = REG_JOB_GROUPS[7:2];
+  localparam logic [5:0] OFS_LAMBDA = REG_JOB_LAMBDA[7:2];
+  localparam logic [5:0] OFS_THRESHOLD = REG_JOB_THRESHOLD[7:2];
+  localparam logic [5:0] OFS_GAIN = REG_JOB_GAIN[7:2];
+  localparam logic [5:0] OFS_ID = REG_JOB_ID[7:2];
+  localparam logic [5:0] OFS_DOORBELL = REG_DOORBELL[7:2];
+  localparam logic [5:0] OFS_USER_BASE = REG_USER_BASE[7:2];
+  localparam logic [5:0] OFS_RESULT_INFO = REG_RESULT_INFO[7:2];
+  localparam logic [5:0] OFS_RESULT_WEIGHT_SAT = REG_RESULT_WEIGHT_SAT[7:2];
+  localparam logic [5:0] OFS_RESULT_CYCLES_DOORBELL = REG_RESULT_CYCLES_DOORBELL[7:2];
+  localparam logic [5:0] OFS_RESULT_CYCLES_DISPATCH = REG_RESULT_CYCLES_DISPATCH[7:2];
+  localparam logic [5:0] OFS_RESULT_SLOT_DELAY = REG_RESULT_SLOT_DELAY[7:2];
+  localparam logic [5:0] OFS_RESULT_POP = REG_RESULT_POP[7:2];
+
+  localparam int USER_LO = 0;
+  localparam int USER_HI = 1;
+  localparam int USER_LEN = 2;
+  localparam int USER_CFG = 3;
+
+  // ACCESS DECODE
+  // Result registers take precedence over the user window where the two overlap.
+  localparam int RESULT_COUNT = 6;
+  localparam logic [5:0] USER_WORDS = 6'(4 * NUSER);
+
+  logic [RESULT_COUNT-1:0] result_sel;
+  logic                    job_sel;
+  logic [             5:0] user_offset;
+  logic                    user_sel;
+  logic [      USER_W-1:0] user_index;
+  logic [             1:0] user_reg;
+  logic                    write_en;
+  logic                    doorbell;
+  logic                    result_pop;
+
+  assign result_sel = {
+    offset == OFS_RESULT_POP,
+    offset == OFS_RESULT_SLOT_DELAY,
+    offset == OFS_RESULT_CYCLES_DISPATCH,
+    offset == OFS_RESULT_CYCLES_DOORBELL,
+    offset == OFS_RESULT_WEIGHT_SAT,
+    offset == OFS_RESULT_INFO
+  };
+
+  assign job_sel = (offset == OFS_MODE) || (offset == OFS_GROUPS) || (offset == OFS_LAMBDA) ||
+      (offset == OFS_THRESHOLD) || (offset == OFS_GAIN) || (offset == OFS_ID) ||
+      (offset == OFS_DOORBELL);
+
+  assign user_offset = offset - OFS_USER_BASE;
+  assign user_sel = (offset >= OFS_USER_BASE) && (user_offset < USER_WORDS) && !(|result_sel);
+  assign user_index = user_offset[4:2];
+  assign user_reg = user_offset[1:0];
+
+  assign hit = job_sel || user_sel || (|result_sel);
+  assign write_en = sel && write && hit;
+  assign doorbell = write_en && (offset == OFS_DOORBELL);
+  assign refused = doorbell && (queue_count == QUEUE_W'(JOBQ_DEPTH));
+  assign result_pop = write_en && (offset == OFS_RESULT_POP) && (result_count != '0);
+
+  // STAGING REGISTERS
+  typedef struct packed {
+    logic [NANT-1:0]   ant_mask;
+    logic [2:0]        users_m1;
+    logic              su;
+    logic              frobenius;
+    logic [SLOT_W-1:0] tmap_slot;
+    logic [2:0]        nfft;
+    logic [2:0]        ng;
+  } mode_t;
+
+  mode_t                                   mode;
+  logic  [NGROUPS_W-1:0]                   ngroups;
+  fp_t                                     lambda;
+  fp_t                                     threshold;
+  fp_t                                     gain;
+  logic  [          7:0]                   job_id;
+  logic  [    NUSER-1:0][  AXI_ADDR_W-1:0] user_addr;
+  logic  [    NUSER-1:0][REPORT_LEN_W-1:0] user_len;
+  logic  [    NUSER-1:0][    LAYOUT_W-1:0] user_layout;
+  logic  [    NUSER-1:0][             1:0] user_nc_m1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode        <= '0;
+      ngroups     <= '0;
+      lambda      <= FP_ZERO;
+      threshold   <= FP_ZERO;
+      gain        <= FP_ONE;
+      job_id      <= '0;
+      user_addr   <= '0;
+      user_len    <= '0;
+      user_layout <= '0;
+      user_nc_m1  <= '0;
+    end else if (write_en) begin
+      if (user_sel) begin
+        unique case (user_reg)
+          2'(USER_LO):  user_addr[user_index][31:0] <= wdata;
+          2'(USER_HI):  user_addr[user_index][AXI_ADDR_W-1:32] <= wdata[AXI_ADDR_W-33:0];
+          2'(USER_LEN): user_len[user_index] <= wdata[REPORT_LEN_W-1:0];
+          2'(USER_CFG): begin
+            user_layout[user_index] <= wdata[LAYOUT_W-1:0];
+            user_nc_m1[user_index]  <= wdata[5:4];
+          end
+        endcase
+      end else begin
+        unique case (offset)
+          OFS_MODE: begin
+            mode.ant_mask  <= wdata[7:0];
+            mode.users_m1  <= wdata[10:8];
+            mode.su        <= wdata[12];
+            mode.frobenius <= wdata[13];
+            mode.tmap_slot <= wdata[17:16];
+            mode.nfft      <= wdata[22:20];
+            mode.ng        <= wdata[26:24];
+          end
+          OFS_GROUPS: ngroups <= wdata[NGROUPS_W-1:0];
+          OFS_LAMBDA: lambda <= wdata[FP_W-1:0];
+          OFS_THRESHOLD: threshold <= wdata[FP_W-1:0];
+          OFS_GAIN: gain <= wdata[FP_W-1:0];
+          OFS_ID: job_id <= wdata[7:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // DERIVED JOB FIELDS
+  // Registered one cycle behind the staging registers. A doorbell is at least two cycles after
+  // the last staging write, so it always sees settled values.
+  logic [    COUNT8_W-1:0]                   users;
+  logic [       NUSER-1:0][             2:0] user_nc;
+  logic [       NUSER-1:0][STREAM_SUM_W-1:0] streams_before;
+  logic [STREAM_SUM_W-1:0]                   stream_total;
+  logic [     NLAYOUT-1:0]                   layouts_named;
+
+  assign users = COUNT8_W'(mode.users_m1) + 1'b1;
+
+  always_comb begin
+    logic [STREAM_SUM_W-1:0] running;
+    running = '0;
+    for (int u = 0; u < NUSER; u++) begin
+      user_nc[u] = 3'(user_nc_m1[u]) + 3'd1;
+      streams_before[u] = running;
+      if (COUNT8_W'(u) < users) running = running + STREAM_SUM_W'(user_nc[u]);
+    end
+    stream_total  = running;
+    layouts_named = '0;
+    for (int u = 0; u < NUSER; u++) begin
+      if (COUNT8_W'(u) < users) layouts_named[user_layout[u]] = 1'b1;
+    end
+  end
+
+  job_t               staged_job;
+  logic [NLAYOUT-1:0] staged_layouts;
+
+  // K above 15 saturates so that the dispatch check still sees it above eight.
+  always_ff @(posedge clk) begin
+    staged_job.id <= job_id;
+    staged_job.tsf <= '0;  // stamped at the doorbell
+    staged_job.ant_mask <= mode.ant_mask;
+    staged_job.nt <= popcount8(mode.ant_mask);
+    staged_job.users <= users;
+    staged_job.k <= (stream_total > K_SATURATE) ? COUNT8_W'(K_SATURATE) : COUNT8_W'(stream_total);
+    staged_job.period <= PERIOD_W'({stream_total, 3'b000});
+    staged_job.nc <= user_nc;
+    for (int u = 0; u < NUSER; u++) begin
+      staged_job.first_stream[u] <= STREAM_W'(streams_before[u]);
+    end
+    staged_job.layout    <= user_layout;
+    staged_job.addr      <= user_addr;
+    staged_job.len       <= user_len;
+    staged_job.su        <= mode.su;
+    staged_job.frobenius <= mode.frobenius;
+    staged_job.tmap_slot <= mode.tmap_slot;
+    staged_job.nfft      <= nfft_e'(mode.nfft);
+    staged_job.ng        <= ng_e'(mode.ng);
+    staged_job.ngroups   <= ngroups;
+    staged_job.lambda    <= lambda;
+    staged_job.threshold <= threshold;
+    staged_job.gain      <= gain;
+    staged_job.bank      <= 1'b0;
+    staged_layouts       <= layouts_named;
+  end
+
+  // CYCLE COUNT
+  logic [COUNT_W-1:0] cycle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cycle <= '0;
+    else cycle <= cycle + 1'b1;
+  end
+
+  assign jobq.cycle = cycle;
+
+  // JOB QUEUE
+  // A ring with read and write pointers, so a pop moves two pointer bits and no payload.
+  localparam int QUEUE_PTR_W = $clog2(JOBQ_DEPTH);
+
+  job_t [ JOBQ_DEPTH-1:0]              queue_job;
+  logic [ JOBQ_DEPTH-1:0][COUNT_W-1:0] queue_stamp;
+  logic [ JOBQ_DEPTH-1:0][NLAYOUT-1:0] queue_layout_mask;
+  logic [ JOBQ_DEPTH-1:0][  NSLOT-1:0] queue_slot_mask;
+  logic [ JOBQ_DEPTH-1:0]              queue_valid;
+  logic [ JOBQ_DEPTH-1:0]              queue_flushed;
+  logic [QUEUE_PTR_W-1:0]              read_ptr;
+  logic [QUEUE_PTR_W-1:0]              write_ptr;
+  logic                                push;
+
+  assign push = doorbell && !refused;
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      queue_job[write_ptr]         <= staged_job;
+      queue_job[write_ptr].tsf     <= tsf;
+      queue_stamp[write_ptr]       <= cycle;
+      queue_layout_mask[write_ptr] <= staged_layouts;
+      queue_slot_mask[write_ptr]   <= NSLOT'(1) << staged_job.tmap_slot;
+    end
+  end
+
+  // A flush and a doorbell are both APB writes, so they never meet.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_count   <= '0;
+      queue_valid   <= '0;
+      queue_flushed <= '0;
+      read_ptr      <= '0;
+      write_ptr     <= '0;
+    end else begin
+      queue_count <= queue_count - QUEUE_W'(jobq.pop) + QUEUE_W'(push);
+      if (jobq.pop) begin
+        read_ptr              <= read_ptr + 1'b1;
+        queue_valid[read_ptr] <= 1'b0;
+      end
+      if (push) begin
+        write_ptr                <= write_ptr + 1'b1;
+        queue_valid[write_ptr]   <= 1'b1;
+        queue_flushed[write_ptr] <= 1'b0;
+      end
+      if (flush) queue_flushed <= queue_flushed | queue_valid;
+    end
+  end
+
+  assign jobq.head_valid   = (queue_count != '0);
+  assign jobq.head_flushed = queue_flushed[read_ptr];
+  assign jobq.head         = queue_job[read_ptr];
+  assign jobq.head_stamp   = queue_stamp[read_ptr];
+
+  always_comb begin
+    queue_layouts = '0;
+    queue_slots   = '0;
+    for (int i = 0; i < JOBQ_DEPTH; i++) begin
+      if (queue_valid[i]) begin
+        queue_layouts = queue_layouts | queue_layout_mask[i];
+        queue_slots   = queue_slots | queue_slot_mask[i];
+      end
+    end
+  end
+
+  // RESULT FIFO
+  typedef struct packed {
+    logic [7:0]            id;
+    job_status_e           status;
+    logic                  bank;
+    logic                  overflow;
+    logic [SINGULAR_W-1:0] singular;
+    logic [COUNT_W-1:0]    weight_sat;
+    logic [COUNT_W-1:0]    cycles_doorbell;
+    logic [COUNT_W-1:0]    cycles_dispatch;
+    logic [COUNT_W-1:0]    slot_delay;
+  } result_t;
+
+  result_t [RESQ_DEPTH-1:0] result_entry;
+  result_t                  result_in;
+  logic    [   QUEUE_W-1:0] result_kept;
+  logic                     result_push;
+
+  assign result_in.id              = jobq.result_id;
+  assign result_in.status          = jobq.result_status;
+  assign result_in.bank            = jobq.result_bank;
+  assign result_in.overflow        = jobq.result_overflow;
+  assign result_in.singular        = jobq.result_singular;
+  assign result_in.weight_sat      = jobq.result_weight_sat;
+  assign result_in.cycles_doorbell = jobq.result_cycles_doorbell;
+  assign result_in.cycles_dispatch = jobq.result_cycles_dispatch;
+  assign result_in.slot_delay      = jobq.result_slot_delay;
+
+  assign result_push               = jobq.result_push;
+  assign result_kept               = result_count - QUEUE_W'(result_pop);
+  assign jobq.result_space         = (result_count != QUEUE_W'(RESQ_DEPTH));
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < RESQ_DEPTH; i++) begin
+      if (result_push && (result_kept == QUEUE_W'(i))) begin
+        result_entry[i] <= result_in;
+      end else if (result_pop && (i < RESQ_DEPTH - 1)) begin
+        result_entry[i] <= result_entry[i+1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) result_count <= '0;
+    else result_count <= result_kept + QUEUE_W'(result_push);
+  end
+
+  assign result_pushed = result_push;
+  assign result_failed = result_push && (jobq.result_status != JOB_OK);
+
+  // READ DATA
+  result_t head_result;
+  assign head_result = (result_count != '0) ? result_entry[0] : '0;
+
+  always_comb begin
+    rdata = '0;
+    if (user_sel) begin
+      unique case (user_reg)
+        2'(USER_LO):  rdata = user_addr[user_index][31:0];
+        2'(USER_HI):  rdata[AXI_ADDR_W-33:0] = user_addr[user_index][AXI_ADDR_W-1:32];
+        2'(USER_LEN): rdata[REPORT_LEN_W-1:0] = user_len[user_index];
+        2'(USER_CFG): begin
+          rdata[LAYOUT_W-1:0] = user_layout[user_index];
+          rdata[5:4] = user_nc_m1[user_index];
+        end
+      endcase
+    end else begin
+      unique case (offset)
+        OFS_MODE: begin
+          rdata[7:0]   = mode.ant_mask;
+          rdata[10:8]  = mode.users_m1;
+          rdata[12]    = mode.su;
+          rdata[13]    = mode.frobenius;
+          rdata[17:16] = mode.tmap_slot;
+          rdata[22:20] = mode.nfft;
+          rdata[26:24] = mode.ng;
+        end
+        OFS_GROUPS: rdata[NGROUPS_W-1:0] = ngroups;
+        OFS_LAMBDA: rdata[FP_W-1:0] = lambda;
+        OFS_THRESHOLD: rdata[FP_W-1:0] = threshold;
+        OFS_GAIN: rdata[FP_W-1:0] = gain;
+        OFS_ID: rdata[7:0] = job_id;
+        OFS_RESULT_INFO: begin
+          rdata[7:0]   = head_result.id;
+          rdata[11:8]  = head_result.status;
+          rdata[12]    = head_result.bank;
+          rdata[13]    = (result_count != '0);
+          rdata[14]    = head_result.overflow;
+          rdata[26:16] = head_result.singular;
+        end
+        OFS_RESULT_WEIGHT_SAT: rdata = head_result.weight_sat;
+        OFS_RESULT_CYCLES_DOORBELL: rdata = head_result.cycles_doorbell;
+        OFS_RESULT_CYCLES_DISPATCH: rdata = head_result.cycles_dispatch;
+        OFS_RESULT_SLOT_DELAY: rdata = head_result.slot_delay;
+        default: rdata = '0;
+      endcase
+    end
+  end
+
+endmodule

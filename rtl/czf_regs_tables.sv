@@ -1,0 +1,252 @@
+// Descriptor table, layout registers and tone-map slots, with their locks and APB port.
+module czf_regs_tables
+  import czf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Register access, each select high in the access phase
+    input  logic                  sel_layout,
+    input  logic                  sel_desc,
+    input  logic                  sel_tmap,
+    input  logic                  write,
+    input  logic [          15:2] addr,
+    input  logic [APB_DATA_W-1:0] wdata,
+    input  logic [   NLAYOUT-1:0] layout_lock,
+    input  logic [     NSLOT-1:0] slot_lock,
+    output logic                  locked,
+    output logic                  bad_entry,
+    output logic                  wait_state,
+    output logic [APB_DATA_W-1:0] rdata,
+
+    czf_desc_if.regs desc,
+    czf_tmap_if.regs tmap
+);
+
+  localparam int ENTRY_W = $bits(desc_entry_t);
+  localparam int DESC_WORDS = NLAYOUT * NFIELD / 2;
+  localparam int DESC_ADDR_W = $clog2(DESC_WORDS);
+  localparam int TMAP_ENTRY_W = $bits(tmap_entry_t);
+  localparam logic [ANT_W-1:0] PHI_ROW_MAX = ANT_W'(NANT - 2);
+
+  // ADDRESS FIELDS
+  logic [   LAYOUT_W-1:0] reg_layout;
+  logic                   reg_group_bits;
+  logic [   LAYOUT_W-1:0] desc_layout;
+  logic [DESC_ADDR_W-1:0] desc_word;
+  logic [     SLOT_W-1:0] tmap_slot;
+  logic [     TONE_W-1:0] tmap_tone;
+
+  assign reg_layout     = addr[5:3];
+  assign reg_group_bits = addr[2];
+  assign desc_word      = addr[DESC_ADDR_W+1:2];
+  assign desc_layout    = desc_word[DESC_ADDR_W-1-:LAYOUT_W];
+  assign tmap_slot      = addr[15:14];
+  assign tmap_tone      = addr[TONE_W+1:2];
+
+  // ENTRY VALIDATION
+  // Reserved bits are stored as written and not checked.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic entry_valid(input desc_entry_t entry);
+    unique case (entry.kind)
+      FIELD_PHI: begin
+        return (entry.col <= entry.row) && (entry.row <= PHI_ROW_MAX) &&
+            (entry.width_m1 < 4'(PHI_MAX_WIDTH));
+      end
+      FIELD_PSI: return (entry.col < entry.row) && (entry.width_m1 < 4'(PSI_MAX_WIDTH));
+      FIELD_SKIP: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ACCESS CHECKS
+  // A table read takes wait states. Its lock is decided in the first access cycle and is not looked
+  // at again while it waits.
+  logic read_pending;
+  logic read_issued;
+  logic read_done;
+  logic read_busy;
+  logic table_read;
+  logic read_start;
+
+  assign read_busy = read_pending || read_issued || read_done;
+
+  always_comb begin
+    locked = 1'b0;
+    if (!read_busy) begin
+      if (sel_tmap) locked = slot_lock[tmap_slot];
+      if (sel_desc && write) locked = layout_lock[desc_layout];
+      if (sel_layout && write) locked = layout_lock[reg_layout];
+    end
+  end
+
+  assign bad_entry = sel_desc && write && !locked && !(entry_valid(
+      desc_entry_t'(wdata[ENTRY_W-1:0])
+  ) && entry_valid(
+      desc_entry_t'(wdata[2*ENTRY_W-1:ENTRY_W])
+  ));
+
+  assign table_read = (sel_desc || sel_tmap) && !write && !locked;
+  assign read_start = table_read && !read_busy;
+  assign wait_state = table_read && !read_done;
+
+  // LAYOUT REGISTERS
+  layout_cfg_t [NLAYOUT-1:0] layout_cfg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      layout_cfg <= '0;
+    end else if (sel_layout && write && !locked) begin
+      if (reg_group_bits) begin
+        layout_cfg[reg_layout].group_bits <= wdata[10:0];
+      end else begin
+        layout_cfg[reg_layout].num_fields  <= wdata[FIELD_W:0];
+        layout_cfg[reg_layout].header_bits <= wdata[26:16];
+      end
+    end
+  end
+
+  assign desc.layout_cfg = layout_cfg;
+
+  // DESCRIPTOR TABLE
+  // czf_unpack owns the read port whenever it asks, because its latency is fixed. An APB read
+  // waits for a cycle without a request.
+  logic                   desc_issue;
+  logic                   desc_read;
+  logic [DESC_ADDR_W-1:0] desc_raddr;
+  logic [ APB_DATA_W-1:0] desc_rdata;
+  logic                   desc_write;
+  logic [DESC_ADDR_W-1:0] desc_waddr;
+  logic [ APB_DATA_W-1:0] desc_wdata;
+
+  assign desc_issue = ((read_start && sel_desc) || read_pending) && !desc.rd_en;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_read  <= 1'b0;
+      desc_write <= 1'b0;
+    end else begin
+      desc_read  <= desc.rd_en || desc_issue;
+      desc_write <= sel_desc && write && !locked && !bad_entry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    desc_raddr <= desc.rd_en ? {desc.rd_layout, desc.rd_pair} : desc_word;
+    desc_waddr <= desc_word;
+    desc_wdata <= wdata;
+  end
+
+  czf_ram_1r1w #(
+      .DEPTH(DESC_WORDS),
+      .WIDTH(APB_DATA_W)
+  ) u_desc_ram (
+      .clk  (clk),
+      .re   (desc_read),
+      .raddr(desc_raddr),
+      .rdata(desc_rdata),
+      .we   (desc_write),
+      .waddr(desc_waddr),
+      .wdata(desc_wdata)
+  );
+
+  // The request register and the RAM make the two cycles of the read latency.
+  if (desc.DESC_LAT != 2) begin : g_desc_latency
+    $error("descriptor read path is built for a latency of 2");
+  end
+
+  assign desc.rd_data[0] = desc_rdata[ENTRY_W-1:0];
+  assign desc.rd_data[1] = desc_rdata[2*ENTRY_W-1:ENTRY_W];
+
+  // TONE-MAP SLOTS
+  // APB takes a slot port only when the slot is unlocked, and an unlocked slot is never read for a
+  // tone that is used, so the APB request wins the port without harm.
+  logic                                tmap_apb;
+  logic [ NSLOT-1:0]                   slot_en;
+  logic [ NSLOT-1:0]                   slot_we;
+  logic [ NSLOT-1:0][      TONE_W-1:0] slot_addr;
+  logic [ NSLOT-1:0][TMAP_ENTRY_W-1:0] slot_wdata;
+  logic [ NSLOT-1:0][TMAP_ENTRY_W-1:0] slot_rdata;
+  logic [SLOT_W-1:0]                   seq_slot_request;
+  logic [SLOT_W-1:0]                   seq_slot_data;
+
+  assign tmap_apb = sel_tmap && !locked && (write || read_start);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_en <= '0;
+      slot_we <= '0;
+    end else begin
+      for (int s = 0; s < NSLOT; s++) begin
+        if (tmap_apb && (tmap_slot == SLOT_W'(s))) begin
+          slot_en[s] <= 1'b1;
+          slot_we[s] <= write;
+        end else begin
+          slot_en[s] <= tmap.rd_en && (tmap.rd_slot == SLOT_W'(s));
+          slot_we[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NSLOT; s++) begin
+      if (tmap_apb && (tmap_slot == SLOT_W'(s))) slot_addr[s] <= tmap_tone;
+      else slot_addr[s] <= tmap.rd_tone;
+      slot_wdata[s] <= wdata[TMAP_ENTRY_W-1:0];
+    end
+    seq_slot_request <= tmap.rd_slot;
+    seq_slot_data    <= seq_slot_request;
+  end
+
+  for (genvar s = 0; s < NSLOT; s++) begin : g_slot
+    czf_ram_1p #(
+        .DEPTH(NTONE),
+        .WIDTH(TMAP_ENTRY_W)
+    ) u_tmap_ram (
+        .clk  (clk),
+        .en   (slot_en[s]),
+        .we   (slot_we[s]),
+        .addr (slot_addr[s]),
+        .wdata(slot_wdata[s]),
+        .rdata(slot_rdata[s])
+    );
+  end
+
+  if (tmap.TMAP_LAT != 2) begin : g_tmap_latency
+    $error("tone-map read path is built for a latency of 2");
+  end
+
+  assign tmap.rd_data = tmap_entry_t'(slot_rdata[seq_slot_data]);
+
+  // APB TABLE READS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_pending <= 1'b0;
+      read_issued  <= 1'b0;
+      read_done    <= 1'b0;
+    end else begin
+      read_pending <= ((read_start && sel_desc) || read_pending) && !desc_issue;
+      read_issued  <= desc_issue || (read_start && sel_tmap);
+      read_done    <= read_issued;
+    end
+  end
+
+  always_comb begin
+    rdata = '0;
+    if (sel_layout) begin
+      if (reg_group_bits) begin
+        rdata[10:0] = layout_cfg[reg_layout].group_bits;
+      end else begin
+        rdata[FIELD_W:0] = layout_cfg[reg_layout].num_fields;
+        rdata[26:16]     = layout_cfg[reg_layout].header_bits;
+      end
+    end else if (sel_desc) begin
+      rdata = desc_rdata;
+    end else if (sel_tmap) begin
+      rdata[TMAP_ENTRY_W-1:0] = slot_rdata[tmap_slot];
+    end
+  end
+
+endmodule

@@ -1,0 +1,107 @@
+// Job queue head, commands and job results between czf_regs and czf_jobctl.
+interface czf_jobq_if;
+  import czf_pkg::*;
+
+  localparam int COUNT_W = 32;  // result counters and cycle stamps
+  localparam int SINGULAR_W = NGROUPS_W;
+
+  // Queue head
+  logic                         head_valid;
+  logic                         head_flushed;  // marked by CTRL.FLUSH while queued
+  job_t                         head;
+  logic        [   COUNT_W-1:0] head_stamp;  // cycle of the doorbell access
+  logic                         pop;
+
+  // Shared time base and limits
+  logic        [   COUNT_W-1:0] cycle;  // free-running cycle count
+  logic        [          31:0] csi_max_age;
+
+  // Commands
+  logic                         abort_job;  // high in the CTRL.ABORT write cycle
+
+  // Result push
+  logic                         result_space;  // result FIFO has a free entry this cycle
+  logic                         result_push;
+  logic        [           7:0] result_id;
+  job_status_e                  result_status;
+  logic                         result_bank;
+  logic                         result_overflow;
+  logic        [SINGULAR_W-1:0] result_singular;
+  logic        [   COUNT_W-1:0] result_weight_sat;
+  logic        [   COUNT_W-1:0] result_cycles_doorbell;
+  logic        [   COUNT_W-1:0] result_cycles_dispatch;
+  logic        [   COUNT_W-1:0] result_slot_delay;
+
+  // Engine status
+  logic                         busy;
+  logic                         reads_owed;
+  logic        [   NLAYOUT-1:0] run_layouts;  // layouts named by the job in the engine
+  logic        [     NSLOT-1:0] run_slots;  // tone-map slot named by the job in the engine
+
+  // Events, one-cycle pulses
+  logic                         slot_skipped;
+  logic                         weight_saturated;
+  logic                         group_singular;
+  logic                         axi_error;
+
+  modport regs(
+      output head_valid,
+      output head_flushed,
+      output head,
+      output head_stamp,
+      input pop,
+      output cycle,
+      output csi_max_age,
+      output abort_job,
+      output result_space,
+      input result_push,
+      input result_id,
+      input result_status,
+      input result_bank,
+      input result_overflow,
+      input result_singular,
+      input result_weight_sat,
+      input result_cycles_doorbell,
+      input result_cycles_dispatch,
+      input result_slot_delay,
+      input busy,
+      input reads_owed,
+      input run_layouts,
+      input run_slots,
+      input slot_skipped,
+      input weight_saturated,
+      input group_singular,
+      input axi_error
+  );
+
+  modport jobctl(
+      input head_valid,
+      input head_flushed,
+      input head,
+      input head_stamp,
+      output pop,
+      input cycle,
+      input csi_max_age,
+      input abort_job,
+      input result_space,
+      output result_push,
+      output result_id,
+      output result_status,
+      output result_bank,
+      output result_overflow,
+      output result_singular,
+      output result_weight_sat,
+      output result_cycles_doorbell,
+      output result_cycles_dispatch,
+      output result_slot_delay,
+      output busy,
+      output reads_owed,
+      output run_layouts,
+      output run_slots,
+      output slot_skipped,
+      output weight_saturated,
+      output group_singular,
+      output axi_error
+  );
+
+endinterface
