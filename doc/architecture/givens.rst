@@ -1,0 +1,211 @@
+czf_givens
+==========
+
+czf_givens rebuilds the ``Nt x Nc`` matrix V of every user and group from its ψ and φ angles, in
+the operation order of the specification (section "Reconstruction of V"), and sends the columns to
+czf_gram on czf_vcol_if. It is a linear systolic array of four stages, one for each angle column
+``i`` (0 to 3), with a column of V as the unit of work. A new column enters the array every eight
+cycles, so the K columns of a group take exactly ``P = 8K`` cycles in every mode.
+
+Array
+-----
+
+Stage ``i`` holds row ``i`` of the column in a register and sees the other rows stream past, row
+``Nt-1`` first. For each incoming row ``l`` it applies ψ\ :sub:`l,i` to the held row and row
+``l``, then φ\ :sub:`l,i` to row ``l``, and passes row ``l`` down to stage ``i-1``. After the
+last incoming row it applies φ\ :sub:`i,i` to its own row and passes that down too. Stage ``i-1``
+therefore receives rows ``Nt-1`` down to ``i`` in the order in which it needs them, and stage 0
+delivers the finished rows ``Nt-1`` down to 0.
+
+Each row sees the same float operations in the same order as in the specification. A φ on row
+``l`` is applied right after ψ\ :sub:`l,i` instead of after the last ψ of step ``i``, which
+changes nothing, because no other operation of step ``i`` touches row ``l`` in between. The phase
+multiply of a row value ``(re, im)`` has the operation order of a rotation of that pair, so every
+stage is built from one kind of datapath, the rotor ``(c·x - s·y, s·x + c·y)`` of four multiplies
+and two adds:
+
+* two rotors for ψ, on the real parts and on the imaginary parts of the two rows;
+* one rotor for φ, on the real and imaginary part of the outgoing row.
+
+A stage at or above ``min(Nc, Nt-1)``, and an angle that does not exist (ψ with ``l = i``, φ with
+``l = Nt-1``), uses angle index 0. Its cosine is exactly 1 and its sine +0, so the rows pass
+through unchanged and bit-exact, and no stage needs a bypass path. Rows 4 to 7 of the starting
+identity are zero, so stage 3 takes +0 as its incoming row.
+
+Schedule
+--------
+
+A column runs ops ``n = 0, 1, ..., 7`` in each stage, with row ``l = Nt-1-n``. Op ``n`` of the
+column launched ``j`` frames ago runs at cycle ``8j + 7n`` of the stage. Because 7 and 8 are
+coprime, no two ops of different columns meet in a cycle, and the stage does exactly one op a
+cycle when columns are launched back to back. Op ``n`` of a stage depends on op ``n-1`` of the
+same stage through the held row (a rotor and two registers, 7 cycles) and on op ``n`` of the stage
+above through the streamed row (two rotors, 10 cycles), so stage ``i-1`` runs the schedule of
+stage ``i`` delayed by 10 cycles and no buffer sits between stages. Ops ``n > Nt-1-i`` are empty.
+
+The held row is not addressed at all. It leaves the ψ rotors five cycles after the op and comes
+back through two registers exactly at the column's next op, seven cycles later. Op 0 takes the
+starting identity value instead (1 where ``i`` is the column index within the user, else 0).
+
+Each op travels as a token four cycles ahead of its data, so the stage can read the angle pair
+and look up sine and cosine in time. The token carries the column (valid, op index, Nt, number of
+angle stages, column index, angle set, launch number) and is passed from stage to stage with the
+same 10-cycle delay as the rows.
+
+.. list-table:: Stage pipeline, op in cycle t
+   :header-rows: 1
+   :widths: 14 86
+
+   * - cycle
+     - work
+   * - t - 4
+     - token decode, angle bank read
+   * - t - 3
+     - ψ and φ index of row ``l`` selected from the bank word
+   * - t - 2, t - 1
+     - ψ sine and cosine from the quarter-wave table and the quadrant
+   * - t
+     - held row (or identity value) and incoming row into the ψ rotors
+   * - t + 5
+     - ψ results; held row into its two loop registers; outgoing row into the φ rotor
+   * - t + 3, t + 4
+     - φ sine and cosine (the φ index waits five cycles)
+   * - t + 10
+     - outgoing row at the next stage, or at the collector after stage 0
+
+Angle store
+-----------
+
+Angle beats of one user land in a flop store of 44 angle indices addressed by (type, row, col),
+laid out as four words, one for each angle column ``i``: φ\ :sub:`k,i` for ``k = i..6``, then
+ψ\ :sub:`l,i` for ``l = i+1..7``. On the user's ``user_last`` beat the four words are written,
+in the next cycle, into the angle banks of the four stages at the user's angle set, so a new user
+can start in the cycle after. Angle sets are handed out in turn from a ring of 32, and the sets of
+a group are consecutive, so a column finds its user's set as the group's first set plus the user
+number. Angles with a column index of 4 or more have no place in the store and are dropped.
+Entries that the descriptor never names keep older values, which the specification allows.
+
+Group window and launch
+-----------------------
+
+The dispatch check guarantees that all beats of a group arrive within ``P`` cycles of its first
+beat. We launch the group exactly ``P + 1`` cycles after its first beat, whatever the layouts, so
+the columns keep a fixed distance from the group token. A launch on the last beat would move with
+the number of fields and users, and the job time of the specification would then depend on the
+layouts. Column ``k`` of the group is launched ``8k`` cycles later, streams in user order.
+
+Column collector
+----------------
+
+Stage 0 delivers the rows of a column over about 50 cycles, interleaved with other columns. Each
+row is written into one of eight row RAMs (row ``l`` into RAM ``l``) at the column's slot, and the
+column is read out whole one cycle after its op 7 slot has passed, which is the same time for
+every Nt. Rows at and above Nt are sent as zero. The column's tags (group, first and last group
+flags, user, stream, first and last column flags) are written into a tag RAM at launch and read
+with the rows.
+
+Latency and rate
+----------------
+
+Cycle numbers count from the cycle of the group's first angle beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - event
+     - cycle
+     - derivation
+   * - launch of stream ``k``
+     - ``P + 1 + 8k``
+     - end of the group window, then one frame a column
+   * - stream ``k`` on czf_vcol_if
+     - ``P + 98 + 8k``
+     - 5 (token, lookahead) + 3 x 10 (stages 3 to 1) + 7 x 7 (op 7 in stage 0) + 10 (rotors) + 3
+       (collector read and output register) = 97 after launch
+   * - last stream (``k = K-1``)
+     - ``2P + 90``
+     - ``P + 98 + 8(K-1)``
+
+From the group's last angle beat, which unpack sends somewhere in the window, stream 0 follows
+after at least 99 cycles and at most ``P + 98``.
+
+The array takes one column every eight cycles, so a group of K streams takes P cycles and the next
+group can start in the same cycle. A stage does one op a cycle with ψ and φ in it, that is two
+angles a cycle for one column. The densest modes need:
+
+* eight users with one stream at Nt = 8 (K = 8), or one such user alone (K = 1): 14 angles of a
+  user in 8 cycles, 1.75 angles a cycle, all in stage 0, which is busy 8 cycles of 8;
+* users with four streams at Nt = 8: 44 angles applied to each of 4 columns in 32 cycles, 5.5
+  column-angles a cycle against 8 for the four stages.
+
+Buffer sizing
+-------------
+
+Buffers are sized by ``Q = (t2 - t1 + τ) / α`` from "System-on-Chip Architectures, 11 Systolic
+arrays", section 11.3.5 (Queues), with ``α`` the period at which the buffer takes new entries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - buffer
+     - size
+     - Q
+   * - angle banks
+     - 32 sets, 4 RAMs of 140, 120, 100 and 80 bits
+     - a set is written no earlier than ``t1 = 1`` and read last by stage 0 for the last column at
+       ``t2 = 2P + 73``, ``τ = 1``, ``α = P``: ``Q = 2 + 73/P`` groups, at most 4 groups of 8
+       users (K = 8), 4 of 7, 4 of 6, 4 of 5, 5 of 4, 6 of 3, 7 of 2 and 12 of 1, so 32 sets
+   * - collector
+     - 8 slots of 8 rows of 50 bits
+     - row 7 is written at ``t1 = 40`` after the column's first op in stage 3 and the column is
+       read at ``t2 = 90``, ``τ = 1``, ``α = 8``: ``Q = 51/8``, so 7 slots, rounded to 8
+   * - column tags
+     - 16 slots of 20 bits
+     - written at launch, read 95 cycles later, ``α = 8``: ``Q = 96/8 = 12``, rounded to 16
+   * - angle store
+     - one user, 44 x 10 bits
+     - emptied into the banks in the cycle after the user's last beat
+
+Overflow
+--------
+
+Every rotor reports the overflow of its multiplies and adds with its result. The flags of ops that
+hold a column are ORed into ``cfg.givens_overflow``, which is cleared at ``cfg.start`` and held
+until the next start.
+
+Flush and reset
+---------------
+
+``cfg.flush`` and reset clear the group window, the launch, the op tokens in every stage, the
+collector's write and read stages and ``vcol.valid``. Nothing else needs to be cleared: every
+write into a RAM and every output is qualified by a token. The angle-set ring restarts at 0 on
+``cfg.start`` and ``cfg.flush``.
+
+Checker
+-------
+
+czf_givens_check is bound into the unit and asserts:
+
+* angle lanes are valid only inside a beat, every beat names a user of the job, users come in
+  order, and every group starts with user 0;
+* groups end at least P cycles apart, every group is complete at the end of its window, no group
+  starts inside the previous window, and no launch starts while the previous one is running;
+* no more than 32 users' angle sets are live (taken at the user's last beat, given back for the
+  whole group when its last column leaves);
+* stream 0 leaves exactly 97 cycles after its launch and never without one, stream ``k + 1`` of
+  the same group follows stream ``k`` exactly 8 cycles later, first and last flags match stream 0
+  and K-1, and rows at and above Nt are zero;
+* the overflow flag is clear after ``cfg.start``.
+
+Verification
+------------
+
+The unit testbench (dv/unit/givens) drives czf_jobcfg_if and czf_angle_if and compares every
+entry of every column with V from the reference model, together with the tags and the exact
+cycle of each column. Jobs are built from the model's cases with one Nt each and up to eight
+users of mixed Nc, with beats packed two or one a beat, idle cycles, separate ``user_last`` beats
+and skipped group slots. It also runs eight users of one stream at Nt = 8, two users of four
+streams, one user of one stream (K = 1), and a job flushed while a group is in the array, after
+which the next jobs must be exact.

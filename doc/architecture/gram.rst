@@ -1,0 +1,157 @@
+czf_gram
+========
+
+czf_gram turns the columns of V that czf_givens sends into the rows of H, forms the upper triangle
+of ``G = HH^H + λI`` for each group as the specification's section "Weights", step 1, says, and
+keeps H for czf_wprod. Row ``k`` of H is the conjugate of stream ``k``'s column, streams in user
+order, with antennas at and above Nt set to zero. G takes one dot product of length 8 a cycle on
+czf_cdot8 (eight complex MACs), ``K(K+1)/2`` entries a group, sent on czf_gmat_if in row-major
+order of the upper triangle.
+
+Column input
+------------
+
+czf_vcol_if carries one column a beat with its group, user and stream tags and first and last
+flags. Columns of a group come in stream order, and two beats are always at least eight cycles
+apart (czf_givens sends one column every eight cycles). Each column is conjugated, masked to Nt
+antennas and registered, then written in the same cycle into the H skew buffer and into a small
+RAM of the current group's rows.
+
+.. list-table:: czf_vcol_if
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - signal
+     - width
+     - meaning
+   * - ``valid``
+     - 1
+     - one column in this cycle
+   * - ``grp``, ``grp_first``, ``grp_last``
+     - 10, 1, 1
+     - group, and the job's first and last group
+   * - ``user``
+     - 3
+     - user whose V the column belongs to
+   * - ``stream``
+     - 3
+     - stream index ``k``, the row of H
+   * - ``first``, ``last``
+     - 1, 1
+     - stream 0 and stream ``K-1`` of the group
+   * - ``data``
+     - 8 x 50
+     - rows of the column for active antennas 0 to Nt-1, zero above, real part in the low half
+
+Entries
+-------
+
+When the group's last column is in, the entries are issued one a cycle in row-major order. Each
+issue reads row ``c`` from the current-group RAM. On a diagonal entry the same read also loads row
+``r`` into a register, which serves the rest of row ``r`` of G, so one read a cycle is enough. The
+dot product is ``H[r] · conj(H[c])`` with ``conj_b`` set on czf_cdot8, and λ is then added to the
+real part by one adder. Off the diagonal the adder adds +0, which returns the dot product
+unchanged, so every entry has the same path.
+
+The next group's row ``c`` can only arrive eight cycles after its stream ``c-1``, which is after
+the last read of the current group's row ``c`` in every K, so the current-group RAM needs only
+eight rows.
+
+Output delay ring
+-----------------
+
+Entries leave through a 64-entry ring that is written every cycle and read a fixed distance
+behind, ``37 - K(K+1)/2`` cycles (36 at K = 1, 1 at K = 8). This puts the last entry of every
+group at the same distance from the last column, whatever K is, so the job time stays linear in
+P. After a reset or a flush the ring output is held off for 64 cycles, until every entry has been
+rewritten.
+
+.. list-table:: Pipeline, last column in cycle t, entry e of E = K(K+1)/2
+   :header-rows: 1
+   :widths: 22 78
+
+   * - cycle
+     - work
+   * - t + 1
+     - conjugated row written to the skew buffer and the current-group RAM
+   * - t + 2 + e
+     - row ``c`` read, row ``r`` register loaded on the diagonal
+   * - t + 4 + e
+     - operands into czf_cdot8
+   * - t + 18 + e
+     - dot product into the λ adder
+   * - t + 21 + e
+     - entry written into the ring
+   * - t + 60 - E + e
+     - entry on czf_gmat_if
+
+Latency and rate
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - span
+     - cycles
+     - derivation
+   * - last column to last G entry
+     - 59
+     - 21 to the ring + (E - 1) + (37 - E) in the ring + 2 (read and output register)
+   * - last column to first G entry
+     - ``60 - K(K+1)/2``
+     - the entries of a group leave on consecutive cycles
+   * - group's first angle beat to last G entry
+     - ``2P + 149``
+     - ``2P + 90`` in czf_givens, then 59
+
+A group needs ``K(K+1)/2`` cycles of the dot product (36 at K = 8), never more than its period
+``P = 8K``, so the unit keeps up with one group every P cycles in every mode.
+
+H skew buffer
+-------------
+
+H stays in a 1R1W RAM of 16 group slots of eight 400-bit rows (128 x 400 bits). Slot
+``grp mod 16`` row ``k`` holds row ``k`` of the group. czf_wprod reads a row by group and row on
+czf_hrow_if and gets it ``HROW_LAT = 2`` cycles later (RAM read and output register). Rows at and
+above Nt antennas read as zero.
+
+A group's H must stay readable from its last G entry until 8 group periods later. Following
+"System-on-Chip Architectures, 11 Systolic arrays", section 11.3.5 (Queues), the slot count is
+``Q = (t2 - t1 + τ) / α`` with ``t1`` the write of the group's first row, 8(K-1) - 1 cycles
+before the last column, ``t2`` the last G entry plus 8P, ``τ = HROW_LAT = 2`` and ``α = P``:
+
+``Q = (8(K-1) - 1 + 59 + 8P + 2) / P = (9P + 52) / P``
+
+That is 10 slots at K = 8 and 16 at K = 1 (15.5), so 16 slots cover every mode. In time, a
+group's rows stay for ``15P - 50`` cycles after its last G entry when groups come back to back,
+which is 910 cycles at K = 8 and 70 at K = 1, against 8P = 512 and 64.
+
+Overflow
+--------
+
+The overflow of czf_cdot8 and of the λ adder, for valid entries only, sets ``cfg.gram_overflow``,
+which is cleared at ``cfg.start``.
+
+Checker
+-------
+
+czf_gram_check is bound into the unit and asserts:
+
+* columns come at least eight cycles apart, in stream order from 0, with the last flag on stream
+  ``K-1``, and a group's rows are complete only when the previous group has finished issuing;
+* entries leave in row-major order of the upper triangle on consecutive cycles of one group, with
+  the last flag on ``(K-1, K-1)``;
+* the last entry leaves exactly 59 cycles after the group's last column, and never without one;
+* every czf_hrow_if read names a group whose rows are still in their slot (the checker keeps the
+  group written into each slot), and a row below K;
+* the overflow flag is clear after ``cfg.start``.
+
+Verification
+------------
+
+czf_gram has no unit testbench of its own. It is covered by the top-level tests. During design a
+scratch bench drove czf_givens and czf_gram together from the reference model (60 jobs of random
+Nt from 1 to 8, mixed users, λ zero or a power of two, up to 23 groups back to back) and compared
+every G entry with the model, the cycle of every last entry, and every H row read 8P after the
+group's last entry.

@@ -1,0 +1,253 @@
+// One stage of the V reconstruction array, the rotations and phases of angle column STAGE.
+module czf_givens_pe
+  import czf_pkg::*;
+  import czf_fp_pkg::*;
+  import czf_givens_pkg::*;
+#(
+    parameter  int STAGE = 0,
+    localparam int WIDTH = bank_width(STAGE)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    // Angle bank writes, one user's angles of this column a write
+    input logic                   bank_we,
+    input logic [ANGLE_SET_W-1:0] bank_waddr,
+    input logic [      WIDTH-1:0] bank_wdata,
+
+    input  op_token_t token_in,   // LOOKAHEAD cycles ahead of the op
+    output op_token_t token_out,  // the same op, LOOKAHEAD cycles ahead of the next stage
+    input  cfp_t      row_in,     // row l from the stage above, in the op cycle
+    output cfp_t      row_out,    // row l leaving this stage, STAGE_LAT after the op
+    output logic      overflow
+);
+
+  localparam int ANGLES = bank_angles(STAGE);
+  localparam int SELECT_W = $clog2(ANGLES + 1);
+  localparam int SUM_W = COUNT8_W + 1;
+  localparam int ACTIVE_DEPTH = LOOKAHEAD + STAGE_LAT;
+  localparam int PSI_DONE = LOOKAHEAD - 1 + ROTOR_LAT;  // active_pipe tap of the psi results
+  localparam int PHI_DONE = LOOKAHEAD - 1 + STAGE_LAT;  // active_pipe tap of the phi results
+
+  // DECODE
+  // A column runs ops n = 0..Nt-1-STAGE here: rotations with incoming rows, then its own row.
+  logic [SUM_W-1:0] step_end;
+  logic             rotate;
+  logic             own;
+  logic             active;
+  logic             use_angles;
+  logic [ANT_W-1:0] row_l;
+  logic             psi_present;
+  logic             phi_present;
+
+  assign step_end = SUM_W'(token_in.step) + SUM_W'(STAGE + 1);
+  assign rotate = token_in.valid && step_end < SUM_W'(token_in.nt);
+  assign own = token_in.valid && step_end == SUM_W'(token_in.nt);
+  assign active = rotate || own;
+  assign use_angles = STAGE_W'(STAGE) < token_in.stages;
+  assign row_l = ANT_W'(token_in.nt - COUNT8_W'(1) - COUNT8_W'(token_in.step));
+  assign psi_present = rotate && use_angles;
+  assign phi_present = use_angles && ((rotate && token_in.step != '0) || own);
+
+  // ANGLE BANK
+  logic [WIDTH-1:0] bank_rdata;
+
+  czf_ram_1r1w #(
+      .DEPTH(ANGLE_SETS),
+      .WIDTH(WIDTH)
+  ) u_bank (
+      .clk  (clk),
+      .re   (active && use_angles),
+      .raddr(token_in.angle_set),
+      .rdata(bank_rdata),
+      .we   (bank_we),
+      .waddr(bank_waddr),
+      .wdata(bank_wdata)
+  );
+
+  logic [ANT_W-1:0] read_row;
+  logic             read_psi;
+  logic             read_phi;
+  logic             read_first;
+  logic             read_own;
+  logic             read_one;
+
+  always_ff @(posedge clk) begin
+    read_row   <= row_l;
+    read_psi   <= psi_present;
+    read_phi   <= phi_present;
+    read_first <= token_in.step == '0;
+    read_own   <= own;
+    read_one   <= token_in.column == COLUMN_W'(STAGE);
+  end
+
+  // ANGLE SELECT
+  // Index 0 is cos 1, sin 0, so an absent angle passes its rows through unchanged and exact.
+  logic [     SELECT_W-1:0] phi_select;
+  logic [     SELECT_W-1:0] psi_select;
+  logic [ANGLE_INDEX_W-1:0] psi_index;
+  logic [ANGLE_INDEX_W-1:0] phi_index;
+
+  assign phi_select = SELECT_W'(read_row) - SELECT_W'(STAGE);
+  assign psi_select = phi_select - SELECT_W'(1);
+
+  always_ff @(posedge clk) begin
+    psi_index <= '0;
+    phi_index <= '0;
+    for (int j = 0; j < ANGLES; j++) begin
+      if (read_phi && phi_select == SELECT_W'(j)) begin
+        phi_index <= bank_rdata[j*ANGLE_INDEX_W+:ANGLE_INDEX_W];
+      end
+      if (read_psi && psi_select == SELECT_W'(j)) begin
+        psi_index <= bank_rdata[(ANGLES+j)*ANGLE_INDEX_W+:ANGLE_INDEX_W];
+      end
+    end
+  end
+
+  logic select_first;
+  logic select_own;
+  logic select_one;
+
+  always_ff @(posedge clk) begin
+    select_first <= read_first;
+    select_own   <= read_own;
+    select_one   <= read_one;
+  end
+
+  // SINES AND COSINES
+  fp_t                      psi_cos;
+  fp_t                      psi_sin;
+  fp_t                      phi_cos;
+  fp_t                      phi_sin;
+  logic [ANGLE_INDEX_W-1:0] phi_index_late;
+
+  czf_givens_sincos u_psi_sincos (
+      .clk   (clk),
+      .index (psi_index),
+      .cosine(psi_cos),
+      .sine  (psi_sin)
+  );
+
+  czf_arith_delay #(
+      .WIDTH(ANGLE_INDEX_W),
+      .DEPTH(ROTOR_LAT)
+  ) u_phi_index (
+      .clk(clk),
+      .d  (phi_index),
+      .q  (phi_index_late)
+  );
+
+  czf_givens_sincos u_phi_sincos (
+      .clk   (clk),
+      .index (phi_index_late),
+      .cosine(phi_cos),
+      .sine  (phi_sin)
+  );
+
+  logic [2:0] op_flags;
+  logic       op_first;
+  logic       op_own;
+  logic       op_one;
+
+  czf_arith_delay #(
+      .WIDTH(3),
+      .DEPTH(SINCOS_LAT)
+  ) u_op_flags (
+      .clk(clk),
+      .d  ({select_first, select_own, select_one}),
+      .q  (op_flags)
+  );
+
+  assign {op_first, op_own, op_one} = op_flags;
+
+  // PSI ROTATION
+  // The held row i comes back through two registers, so an op of one column every
+  // STEP_SPACING cycles sees the row that its previous op left.
+  cfp_t held_loop;
+  cfp_t held;
+  cfp_t incoming;
+  cfp_t held_next;
+  cfp_t rotated;
+  cfp_t held_delay;
+  logic re_overflow;
+  logic im_overflow;
+
+  assign held = op_first ? (op_one ? '{im: FP_ZERO, re: FP_ONE} : '0) : held_loop;
+  assign incoming = op_own ? held : row_in;
+
+  czf_givens_rotor u_psi_re (
+      .clk     (clk),
+      .x       (held.re),
+      .y       (incoming.re),
+      .cosine  (psi_cos),
+      .sine    (psi_sin),
+      .x_out   (held_next.re),
+      .y_out   (rotated.re),
+      .overflow(re_overflow)
+  );
+
+  czf_givens_rotor u_psi_im (
+      .clk     (clk),
+      .x       (held.im),
+      .y       (incoming.im),
+      .cosine  (psi_cos),
+      .sine    (psi_sin),
+      .x_out   (held_next.im),
+      .y_out   (rotated.im),
+      .overflow(im_overflow)
+  );
+
+  always_ff @(posedge clk) begin
+    held_delay <= held_next;
+    held_loop  <= held_delay;
+  end
+
+  // PHI PHASE
+  // A phase on (re, im) has the same operation order as a rotation of the pair.
+  logic phase_overflow;
+
+  czf_givens_rotor u_phi (
+      .clk     (clk),
+      .x       (rotated.re),
+      .y       (rotated.im),
+      .cosine  (phi_cos),
+      .sine    (phi_sin),
+      .x_out   (row_out.re),
+      .y_out   (row_out.im),
+      .overflow(phase_overflow)
+  );
+
+  // CONTROL PIPELINE
+  logic      [ACTIVE_DEPTH-1:0] active_pipe;
+  logic      [   STAGE_LAT-1:0] token_valid_pipe;
+  op_token_t                    token_late;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      active_pipe      <= '0;
+      token_valid_pipe <= '0;
+      overflow         <= 1'b0;
+    end else begin
+      active_pipe <= {active_pipe[ACTIVE_DEPTH-2:0], active};
+      token_valid_pipe <= {token_valid_pipe[STAGE_LAT-2:0], token_in.valid};
+      overflow         <= (active_pipe[PSI_DONE] && (re_overflow || im_overflow))
+                       || (active_pipe[PHI_DONE] && phase_overflow);
+    end
+  end
+
+  czf_arith_delay #(
+      .WIDTH($bits(op_token_t)),
+      .DEPTH(STAGE_LAT)
+  ) u_token (
+      .clk(clk),
+      .d  (token_in),
+      .q  (token_late)
+  );
+
+  always_comb begin
+    token_out       = token_late;
+    token_out.valid = token_valid_pipe[STAGE_LAT-1];
+  end
+
+endmodule

@@ -1,0 +1,39 @@
+// Columns of each user's V, one a beat, from czf_givens to czf_gram.
+interface czf_vcol_if;
+  import czf_pkg::*;
+
+  logic                valid;
+  logic [ GROUP_W-1:0] grp;
+  logic                grp_first;  // job's first group
+  logic                grp_last;  // job's last group
+  logic [  USER_W-1:0] user;
+  logic [STREAM_W-1:0] stream;  // row of H, users in order
+  logic                first;  // stream 0 of this group
+  logic                last;  // stream K-1 of this group
+  cfp_t [    NANT-1:0] data;  // active antennas 0..Nt-1, zero above
+
+  modport givens(
+      output valid,
+      output grp,
+      output grp_first,
+      output grp_last,
+      output user,
+      output stream,
+      output first,
+      output last,
+      output data
+  );
+
+  modport gram(
+      input valid,
+      input grp,
+      input grp_first,
+      input grp_last,
+      input user,
+      input stream,
+      input first,
+      input last,
+      input data
+  );
+
+endinterface
