@@ -537,8 +537,10 @@ At 8 antennas, eight users with one stream each and 1,024 groups, the job must f
 72,000 cycles.
 
 The formula holds for every AXI read latency within the contract below, provided the layouts
-satisfy ``sum over u of GROUP_BITS(u) <= 24 * P`` and ``HEADER_BITS + GROUP_BITS <= 2,048`` for
-each user. Layouts of the 802.11 compressed beamforming report meet both.
+satisfy ``sum over u of GROUP_BITS(u) <= 24 * P`` and ``HEADER_BITS + 3 * GROUP_BITS <= 2,048``
+for each user, so that every user's first three groups need at most two bursts. Layouts of the
+802.11 compressed beamforming report meet both. A layout outside these conditions still gives exact
+weights, but a slot may be skipped.
 
 AXI reads
 ~~~~~~~~~
