@@ -88,8 +88,6 @@ package czf_pkg;
   localparam int TONE_SHIFT_RESET = 11;
 
   // Input and output TUSER
-  localparam int TUSER_TONE_LSB = 0;
-  localparam int TUSER_SYMBOL_START = 12;
   localparam int TUSER_PPDU_START = 13;
 
   typedef struct packed {
@@ -166,7 +164,6 @@ package czf_pkg;
   localparam int PHI_MAX_WIDTH = 9;
   localparam int PSI_MAX_WIDTH = 7;
   localparam int ANGLE_INDEX_W = 10;  // units of 2*pi/1024
-  localparam int ANGLE_CODE_W = 9;
 
   typedef struct packed {
     logic [FIELD_W:0] num_fields;  // 1..64

@@ -228,10 +228,6 @@ module czf_rdma
     else rd.error <= error_now;
   end
 
-  always_ff @(posedge clk) begin
-    if (error_now) rd.error_resp <= r_resp;
-  end
-
   assign rd.idle = outstanding == '0 && !issue_busy;
 
   // BUFFER WRITE

@@ -115,8 +115,6 @@ module czf_seq
       .slot_ref          (tmap.slot_ref)
   );
 
-  assign bank.state         = state;
-  assign bank.active_bank   = active_bank;
   assign seqctl.bank_state  = state;
   assign seqctl.active_bank = active_bank;
   assign wread.active_bank  = active_bank;

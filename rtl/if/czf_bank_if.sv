@@ -2,17 +2,14 @@
 interface czf_bank_if;
   import czf_pkg::*;
 
-  logic                         disp_req;  // level until disp_grant
-  logic                         disp_grant;  // pulse, shadow is now WRITING
-  logic                         grant_bank;
+  logic       disp_req;  // level until disp_grant
+  logic       disp_grant;  // pulse in the cycle that moves the shadow to WRITING
+  logic       grant_bank;
 
-  logic                         job_end;  // pulse
-  logic                         job_ok;  // READY when set, EMPTY otherwise
-  logic                         job_bank;
-  bank_meta_t                   job_meta;
-
-  bank_state_e [NBANK-1:0]      state;
-  logic                         active_bank;
+  logic       job_end;  // pulse
+  logic       job_ok;  // READY when set, EMPTY otherwise
+  logic       job_bank;
+  bank_meta_t job_meta;
 
   modport jobctl(
       output disp_req,
@@ -21,9 +18,7 @@ interface czf_bank_if;
       output job_end,
       output job_ok,
       output job_bank,
-      output job_meta,
-      input state,
-      input active_bank
+      output job_meta
   );
 
   modport seq(
@@ -33,9 +28,7 @@ interface czf_bank_if;
       input job_end,
       input job_ok,
       input job_bank,
-      input job_meta,
-      output state,
-      output active_bank
+      input job_meta
   );
 
 endinterface

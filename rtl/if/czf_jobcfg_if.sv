@@ -2,7 +2,11 @@
 interface czf_jobcfg_if;
   import czf_pkg::*;
 
+  // The record goes out whole. Each unit reads its own fields, and the bookkeeping fields (tag,
+  // TSF, FFT size, grouping, map slot) are read only from the queue entry in czf_jobctl.
+  /* verilator lint_off UNUSEDSIGNAL */
   job_t               job;  // stable from start until the job's last word or flush
+  /* verilator lint_on UNUSEDSIGNAL */
   logic               start;  // pulse at dispatch, one cycle before job is read
   logic               flush;  // pulse, every unit drops its in-flight work
 
@@ -18,7 +22,7 @@ interface czf_jobcfg_if;
   // Sounding status
   logic               singular;  // pulse, one flagged group (czf_gj)
   logic               weight_sat_valid;  // pulse per written word (czf_wprod)
-  logic [7:0]         weight_sat;  // saturated I or Q values in that word
+  logic [        7:0] weight_sat;  // saturated I or Q values in that word
   // Float overflow seen in the current job, each unit's own sticky flag
   logic               givens_overflow;
   logic               gram_overflow;

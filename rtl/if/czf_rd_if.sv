@@ -2,11 +2,10 @@
 interface czf_rd_if;
   import czf_pkg::*;
 
-  logic       error;  // pulse on the first SLVERR or DECERR beat of a job
-  logic [1:0] error_resp;  // RRESP of that beat
-  logic       idle;  // no read outstanding and no beat owed
+  logic error;  // pulse on the first SLVERR or DECERR beat of a job
+  logic idle;  // no read outstanding and no beat owed
 
-  modport jobctl(input error, input error_resp, input idle);
-  modport rdma(output error, output error_resp, output idle);
+  modport jobctl(input error, input idle);
+  modport rdma(output error, output idle);
 
 endinterface
