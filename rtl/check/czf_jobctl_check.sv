@@ -2,11 +2,10 @@
 module czf_jobctl_check
   import czf_pkg::*;
 #(
-    parameter int T0 = 640,
     parameter int CHECK_LAT = 6,
     parameter int ERROR_LAT = 1,  // rd.error pulse to job_end, flush and result push
     parameter int ABORT_LAT = 3,  // abort pulse to result push
-    parameter int DONE_LAT = 1  // last word write to job_end and result push
+    parameter int DONE_LAT  = 1   // last word write to job_end and result push
 ) (
     input logic clk,
     input logic rst_n,
@@ -240,7 +239,6 @@ module czf_jobctl_check
 endmodule
 
 bind czf_jobctl czf_jobctl_check #(
-    .T0       (T0),
     .CHECK_LAT(CHECK_STEPS + 1)
 ) u_jobctl_check (
     .clk                   (clk),
