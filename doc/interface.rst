@@ -14,14 +14,16 @@ Clock and reset
 Every port is synchronous to ``clk`` (one clock, nominally 320 MHz). There is one reset domain.
 
 ``rst_n`` is synchronous and active low. It is registered once in the top level and once more in
-every unit, so the logic leaves reset two cycles after ``rst_n`` is first sampled high. We call the
-first cycle in which the internal reset is released the *first cycle out of reset*. While the
-internal reset is asserted:
+every unit, so the internal reset is asserted in cycle ``c`` exactly when ``rst_n`` was low in
+cycle ``c - 2``. If ``rst_n`` is low in cycle ``c`` and high from ``c + 1``, the internal reset is
+asserted through ``c + 2``, and ``c + 3`` is the *first cycle out of reset*. While the internal
+reset is asserted:
 
 * ``PREADY`` is low and ``PSLVERR`` is low, so no APB transfer completes;
 * ``ARVALID`` and ``RREADY`` are low;
 * no TX-vector response is given, and a TX vector presented in that time is dropped;
-* input tones are dropped and ``m_axis_tvalid`` is low.
+* input tones are dropped and ``m_axis_tvalid`` is low. A tone is lost if any cycle from its input
+  to its output falls in reset, so ``m_axis_tvalid`` stays low for ``L`` cycles after reset ends.
 
 In the first cycle out of reset every port accepts a transfer: an APB access presented then
 completes normally, a TX vector is checked, and a tone is precoded (it belongs to a PPDU whose start
@@ -546,7 +548,8 @@ AXI reads
 ~~~~~~~~~
 
 Each user's report is read from ``USER_ADDR`` (any byte address) to the last byte that its
-Ngroups groups need. The reader reads every 16-byte beat that contains such a byte, in address
+Ngroups groups need. The reader reads every 16-byte beat that contains such a byte, so
+``ARADDR`` is always a multiple of 16, in address
 order for each user, with INCR bursts of at most 16 beats that never cross a 4 KB boundary. All
 reads use ``ARID`` 0, and at most eight are outstanding. A burst is issued only when buffer space
 for all its beats is reserved, so ``RREADY`` is high whenever a read is outstanding.
