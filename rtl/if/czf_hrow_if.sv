@@ -2,12 +2,10 @@
 interface czf_hrow_if;
   import czf_pkg::*;
 
-  localparam int HROW_LAT = 2;  // rd_en to rd_data
-
-  logic                  rd_en;
-  logic [GROUP_W-1:0]    rd_grp;
-  logic [STREAM_W-1:0]   rd_row;
-  cfp_t [NANT-1:0]       rd_data;  // active antennas 0..Nt-1, zero above
+  logic                rd_en;
+  logic [ GROUP_W-1:0] rd_grp;
+  logic [STREAM_W-1:0] rd_row;
+  cfp_t [    NANT-1:0] rd_data;  // two cycles after rd_en; active antennas, zero above
 
   modport gram(input rd_en, input rd_grp, input rd_row, output rd_data);
   modport wprod(output rd_en, output rd_grp, output rd_row, input rd_data);

@@ -1,0 +1,166 @@
+czf_wprod
+=========
+
+czf_wprod turns X from czf_gj and H from czf_gram into the weight word of each group, following
+the specification's section "Weights", steps 3 to 6: ``W = H^H X``, one residual correction
+``E = I - HW - λX``, ``W <- W + WE`` (skipped when X = I), column norms, reciprocal square root,
+per-stream or Frobenius normalization with the output gain, rounding to Q1.11 and the word in
+physical-antenna rows. Three stages of eight complex MACs (czf_cdot8) and a norm and scaling stage
+each take one group per P cycles and work on consecutive groups at the same time.
+
+Stages
+------
+
+Times are in cycles after ``u``, the cycle in which row 0 of the group's X and H is written into
+the input stores. X rows arrive on czf_ginv_if at ``u - 2 + i``, and the H row with the same index
+is read from czf_gram in that cycle, so both are written together two cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - entries, order
+     - reads start
+     - result
+   * - W = H^H X
+     - ``Nt x K``, columns k outer
+     - ``u + 8``
+     - ``W[a][k]`` 16 cycles after its read
+   * - E = I - HW - λX
+     - ``K x K``, columns c outer
+     - ``u + 24 + P``
+     - ``E[k][c]`` 22 cycles after its read
+   * - W + WE
+     - ``Nt x K``, columns c outer
+     - ``u + 46 + 2P``
+     - ``W'[a][c]`` 19 cycles after its read
+   * - norms
+     - one a column
+     - as W' leaves
+     - all norms held at ``u + 80 + 3P``
+   * - scales
+     - K roots, or one for Frobenius
+     - ``u + 81 + 3P``
+     - held from ``u + 109 + 3P`` for one period
+   * - scaling and rounding
+     - ``Nt x K``
+     - ``u + 109 + 3P``
+     - word written at ``u + 112 + 4P``
+
+Each stage starts only when its inputs of the whole group are stored, and it issues at most
+``8K = P`` entries, so one start every P cycles never overlaps the previous group. The start times
+are ``A + B P``, so a slot skipped by czf_jobctl shifts a group's events and keeps its latency.
+
+* The residual computes ``T = H W`` on one czf_cdot8 and ``X[k][c] λ`` on a complex-by-real
+  multiply. X is read a second time twelve cycles after H, so the product meets T without a long
+  delay line. Then ``T + Xλ`` and ``δ - (T + Xλ)`` on two complex adders.
+* The correction adds ``W[a][c]`` to the dot product of row a of W with column c of E. For a group
+  with X = I the dot product is replaced by +0, which returns W unchanged, and none of the
+  correction's overflows count.
+* The power ``re² + im²`` of each W' entry is collected by column and summed on czf_fsum8 in the
+  cycle after the column's last entry. When all norms are in, a second czf_fsum8 either sums them
+  (Frobenius, one issue) or passes each through with seven +0 terms (per stream, K issues). Both
+  modes then take czf_frsqrt and the gain multiply and share one timing.
+* W' waits for its scale in a RAM delay line of ``44 + P`` cycles. Each part is scaled, converted
+  with ``fp_to_q11`` and placed at bits ``24(8p + c)`` of the word register, ``p`` being the
+  physical antenna of active antenna ``a``. The word is masked to the job's antennas and K columns
+  and written in the last cycle before the next group's first entry replaces a coefficient.
+
+Stores
+------
+
+Stores are eight banks of czf_ram_1r1w, one complex entry wide, used as rings of rows with a base
+that every reader and writer advances by K per group, in order. A skewed store places lane ``j``
+of the row at address ``r`` in bank ``(r + j) mod 8``, so a column of up to eight rows is one read
+with a separate address in each bank. Banks that hold rows past K are not read, to stay clear of
+the next group's writes. Depths follow ``Q = (t2 - t1 + τ) / α`` from "System-on-Chip
+Architectures", chapter 11, section 11.3.5 (Queues), with ``α = P``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - store
+     - kind, depth
+     - read by
+     - ``t2 - t1`` and rows in flight
+   * - X and H by column
+     - skewed, 32 rows each
+     - the W stage, by column
+     - ``P + 7``, at most 16 rows
+   * - X and H by row
+     - plain, 32 rows each
+     - the residual, by row
+     - ``35 + 2P``, at most 24 rows (K = 8)
+   * - W by column
+     - plain, 32 rows (one a column k)
+     - the residual
+     - ``2P``, at most 16 rows
+   * - W by row
+     - skewed, 32 rows (one a column k)
+     - the correction, row a as a column
+     - ``21 + 3P``, at most 32 rows (K = 8)
+   * - E by column
+     - plain, 32 rows (one a column c)
+     - the correction
+     - ``2P``, at most 16 rows
+   * - W' delay line
+     - 128 x 57 bits
+     - the scaling
+     - ``44 + P``, at most 108 entries
+   * - group records
+     - 32 entries
+     - the stage starts and the word write
+     - ``112 + 4P``, at most 18 groups (K = 1)
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - value
+     - derivation
+   * - first X row to word write
+     - ``114 + 4P``
+     - 2 to the stores, then the stage starts above
+   * - last G entry to word write (czf_gj and czf_wprod)
+     - ``146 + 8P``
+     - ``32 + 4P`` in czf_gj plus ``114 + 4P``
+   * - H kept by czf_gram after the last G entry
+     - ``32 + 4P + K - 1``
+     - the H rows are read once, with the X rows
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - use
+   * - czf_ginv_if
+     - K rows a group on consecutive cycles, ``identity`` for X = I; a row in a flush cycle is
+       dropped
+   * - czf_hrow_if
+     - one read a row, in the cycle the X row arrives
+   * - czf_wwrite_if
+     - one word a group, to ``cfg.job.bank`` at the group's address, ``last`` on the job's last
+       group
+   * - cfg
+     - ``weight_sat_valid`` with every word and ``weight_sat`` its saturated parts (at most 128);
+       ``wprod_overflow`` sticky, cleared by ``cfg.start``
+
+Overflow counts exactly the operations of the specification: the W products for ``a < Nt``,
+``k < K``; the residual and correction only when X is not I; the powers and norms of the used
+columns; one root and gain multiply per column (once for Frobenius); and the scaling of every used
+entry.
+
+Checker
+-------
+
+czf_wprod_check asserts that X rows are in range and consecutive, that H is read only with an X
+row, that no group record is overwritten and no stage restarts while busy, that the input, W and E
+rings never hold more than 32 rows, that every word is written exactly ``114 + 4P`` cycles after
+its group's first X row at that group's address and to the job's bank, that the saturation pulse
+comes with the word and counts at most 128, and that the overflow flag is clear after a start.

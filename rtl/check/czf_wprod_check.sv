@@ -1,0 +1,214 @@
+// Assertions on the czf_wprod handshakes, group records and stores.
+module czf_wprod_check
+  import czf_pkg::*;
+#(
+    parameter int STORE_DEPTH = 32,
+    parameter int DELAY_DEPTH = 128,
+    parameter int RECORDS     = 32,
+    parameter int WORD_WRITE  = 112,
+    parameter int X_READ_LAG  = 12
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           clear,
+    input logic                           start,
+    input logic [           COUNT8_W-1:0] k,
+    input logic [           PERIOD_W-1:0] period,
+    input logic                           bank,
+    // X rows and H reads
+    input logic                           ginv_valid,
+    input logic                           flush,
+    input logic [           STREAM_W-1:0] ginv_row,
+    input logic                           ginv_last,
+    input logic [            GROUP_W-1:0] ginv_grp,
+    input logic                           hrow_rd_en,
+    // Records and stages
+    input logic                           record_new,
+    input logic [            RECORDS-1:0] record_valid,
+    input logic [    $clog2(RECORDS)-1:0] record_write,
+    input logic                           w_start,
+    input logic                           w_busy,
+    input logic                           resid_start,
+    input logic                           resid_busy,
+    input logic                           fix_start,
+    input logic                           fix_busy,
+    input logic                           resid_done,
+    input logic                           w_first,
+    input logic                           e_first,
+    input logic                           fix_done,
+    input logic [$clog2(DELAY_DEPTH)-1:0] scale_delay,
+    // Words
+    input logic                           wwrite_valid,
+    input logic                           wwrite_bank,
+    input logic [            GROUP_W-1:0] wwrite_addr,
+    input logic                           weight_sat_valid,
+    input logic [                    7:0] weight_sat,
+    input logic                           overflow
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || clear);
+
+  // X ROWS
+  a_row_range :
+  assert property (ginv_valid && !flush |-> COUNT8_W'(ginv_row) < k);
+
+  a_rows_in_order :
+  assert property (ginv_valid && !flush && !ginv_last |=> ginv_valid && ginv_row == $past(
+      ginv_row
+  ) + 1'b1 && ginv_grp == $past(
+      ginv_grp
+  ));
+
+  a_h_read_with_row :
+  assert property (hrow_rd_en |-> ginv_valid && !flush);
+
+  // RECORDS AND STAGES
+  a_record_free :
+  assert property (record_new |-> !record_valid[record_write]);
+
+  a_w_not_busy :
+  assert property (w_start |-> !w_busy);
+  a_resid_not_busy :
+  assert property (resid_start |-> !resid_busy);
+  a_fix_not_busy :
+  assert property (fix_start |-> !fix_busy);
+
+  a_delay_in_range :
+  assert property (scale_delay < $clog2(DELAY_DEPTH)'(DELAY_DEPTH - 1));
+
+  // STORE OCCUPANCY
+  // Groups hold K rows of the input stores from row 0 to the last X read of the residual, and K
+  // rows of the W and E stores from their first entry to the end of the correction.
+  localparam int COUNT_W = $clog2(STORE_DEPTH) + 1;
+
+  logic [   COUNT_W-1:0] in_groups;
+  logic [X_READ_LAG-1:0] resid_done_delay;
+  logic                  in_free;
+
+  // The residual reads X once more, X_READ_LAG cycles after its last H read.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      resid_done_delay <= '0;
+    end else begin
+      resid_done_delay <= {resid_done_delay[X_READ_LAG-2:0], resid_done};
+    end
+  end
+
+  assign in_free = resid_done_delay[X_READ_LAG-1];
+
+  logic [COUNT_W-1:0] w_groups;
+  logic [COUNT_W-1:0] e_groups;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      in_groups <= '0;
+      w_groups  <= '0;
+      e_groups  <= '0;
+    end else begin
+      in_groups <= in_groups + COUNT_W'(record_new) - COUNT_W'(in_free);
+      w_groups  <= w_groups + COUNT_W'(w_first) - COUNT_W'(fix_done);
+      e_groups  <= e_groups + COUNT_W'(e_first) - COUNT_W'(fix_done);
+    end
+  end
+
+  a_in_store_capacity :
+  assert property (in_groups * k <= STORE_DEPTH);
+  a_w_store_capacity :
+  assert property (w_groups * k <= STORE_DEPTH);
+  a_e_store_capacity :
+  assert property (e_groups * k <= STORE_DEPTH);
+
+  // FIXED LATENCY
+  // Every group's word is written a fixed time after its first X row.
+  localparam int TIME_W = 12;
+
+  logic [TIME_W-1:0] now;
+  logic [TIME_W-1:0] row_time[RECORDS];
+  logic [GROUP_W-1:0] row_grp[RECORDS];
+  logic [$clog2(RECORDS)-1:0] time_write;
+  logic [$clog2(RECORDS)-1:0] time_read;
+  logic [TIME_W-1:0] latency;
+
+  assign latency = TIME_W'(WORD_WRITE + 2) + TIME_W'(period) * 4;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      now        <= '0;
+      time_write <= '0;
+      time_read  <= '0;
+    end else begin
+      now <= now + 1'b1;
+      if (ginv_valid && !flush && ginv_row == '0) time_write <= time_write + 1'b1;
+      if (wwrite_valid) time_read <= time_read + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ginv_valid && !flush && ginv_row == '0) begin
+      row_time[time_write] <= now;
+      row_grp[time_write]  <= ginv_grp;
+    end
+  end
+
+  a_word_latency :
+  assert property (wwrite_valid |-> now - row_time[time_read] == latency);
+  a_word_address :
+  assert property (wwrite_valid |-> wwrite_addr == row_grp[time_read]);
+  a_word_order :
+  assert property (wwrite_valid |-> time_read != time_write);
+
+  // WORDS
+  a_word_bank :
+  assert property (wwrite_valid |-> wwrite_bank == bank);
+  a_sat_with_word :
+  assert property (weight_sat_valid == wwrite_valid);
+  a_sat_range :
+  assert property (weight_sat_valid |-> weight_sat <= 8'd128);
+
+  a_overflow_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> !overflow);
+
+endmodule
+
+bind czf_wprod czf_wprod_check #(
+    .STORE_DEPTH(STORE_DEPTH),
+    .DELAY_DEPTH(DELAY_DEPTH),
+    .RECORDS    (RECORDS),
+    .WORD_WRITE (WORD_WRITE)
+) u_czf_wprod_check (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .clear           (clear),
+    .start           (cfg.start),
+    .k               (k),
+    .period          (period),
+    .bank            (cfg.job.bank),
+    .ginv_valid      (ginv.valid),
+    .flush           (cfg.flush),
+    .ginv_row        (ginv.row),
+    .ginv_last       (ginv.last),
+    .ginv_grp        (ginv.grp),
+    .hrow_rd_en      (hrow.rd_en),
+    .record_new      (record_new),
+    .record_valid    (record_valid),
+    .record_write    (record_write),
+    .w_start         (event_fire[EVENT_W]),
+    .w_busy          (u_w.active),
+    .resid_start     (event_fire[EVENT_RESID]),
+    .resid_busy      (u_resid.active),
+    .fix_start       (event_fire[EVENT_FIX]),
+    .fix_busy        (u_fix.active),
+    .resid_done      (resid_read && u_resid.final_entry),
+    .w_first         (w_valid && w_row_index == '0 && w_col_index == '0),
+    .e_first         (e_valid && e_row_index == '0 && e_col_index == '0),
+    .fix_done        (fix_read && u_fix.final_entry),
+    .scale_delay     (scale_delay),
+    .wwrite_valid    (wwrite.valid),
+    .wwrite_bank     (wwrite.bank),
+    .wwrite_addr     (wwrite.addr),
+    .weight_sat_valid(cfg.weight_sat_valid),
+    .weight_sat      (cfg.weight_sat),
+    .overflow        (cfg.wprod_overflow)
+);

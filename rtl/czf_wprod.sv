@@ -1,0 +1,528 @@
+// Weight product W = H^H X with one residual correction, normalization and word assembly.
+module czf_wprod
+  import czf_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+          czf_jobcfg_if.wprod cfg,
+          czf_ginv_if.wprod   ginv,
+          czf_hrow_if.wprod   hrow,
+          czf_wwrite_if.wprod wwrite
+);
+
+  localparam int STORE_DEPTH = 32;
+  localparam int STORE_ADDR_W = $clog2(STORE_DEPTH);
+  localparam int DELAY_DEPTH = 128;
+  localparam int RECORDS = 32;
+  localparam int RECORD_W = $clog2(RECORDS);
+  localparam int TIME_W = 10;
+
+  // Events of a group, in cycles after its row 0 is in the stores, as A + B * P.
+  localparam int W_START = 8;
+  localparam int RESID_START = 24;  // + P
+  localparam int FIX_START = 46;  // + 2P
+  localparam int NORM_TAKE = 80;  // + 3P
+  localparam int WORD_WRITE = 112;  // + 4P
+  localparam int SCALE_DELAY = 44;  // + P, corrected weight to its scaling
+
+  // JOB
+  logic                clear;
+  logic [COUNT8_W-1:0] k;
+  logic [COUNT8_W-1:0] nt;
+  logic [PERIOD_W-1:0] period;
+  logic [ NSTREAM-1:0] lane_used;
+  logic [    NANT-1:0] row_used;
+
+  assign clear  = cfg.start || cfg.flush;
+  assign k      = cfg.job.k;
+  assign nt     = cfg.job.nt;
+  assign period = cfg.job.period;
+
+  always_comb begin
+    for (int j = 0; j < NSTREAM; j++) lane_used[j] = COUNT8_W'(j) < k;
+    for (int a = 0; a < NANT; a++) row_used[a] = COUNT8_W'(a) < nt;
+  end
+
+  // Active antenna a drives the a-th set bit of the mask.
+  logic   [NANT-1:0][ANT_W-1:0] antenna_next;
+  logic   [NANT-1:0][ANT_W-1:0] antenna;
+  wword_t                       word_mask_next;
+  wword_t                       word_mask;
+
+  always_comb begin
+    logic [ANT_W:0] count;
+    count = '0;
+    antenna_next = '0;
+    for (int p = 0; p < NANT; p++) begin
+      if (cfg.job.ant_mask[p]) begin
+        antenna_next[count[ANT_W-1:0]] = ANT_W'(p);
+        count = count + 1'b1;
+      end
+    end
+    for (int p = 0; p < NANT; p++) begin
+      for (int c = 0; c < NSTREAM; c++) begin
+        word_mask_next[WCOEF_W*(NSTREAM*p+c)+:WCOEF_W] = {WCOEF_W{cfg.job.ant_mask[p] && lane_used[c]}};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    antenna   <= antenna_next;
+    word_mask <= word_mask_next;
+  end
+
+  // INPUT
+  // X rows wait two cycles for the H rows read with them. A row in a flush cycle is dropped.
+  logic                    row_take;
+  logic [             1:0] x_valid;
+  logic [    STREAM_W-1:0] x_row      [2];
+  logic [             1:0] x_last;
+  logic [     GROUP_W-1:0] x_grp      [2];
+  logic [             1:0] x_last_grp;
+  logic [             1:0] x_identity;
+  cfp_t [     NSTREAM-1:0] x_data     [2];
+  logic [STORE_ADDR_W-1:0] in_base;
+  logic [STORE_ADDR_W-1:0] in_addr;
+
+  assign row_take    = ginv.valid && !cfg.flush;
+  assign hrow.rd_en  = row_take;
+  assign hrow.rd_grp = ginv.grp;
+  assign hrow.rd_row = ginv.row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      x_valid <= '0;
+      in_base <= '0;
+    end else begin
+      x_valid <= {x_valid[0], row_take};
+      if (x_valid[1] && x_last[1]) in_base <= in_base + STORE_ADDR_W'(k);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    x_row[0]      <= ginv.row;
+    x_last[0]     <= ginv.last;
+    x_grp[0]      <= ginv.grp;
+    x_last_grp[0] <= ginv.grp_last;
+    x_identity[0] <= ginv.identity;
+    x_data[0]     <= ginv.data;
+    x_row[1]      <= x_row[0];
+    x_last[1]     <= x_last[0];
+    x_grp[1]      <= x_grp[0];
+    x_last_grp[1] <= x_last_grp[0];
+    x_identity[1] <= x_identity[0];
+    x_data[1]     <= x_data[0];
+  end
+
+  assign in_addr = in_base + STORE_ADDR_W'(x_row[1]);
+
+  // GROUP RECORDS
+  // Each group's events are timed from the cycle its row 0 enters the stores. A record lives
+  // until the group's word is written, up to 18 groups at K = 1.
+  typedef struct packed {
+    logic [TIME_W-1:0]  origin;
+    logic [GROUP_W-1:0] grp;
+    logic               last;
+    logic               identity;
+  } record_t;
+
+  typedef enum logic [2:0] {
+    EVENT_W,
+    EVENT_RESID,
+    EVENT_FIX,
+    EVENT_NORM,
+    EVENT_WORD,
+    EVENT_COUNT
+  } event_e;
+
+  logic    [     TIME_W-1:0]               now;
+  record_t                                 records        [RECORDS];
+  logic    [    RECORDS-1:0]               record_valid;
+  logic    [   RECORD_W-1:0]               record_write;
+  logic    [EVENT_COUNT-1:0][RECORD_W-1:0] event_record;
+  logic    [EVENT_COUNT-1:0][  TIME_W-1:0] event_offset;
+  logic    [EVENT_COUNT-1:0]               event_due;
+  logic    [EVENT_COUNT-1:0]               event_fire;
+  logic                                    resid_identity;
+  logic                                    fix_identity;
+  logic                                    record_new;
+
+  assign record_new = x_valid[1] && x_row[1] == '0;
+
+  // Offsets are one short, so the event flops fire on the exact cycle.
+  always_ff @(posedge clk) begin
+    event_offset[EVENT_W]     <= TIME_W'(W_START - 1);
+    event_offset[EVENT_RESID] <= TIME_W'(RESID_START - 1) + TIME_W'(period);
+    event_offset[EVENT_FIX]   <= TIME_W'(FIX_START - 1) + TIME_W'(period) * 2;
+    event_offset[EVENT_NORM]  <= TIME_W'(NORM_TAKE - 1) + TIME_W'(period) * 3;
+    event_offset[EVENT_WORD]  <= TIME_W'(WORD_WRITE - 1) + TIME_W'(period) * 4;
+  end
+
+  always_comb begin
+    for (int e = 0; e < EVENT_COUNT; e++) begin
+      event_due[e] = record_valid[event_record[e]]
+          && now == records[event_record[e]].origin + event_offset[e];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= '0;
+    end else begin
+      now <= now + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      record_valid <= '0;
+      record_write <= '0;
+      event_record <= '0;
+      event_fire   <= '0;
+    end else begin
+      event_fire <= event_due;
+      for (int e = 0; e < EVENT_COUNT; e++) begin
+        if (event_due[e]) event_record[e] <= event_record[e] + 1'b1;
+      end
+      if (event_due[EVENT_WORD]) record_valid[event_record[EVENT_WORD]] <= 1'b0;
+      if (record_new) begin
+        record_valid[record_write] <= 1'b1;
+        record_write               <= record_write + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_new) begin
+      records[record_write] <= '{
+          origin: now,
+          grp: x_grp[1],
+          last: x_last_grp[1],
+          identity: x_identity[1]
+      };
+    end
+    resid_identity <= records[event_record[EVENT_RESID]].identity;
+    fix_identity   <= records[event_record[EVENT_FIX]].identity;
+  end
+
+  // STORES
+  // X and H for the first stage are read by column, so they are skewed across the banks.
+  logic [     NSTREAM-1:0] in_we;
+  cfp_t [     NSTREAM-1:0] h_data;
+  logic                    w_read;
+  logic [STORE_ADDR_W-1:0] w_read_base;
+  logic [    STREAM_W-1:0] w_x_col;
+  logic [       ANT_W-1:0] w_h_col;
+  cfp_t [     NSTREAM-1:0] w_x_column;
+  cfp_t [     NSTREAM-1:0] w_h_column;
+
+  assign in_we  = {NSTREAM{x_valid[1]}};
+  assign h_data = hrow.rd_data;
+
+  czf_wprod_store #(
+      .DEPTH(STORE_DEPTH),
+      .SKEW (1'b1)
+  ) u_x_columns (
+      .clk        (clk),
+      .we         (in_we),
+      .waddr      (in_addr),
+      .wdata      (x_data[1]),
+      .rows       (k),
+      .re         (w_read),
+      .column_read(1'b1),
+      .raddr      (w_read_base),
+      .rcol       (w_x_col),
+      .rdata      (w_x_column)
+  );
+
+  czf_wprod_store #(
+      .DEPTH(STORE_DEPTH),
+      .SKEW (1'b1)
+  ) u_h_columns (
+      .clk        (clk),
+      .we         (in_we),
+      .waddr      (in_addr),
+      .wdata      (h_data),
+      .rows       (k),
+      .re         (w_read),
+      .column_read(1'b1),
+      .raddr      (w_read_base),
+      .rcol       (STREAM_W'(w_h_col)),
+      .rdata      (w_h_column)
+  );
+
+  logic                    resid_read;
+  logic [STORE_ADDR_W-1:0] resid_h_addr;
+  logic [STORE_ADDR_W-1:0] resid_w_addr;
+  logic                    resid_x_read;
+  logic [STORE_ADDR_W-1:0] resid_x_addr;
+  cfp_t [     NSTREAM-1:0] resid_h_row;
+  cfp_t [     NSTREAM-1:0] resid_w_column;
+  cfp_t [     NSTREAM-1:0] resid_x_row;
+
+  czf_wprod_store #(
+      .DEPTH(STORE_DEPTH)
+  ) u_h_rows (
+      .clk        (clk),
+      .we         (in_we),
+      .waddr      (in_addr),
+      .wdata      (h_data),
+      .re         (resid_read),
+      .rows       (k),
+      .column_read(1'b0),
+      .raddr      (resid_h_addr),
+      .rcol       ('0),
+      .rdata      (resid_h_row)
+  );
+
+  czf_wprod_store #(
+      .DEPTH(STORE_DEPTH)
+  ) u_x_rows (
+      .clk        (clk),
+      .we         (in_we),
+      .waddr      (in_addr),
+      .wdata      (x_data[1]),
+      .re         (resid_x_read),
+      .rows       (k),
+      .column_read(1'b0),
+      .raddr      (resid_x_addr),
+      .rcol       ('0),
+      .rdata      (resid_x_row)
+  );
+
+  // W is kept twice: by column for the residual, and skewed for the rows that the correction reads.
+  logic                    w_valid;
+  logic [       ANT_W-1:0] w_row_index;
+  logic [    STREAM_W-1:0] w_col_index;
+  logic [STORE_ADDR_W-1:0] w_base;
+  cfp_t                    w_data;
+  logic [     NSTREAM-1:0] w_we;
+  logic [STORE_ADDR_W-1:0] w_waddr;
+  logic                    fix_read;
+  logic [STORE_ADDR_W-1:0] fix_w_base;
+  logic [       ANT_W-1:0] fix_w_col;
+  logic [STORE_ADDR_W-1:0] fix_e_addr;
+  cfp_t [     NSTREAM-1:0] fix_w_row;
+  cfp_t [     NSTREAM-1:0] fix_e_column;
+
+  always_comb begin
+    for (int a = 0; a < NANT; a++) w_we[a] = w_valid && w_row_index == ANT_W'(a);
+  end
+
+  assign w_waddr = w_base + STORE_ADDR_W'(w_col_index);
+
+  czf_wprod_store #(
+      .DEPTH(STORE_DEPTH)
+  ) u_w_columns (
+      .clk        (clk),
+      .we         (w_we),
+      .waddr      (w_waddr),
+      .wdata      ({NSTREAM{w_data}}),
+      .re         (resid_read),
+      .rows       (k),
+      .column_read(1'b0),
+      .raddr      (resid_w_addr),
+      .rcol       ('0),
+      .rdata      (resid_w_column)
+  );
+
+  czf_wprod_store #(
+      .DEPTH(STORE_DEPTH),
+      .SKEW (1'b1)
+  ) u_w_rows (
+      .clk        (clk),
+      .we         (w_we),
+      .waddr      (w_waddr),
+      .wdata      ({NSTREAM{w_data}}),
+      .rows       (k),
+      .re         (fix_read),
+      .column_read(1'b1),
+      .raddr      (fix_w_base),
+      .rcol       (STREAM_W'(fix_w_col)),
+      .rdata      (fix_w_row)
+  );
+
+  logic                    e_valid;
+  logic [    STREAM_W-1:0] e_row_index;
+  logic [    STREAM_W-1:0] e_col_index;
+  logic [STORE_ADDR_W-1:0] e_base;
+  cfp_t                    e_data;
+  logic [     NSTREAM-1:0] e_we;
+
+  always_comb begin
+    for (int j = 0; j < NSTREAM; j++) e_we[j] = e_valid && e_row_index == STREAM_W'(j);
+  end
+
+  czf_wprod_store #(
+      .DEPTH(STORE_DEPTH)
+  ) u_e_columns (
+      .clk        (clk),
+      .we         (e_we),
+      .waddr      (e_base + STORE_ADDR_W'(e_col_index)),
+      .wdata      ({NSTREAM{e_data}}),
+      .re         (fix_read),
+      .rows       (k),
+      .column_read(1'b0),
+      .raddr      (fix_e_addr),
+      .rcol       ('0),
+      .rdata      (fix_e_column)
+  );
+
+  // STAGES
+  logic w_overflow;
+  logic resid_overflow;
+  logic fix_overflow;
+  logic norm_overflow;
+  logic out_overflow;
+
+  czf_wprod_w #(
+      .STORE_DEPTH(STORE_DEPTH)
+  ) u_w (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .k        (k),
+      .nt       (nt),
+      .lane_used(lane_used),
+      .start    (event_fire[EVENT_W]),
+      .read     (w_read),
+      .read_base(w_read_base),
+      .x_col    (w_x_col),
+      .h_col    (w_h_col),
+      .x_column (w_x_column),
+      .h_column (w_h_column),
+      .w_valid  (w_valid),
+      .w_row    (w_row_index),
+      .w_col    (w_col_index),
+      .w_base   (w_base),
+      .w_data   (w_data),
+      .overflow (w_overflow)
+  );
+
+  czf_wprod_resid #(
+      .STORE_DEPTH(STORE_DEPTH)
+  ) u_resid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (clear),
+      .k       (k),
+      .row_used(row_used),
+      .lambda  (cfg.job.lambda),
+      .start   (event_fire[EVENT_RESID]),
+      .identity(resid_identity),
+      .read    (resid_read),
+      .h_addr  (resid_h_addr),
+      .w_addr  (resid_w_addr),
+      .x_read  (resid_x_read),
+      .x_addr  (resid_x_addr),
+      .h_row   (resid_h_row),
+      .w_column(resid_w_column),
+      .x_row   (resid_x_row),
+      .e_valid (e_valid),
+      .e_row   (e_row_index),
+      .e_col   (e_col_index),
+      .e_base  (e_base),
+      .e_data  (e_data),
+      .overflow(resid_overflow)
+  );
+
+  logic                v_valid;
+  logic [   ANT_W-1:0] v_row;
+  logic [STREAM_W-1:0] v_col;
+  logic                v_col_end;
+  cfp_t                v_data;
+
+  czf_wprod_fix #(
+      .STORE_DEPTH(STORE_DEPTH)
+  ) u_fix (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .k        (k),
+      .nt       (nt),
+      .lane_used(lane_used),
+      .start    (event_fire[EVENT_FIX]),
+      .identity (fix_identity),
+      .read     (fix_read),
+      .w_base   (fix_w_base),
+      .w_col    (fix_w_col),
+      .e_addr   (fix_e_addr),
+      .w_row    (fix_w_row),
+      .e_column (fix_e_column),
+      .v_valid  (v_valid),
+      .v_row    (v_row),
+      .v_col    (v_col),
+      .v_col_end(v_col_end),
+      .v_data   (v_data),
+      .overflow (fix_overflow)
+  );
+
+  fp_t [NSTREAM-1:0] scale;
+
+  czf_wprod_norm u_norm (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .k        (k),
+      .row_used (row_used),
+      .frobenius(cfg.job.frobenius),
+      .gain     (cfg.job.gain),
+      .w_valid  (v_valid),
+      .w_row    (v_row),
+      .w_col    (v_col),
+      .w_col_end(v_col_end),
+      .w_data   (v_data),
+      .norm_take(event_fire[EVENT_NORM]),
+      .scale    (scale),
+      .overflow (norm_overflow)
+  );
+
+  logic   [$clog2(DELAY_DEPTH)-1:0] scale_delay;
+  wword_t                           word;
+  logic   [                    7:0] saturated;
+
+  always_ff @(posedge clk) begin
+    scale_delay <= $clog2(DELAY_DEPTH)'(SCALE_DELAY) + $clog2(DELAY_DEPTH)'(period);
+  end
+
+  czf_wprod_out #(
+      .DELAY_DEPTH(DELAY_DEPTH)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .delay    (scale_delay),
+      .antenna  (antenna),
+      .word_mask(word_mask),
+      .w_valid  (v_valid),
+      .w_row    (v_row),
+      .w_col    (v_col),
+      .w_data   (v_data),
+      .scale    (scale),
+      .word     (word),
+      .saturated(saturated),
+      .overflow (out_overflow)
+  );
+
+  // WORD WRITE
+  always_ff @(posedge clk) begin
+    wwrite.addr <= records[event_record[EVENT_WORD]].grp;
+    wwrite.last <= records[event_record[EVENT_WORD]].last;
+    wwrite.bank <= cfg.job.bank;
+  end
+
+  assign wwrite.valid         = event_fire[EVENT_WORD];
+  assign wwrite.data          = word;
+  assign cfg.weight_sat_valid = event_fire[EVENT_WORD];
+  assign cfg.weight_sat       = saturated;
+
+  // OVERFLOW
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.start) begin
+      cfg.wprod_overflow <= 1'b0;
+    end else if (w_overflow || resid_overflow || fix_overflow || norm_overflow || out_overflow) begin
+      cfg.wprod_overflow <= 1'b1;
+    end
+  end
+
+endmodule

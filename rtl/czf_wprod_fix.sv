@@ -1,0 +1,165 @@
+// Third weight-product stage, the correction W + W E, one entry a cycle.
+module czf_wprod_fix
+  import czf_pkg::*;
+#(
+    parameter  int STORE_DEPTH  = 32,
+    localparam int STORE_ADDR_W = $clog2(STORE_DEPTH)
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    clear,
+    input  logic [    COUNT8_W-1:0] k,
+    input  logic [    COUNT8_W-1:0] nt,
+    input  logic [     NSTREAM-1:0] lane_used,
+    input  logic                    start,
+    input  logic                    identity,
+    // Reads: row a of W as a column of its store, and column c of E as a row
+    output logic                    read,
+    output logic [STORE_ADDR_W-1:0] w_base,
+    output logic [       ANT_W-1:0] w_col,
+    output logic [STORE_ADDR_W-1:0] e_addr,
+    input  cfp_t [     NSTREAM-1:0] w_row,
+    input  cfp_t [     NSTREAM-1:0] e_column,
+    // Corrected W[a][c], column by column
+    output logic                    v_valid,
+    output logic [       ANT_W-1:0] v_row,
+    output logic [    STREAM_W-1:0] v_col,
+    output logic                    v_col_end,
+    output cfp_t                    v_data,
+    output logic                    overflow
+);
+
+  localparam int OPERAND_LAT = 2;
+  localparam int PRODUCT_DONE = OPERAND_LAT + DOT8_LAT;
+  localparam int STAGE_LAT = PRODUCT_DONE + FADD_LAT;
+
+  // SEQUENCE
+  // Columns c outer, antennas a inner, so each column's norm can be summed as it leaves.
+  logic                    active;
+  logic                    group_identity;
+  logic [       ANT_W-1:0] antenna;
+  logic [    STREAM_W-1:0] col;
+  logic                    column_end;
+  logic                    final_entry;
+  logic [STORE_ADDR_W-1:0] e_read_base;
+
+  assign read        = start || active;
+  assign column_end  = COUNT8_W'(antenna) == nt - 1'b1;
+  assign final_entry = column_end && COUNT8_W'(col) == k - 1'b1;
+  assign w_col       = antenna;
+  assign e_addr      = e_read_base + STORE_ADDR_W'(col);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      active         <= 1'b0;
+      group_identity <= 1'b0;
+      antenna        <= '0;
+      col            <= '0;
+      w_base         <= '0;
+      e_read_base    <= '0;
+    end else begin
+      if (start) group_identity <= identity;
+      if (read) begin
+        active <= !final_entry;
+        if (final_entry) begin
+          antenna     <= '0;
+          col         <= '0;
+          w_base      <= w_base + STORE_ADDR_W'(k);
+          e_read_base <= e_read_base + STORE_ADDR_W'(k);
+        end else if (column_end) begin
+          antenna <= '0;
+          col     <= col + 1'b1;
+        end else begin
+          antenna <= antenna + 1'b1;
+        end
+      end
+    end
+  end
+
+  // CONTROL PIPELINE
+  typedef struct packed {
+    logic                identity;
+    logic                column_end;
+    logic [ANT_W-1:0]    antenna;
+    logic [STREAM_W-1:0] col;
+  } entry_t;
+
+  logic   [STAGE_LAT-1:0] stage_valid;
+  entry_t                 stage       [STAGE_LAT];
+  entry_t                 issue;
+
+  assign issue = '{
+          identity: start ? identity : group_identity,
+          column_end: column_end,
+          antenna: antenna,
+          col: col
+      };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[STAGE_LAT-2:0], read};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage[0] <= issue;
+    for (int s = 1; s < STAGE_LAT; s++) stage[s] <= stage[s-1];
+  end
+
+  // W E
+  cfp_t w_terms[NSTREAM];
+  cfp_t e_terms[NSTREAM];
+  cfp_t product;
+  logic product_overflow;
+
+  always_comb begin
+    for (int m = 0; m < NSTREAM; m++) begin
+      w_terms[m] = lane_used[m] ? w_row[m] : '0;
+      e_terms[m] = lane_used[m] ? e_column[m] : '0;
+    end
+  end
+
+  czf_cdot8 u_product (
+      .clk     (clk),
+      .a       (w_terms),
+      .b       (e_terms),
+      .conj_b  (1'b0),
+      .y       (product),
+      .overflow(product_overflow)
+  );
+
+  cfp_t entry;
+
+  czf_arith_delay #(
+      .WIDTH($bits(cfp_t)),
+      .DEPTH(DOT8_LAT)
+  ) u_entry_delay (
+      .clk(clk),
+      .d  (w_row[stage[OPERAND_LAT-1].col]),
+      .q  (entry)
+  );
+
+  // W + W E, or W itself when X = I: adding +0 returns the entry unchanged.
+  logic sum_overflow;
+  logic product_counts;
+
+  assign product_counts = stage_valid[PRODUCT_DONE-1] && !stage[PRODUCT_DONE-1].identity;
+
+  czf_cadd u_sum (
+      .clk     (clk),
+      .a       (entry),
+      .b       (product_counts ? product : '0),
+      .subtract(1'b0),
+      .y       (v_data),
+      .overflow(sum_overflow)
+  );
+
+  assign v_valid   = stage_valid[STAGE_LAT-1];
+  assign v_row     = stage[STAGE_LAT-1].antenna;
+  assign v_col     = stage[STAGE_LAT-1].col;
+  assign v_col_end = stage[STAGE_LAT-1].column_end;
+  assign overflow  = (product_counts && product_overflow) || (v_valid && sum_overflow);
+
+endmodule

@@ -1,0 +1,265 @@
+// Column norms, reciprocal square root and output gain of the weight product.
+module czf_wprod_norm
+  import czf_pkg::*;
+  import czf_fp_pkg::*;
+(
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                clear,
+    input  logic [COUNT8_W-1:0] k,
+    input  logic [    NANT-1:0] row_used,
+    input  logic                frobenius,
+    input  fp_t                 gain,
+    // Corrected weights, column by column
+    input  logic                w_valid,
+    input  logic [   ANT_W-1:0] w_row,
+    input  logic [STREAM_W-1:0] w_col,
+    input  logic                w_col_end,
+    input  cfp_t                w_data,
+    // Every column norm of a group is in; the scales follow SCALE_LAT cycles later
+    input  logic                norm_take,
+    output fp_t  [ NSTREAM-1:0] scale,
+    output logic                overflow
+);
+
+  localparam int POWER_LAT = FMUL_LAT + FADD_LAT;
+  localparam int SUM_LAT = 3 * FADD_LAT;
+  localparam int ROOT_LAT = SUM_LAT + FRSQRT_LAT + FMUL_LAT;  // issue to scale
+  localparam int SCALE_LAT = 1 + ROOT_LAT + NSTREAM;  // take to scale register
+
+  // POWER OF EACH ENTRY
+  fp_t  real_square;
+  fp_t  imag_square;
+  logic real_overflow;
+  logic imag_overflow;
+  fp_t  power;
+  logic power_overflow;
+
+  czf_fmul u_real_square (
+      .clk     (clk),
+      .a       (w_data.re),
+      .b       (w_data.re),
+      .y       (real_square),
+      .overflow(real_overflow)
+  );
+
+  czf_fmul u_imag_square (
+      .clk     (clk),
+      .a       (w_data.im),
+      .b       (w_data.im),
+      .y       (imag_square),
+      .overflow(imag_overflow)
+  );
+
+  czf_fadd u_power (
+      .clk     (clk),
+      .a       (real_square),
+      .b       (imag_square),
+      .y       (power),
+      .overflow(power_overflow)
+  );
+
+  logic                 square_overflow_aligned;
+  logic [POWER_LAT-1:0] power_valid;
+  logic [    ANT_W-1:0] power_row               [POWER_LAT];
+  logic [ STREAM_W-1:0] power_col               [POWER_LAT];
+  logic [POWER_LAT-1:0] power_col_end;
+
+  czf_arith_delay #(
+      .WIDTH(1),
+      .DEPTH(FADD_LAT)
+  ) u_square_overflow (
+      .clk(clk),
+      .d  (real_overflow || imag_overflow),
+      .q  (square_overflow_aligned)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      power_valid <= '0;
+    end else begin
+      power_valid <= {power_valid[POWER_LAT-2:0], w_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    power_row[0]  <= w_row;
+    power_col[0]  <= w_col;
+    power_col_end <= {power_col_end[POWER_LAT-2:0], w_col_end};
+    for (int s = 1; s < POWER_LAT; s++) begin
+      power_row[s] <= power_row[s-1];
+      power_col[s] <= power_col[s-1];
+    end
+  end
+
+  // COLUMN NORMS
+  // The sum reads the collected column in the cycle after its last entry, while the first entry
+  // of the next column is written.
+  fp_t                 column_terms [NANT];
+  fp_t                 column_masked[NANT];
+  logic                column_ready;
+  logic [STREAM_W-1:0] column_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      column_ready <= 1'b0;
+    end else begin
+      column_ready <= power_valid[POWER_LAT-1] && power_col_end[POWER_LAT-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (power_valid[POWER_LAT-1]) begin
+      column_terms[power_row[POWER_LAT-1]] <= power;
+    end
+    column_index <= power_col[POWER_LAT-1];
+  end
+
+  always_comb begin
+    for (int a = 0; a < NANT; a++) column_masked[a] = row_used[a] ? column_terms[a] : FP_ZERO;
+  end
+
+  fp_t                 norm;
+  logic                norm_overflow;
+  logic [ SUM_LAT-1:0] norm_valid;
+  logic [STREAM_W-1:0] norm_col      [SUM_LAT];
+
+  czf_fsum8 u_norm (
+      .clk     (clk),
+      .x       (column_masked),
+      .y       (norm),
+      .overflow(norm_overflow)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      norm_valid <= '0;
+    end else begin
+      norm_valid <= {norm_valid[SUM_LAT-2:0], column_ready};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    norm_col[0] <= column_index;
+    for (int s = 1; s < SUM_LAT; s++) norm_col[s] <= norm_col[s-1];
+  end
+
+  // NORM SNAPSHOT
+  fp_t [NSTREAM-1:0] norms;
+  fp_t [NSTREAM-1:0] norms_taken;
+
+  always_ff @(posedge clk) begin
+    if (norm_valid[SUM_LAT-1]) norms[norm_col[SUM_LAT-1]] <= norm;
+    if (norm_take) begin
+      for (int c = 0; c < NSTREAM; c++) norms_taken[c] <= COUNT8_W'(c) < k ? norms[c] : FP_ZERO;
+    end
+  end
+
+  // ROOT ISSUE
+  // A Frobenius group sums all its norms once. A per-stream group passes each norm through the
+  // same tree with seven zero terms, which is exact, so both modes share one timing.
+  logic              issue_active;
+  logic [STREAM_W:0] issue_count;
+  logic              issue_valid;
+  fp_t               root_terms   [NSTREAM];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      issue_active <= 1'b0;
+      issue_count  <= '0;
+    end else if (norm_take) begin
+      issue_active <= 1'b1;
+      issue_count  <= '0;
+    end else if (issue_active) begin
+      issue_count  <= issue_count + 1'b1;
+      issue_active <= COUNT8_W'(issue_count) + 1'b1 < (frobenius ? COUNT8_W'(1) : k);
+    end
+  end
+
+  assign issue_valid = issue_active;
+
+  always_comb begin
+    for (int c = 0; c < NSTREAM; c++) begin
+      if (frobenius) root_terms[c] = norms_taken[c];
+      else root_terms[c] = c == 0 ? norms_taken[STREAM_W'(issue_count)] : FP_ZERO;
+    end
+  end
+
+  fp_t  total;
+  logic total_overflow;
+  fp_t  root;
+  logic root_overflow;
+  fp_t  gained;
+  logic gain_overflow;
+
+  czf_fsum8 u_total (
+      .clk     (clk),
+      .x       (root_terms),
+      .y       (total),
+      .overflow(total_overflow)
+  );
+
+  czf_frsqrt u_root (
+      .clk     (clk),
+      .a       (total),
+      .y       (root),
+      .overflow(root_overflow)
+  );
+
+  czf_fmul u_gain (
+      .clk     (clk),
+      .a       (root),
+      .b       (gain),
+      .y       (gained),
+      .overflow(gain_overflow)
+  );
+
+  logic [ROOT_LAT-1:0] root_valid;
+  logic [STREAM_W-1:0] root_col[ROOT_LAT];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      root_valid <= '0;
+    end else begin
+      root_valid <= {root_valid[ROOT_LAT-2:0], issue_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    root_col[0] <= STREAM_W'(issue_count);
+    for (int s = 1; s < ROOT_LAT; s++) root_col[s] <= root_col[s-1];
+  end
+
+  // SCALE SNAPSHOT
+  // Scales of a group are collected and then held for its scaling window, one period long.
+  fp_t  [  NSTREAM-1:0] scales;
+  logic [SCALE_LAT-1:0] take_delay;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      take_delay <= '0;
+    end else begin
+      take_delay <= {take_delay[SCALE_LAT-2:0], norm_take};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (root_valid[ROOT_LAT-1]) begin
+      for (int c = 0; c < NSTREAM; c++) begin
+        if (frobenius || STREAM_W'(c) == root_col[ROOT_LAT-1]) scales[c] <= gained;
+      end
+    end
+    if (take_delay[SCALE_LAT-1]) scale <= scales;
+  end
+
+  // OVERFLOW
+  localparam int TOTAL_DONE = SUM_LAT - 1;
+  localparam int ROOT_DONE = SUM_LAT + FRSQRT_LAT - 1;
+
+  assign overflow = (power_valid[POWER_LAT-1] && (power_overflow || square_overflow_aligned))
+      || (norm_valid[SUM_LAT-1] && norm_overflow)
+      || (root_valid[TOTAL_DONE] && total_overflow)
+      || (root_valid[ROOT_DONE] && root_overflow)
+      || (root_valid[ROOT_LAT-1] && gain_overflow);
+
+endmodule

@@ -1,0 +1,162 @@
+// Weight scaling, Q1.11 rounding and assembly of the 1,536-bit word.
+module czf_wprod_out
+  import czf_pkg::*;
+  import czf_fp_pkg::*;
+#(
+    parameter  int DELAY_DEPTH  = 128,
+    localparam int DELAY_ADDR_W = $clog2(DELAY_DEPTH)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic [DELAY_ADDR_W-1:0] delay,  // cycles from a corrected weight to its scaling
+    input logic [NANT-1:0][ANT_W-1:0] antenna,  // physical antenna of each active one
+    input wword_t word_mask,
+    // Corrected weights, column by column
+    input logic w_valid,
+    input logic [ANT_W-1:0] w_row,
+    input logic [STREAM_W-1:0] w_col,
+    input cfp_t w_data,
+    // Scales of the group being scaled
+    input fp_t [NSTREAM-1:0] scale,
+    // Word of the group, and its saturated parts
+    output wword_t word,
+    output logic [7:0] saturated,
+    output logic overflow
+);
+
+  typedef struct packed {
+    logic                valid;
+    logic [ANT_W-1:0]    row;
+    logic [STREAM_W-1:0] col;
+    cfp_t                data;
+  } delayed_t;
+
+  // DELAY LINE
+  // Every cycle is written, idle ones as not valid, so the ring needs no occupancy control. Slots
+  // that have not been written since reset or a clear are ignored until the ring has wrapped.
+  logic     [DELAY_ADDR_W-1:0] write_ptr;
+  logic     [DELAY_ADDR_W-1:0] read_ptr;
+  logic     [  DELAY_ADDR_W:0] warm_count;
+  logic                        warm;
+  delayed_t                    delay_in;
+  delayed_t                    delay_out;
+
+  assign delay_in = '{valid: w_valid, row: w_row, col: w_col, data: w_data};
+  assign read_ptr = write_ptr - (delay - 1'b1);
+  assign warm     = warm_count[DELAY_ADDR_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      write_ptr  <= '0;
+      warm_count <= '0;
+    end else begin
+      write_ptr <= write_ptr + 1'b1;
+      if (!warm) warm_count <= warm_count + 1'b1;
+    end
+  end
+
+  czf_ram_1r1w #(
+      .DEPTH(DELAY_DEPTH),
+      .WIDTH($bits(delayed_t))
+  ) u_delay (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(read_ptr),
+      .rdata(delay_out),
+      .we   (1'b1),
+      .waddr(write_ptr),
+      .wdata(delay_in)
+  );
+
+  logic read_warm;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      read_warm <= 1'b0;
+    end else begin
+      read_warm <= warm;
+    end
+  end
+
+  // SCALING
+  cfp_t                scaled;
+  logic                scale_overflow;
+  logic [FMUL_LAT-1:0] scale_valid;
+  logic [   ANT_W-1:0] scale_row      [FMUL_LAT];
+  logic [STREAM_W-1:0] scale_col      [FMUL_LAT];
+
+  czf_cscale u_scale (
+      .clk     (clk),
+      .a       (delay_out.data),
+      .r       (scale[delay_out.col]),
+      .y       (scaled),
+      .overflow(scale_overflow)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      scale_valid <= '0;
+    end else begin
+      scale_valid <= {scale_valid[FMUL_LAT-2:0], read_warm && delay_out.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scale_row[0] <= delay_out.row;
+    scale_col[0] <= delay_out.col;
+    for (int s = 1; s < FMUL_LAT; s++) begin
+      scale_row[s] <= scale_row[s-1];
+      scale_col[s] <= scale_col[s-1];
+    end
+  end
+
+  // ROUNDING
+  q11_t                            real_q;
+  q11_t                            imag_q;
+  logic                            round_valid;
+  logic                            round_first;
+  logic [$clog2(NANT*NSTREAM)-1:0] round_slot;
+  logic [             WCOEF_W-1:0] round_coef;
+  logic [                     1:0] round_saturated;
+
+  assign real_q = fp_to_q11(scaled.re);
+  assign imag_q = fp_to_q11(scaled.im);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      round_valid <= 1'b0;
+    end else begin
+      round_valid <= scale_valid[FMUL_LAT-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    round_first     <= scale_row[FMUL_LAT-1] == '0 && scale_col[FMUL_LAT-1] == '0;
+    round_slot      <= {antenna[scale_row[FMUL_LAT-1]], scale_col[FMUL_LAT-1]};
+    round_coef      <= {imag_q.value, real_q.value};
+    round_saturated <= 2'(real_q.saturated) + 2'(imag_q.saturated);
+  end
+
+  // WORD ASSEMBLY
+  // A group's word stays whole from its last entry to the first entry of the next group, one
+  // period after its own first entry, and is written in that cycle.
+  logic [NANT*NSTREAM-1:0][WCOEF_W-1:0] coefficients;
+
+  always_ff @(posedge clk) begin
+    if (round_valid) coefficients[round_slot] <= round_coef;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      saturated <= '0;
+    end else if (round_valid) begin
+      saturated <= (round_first ? 8'd0 : saturated) + 8'(round_saturated);
+    end
+  end
+
+  assign word = coefficients & word_mask;
+
+  assign overflow = scale_valid[FMUL_LAT-1] && scale_overflow;
+
+endmodule

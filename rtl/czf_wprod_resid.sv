@@ -1,0 +1,206 @@
+// Second weight-product stage, the residual E = I - HW - lambda X, one entry a cycle.
+module czf_wprod_resid
+  import czf_pkg::*;
+#(
+    parameter  int STORE_DEPTH  = 32,
+    localparam int STORE_ADDR_W = $clog2(STORE_DEPTH)
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    clear,
+    input  logic [    COUNT8_W-1:0] k,
+    input  logic [        NANT-1:0] row_used,
+    input  fp_t                     lambda,
+    input  logic                    start,
+    input  logic                    identity,
+    // Row reads: H row k, W column c, and 12 cycles later X row k
+    output logic                    read,
+    output logic [STORE_ADDR_W-1:0] h_addr,
+    output logic [STORE_ADDR_W-1:0] w_addr,
+    output logic                    x_read,
+    output logic [STORE_ADDR_W-1:0] x_addr,
+    input  cfp_t [     NSTREAM-1:0] h_row,
+    input  cfp_t [     NSTREAM-1:0] w_column,
+    input  cfp_t [     NSTREAM-1:0] x_row,
+    // E[k][c], written as lane k of row e_base + c
+    output logic                    e_valid,
+    output logic [    STREAM_W-1:0] e_row,
+    output logic [    STREAM_W-1:0] e_col,
+    output logic [STORE_ADDR_W-1:0] e_base,
+    output cfp_t                    e_data,
+    output logic                    overflow
+);
+
+  localparam int OPERAND_LAT = 2;
+  localparam int PRODUCT_DONE = OPERAND_LAT + DOT8_LAT;  // read to T and X lambda
+  localparam int SUM_DONE = PRODUCT_DONE + FADD_LAT;
+  localparam int STAGE_LAT = SUM_DONE + FADD_LAT;
+  localparam int X_READ_DELAY = PRODUCT_DONE - FMUL_LAT - OPERAND_LAT;
+
+  // SEQUENCE
+  // Columns c outer, rows k inner, so E leaves column by column.
+  logic                    active;
+  logic                    group_identity;
+  logic [    STREAM_W-1:0] row;
+  logic [    STREAM_W-1:0] col;
+  logic                    final_entry;
+  logic [STORE_ADDR_W-1:0] in_base;
+  logic [STORE_ADDR_W-1:0] w_read_base;
+
+  assign read        = start || active;
+  assign final_entry = COUNT8_W'(row) == k - 1'b1 && COUNT8_W'(col) == k - 1'b1;
+  assign h_addr      = in_base + STORE_ADDR_W'(row);
+  assign w_addr      = w_read_base + STORE_ADDR_W'(col);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      active         <= 1'b0;
+      group_identity <= 1'b0;
+      row            <= '0;
+      col            <= '0;
+      in_base        <= '0;
+      w_read_base    <= '0;
+    end else begin
+      if (start) group_identity <= identity;
+      if (read) begin
+        active <= !final_entry;
+        if (final_entry) begin
+          row         <= '0;
+          col         <= '0;
+          in_base     <= in_base + STORE_ADDR_W'(k);
+          w_read_base <= w_read_base + STORE_ADDR_W'(k);
+        end else if (COUNT8_W'(row) == k - 1'b1) begin
+          row <= '0;
+          col <= col + 1'b1;
+        end else begin
+          row <= row + 1'b1;
+        end
+      end
+    end
+  end
+
+  // CONTROL PIPELINE
+  typedef struct packed {
+    logic                    identity;
+    logic                    final_entry;
+    logic [STREAM_W-1:0]     row;
+    logic [STREAM_W-1:0]     col;
+    logic [STORE_ADDR_W-1:0] x_addr;
+  } entry_t;
+
+  logic   [STAGE_LAT-1:0] stage_valid;
+  entry_t                 stage       [STAGE_LAT];
+  entry_t                 issue;
+
+  assign issue = '{
+          identity: start ? identity : group_identity,
+          final_entry: final_entry,
+          row: row,
+          col: col,
+          x_addr: h_addr
+      };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[STAGE_LAT-2:0], read};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage[0] <= issue;
+    for (int s = 1; s < STAGE_LAT; s++) stage[s] <= stage[s-1];
+  end
+
+  // X is read again late so that X[k][c] lambda meets T without a long delay line.
+  assign x_read = stage_valid[X_READ_DELAY-1];
+  assign x_addr = stage[X_READ_DELAY-1].x_addr;
+
+  // T = H W
+  cfp_t h_terms[NANT];
+  cfp_t w_terms[NANT];
+  cfp_t product;
+  logic product_overflow;
+
+  always_comb begin
+    for (int a = 0; a < NANT; a++) begin
+      h_terms[a] = row_used[a] ? h_row[a] : '0;
+      w_terms[a] = row_used[a] ? w_column[a] : '0;
+    end
+  end
+
+  czf_cdot8 u_product (
+      .clk     (clk),
+      .a       (h_terms),
+      .b       (w_terms),
+      .conj_b  (1'b0),
+      .y       (product),
+      .overflow(product_overflow)
+  );
+
+  // X LAMBDA
+  cfp_t x_scaled;
+  logic x_overflow;
+
+  czf_cscale u_x_scale (
+      .clk     (clk),
+      .a       (x_row[stage[X_READ_DELAY+OPERAND_LAT-1].col]),
+      .r       (lambda),
+      .y       (x_scaled),
+      .overflow(x_overflow)
+  );
+
+  // E = delta - (T + X lambda)
+  cfp_t sum;
+  logic sum_overflow;
+  cfp_t delta;
+  logic delta_overflow;
+
+  czf_cadd u_sum (
+      .clk     (clk),
+      .a       (product),
+      .b       (x_scaled),
+      .subtract(1'b0),
+      .y       (sum),
+      .overflow(sum_overflow)
+  );
+
+  assign delta.re = stage[SUM_DONE-1].row == stage[SUM_DONE-1].col ? FP_ONE : FP_ZERO;
+  assign delta.im = FP_ZERO;
+
+  czf_cadd u_delta (
+      .clk     (clk),
+      .a       (delta),
+      .b       (sum),
+      .subtract(1'b1),
+      .y       (e_data),
+      .overflow(delta_overflow)
+  );
+
+  // E STORE ADDRESS
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      e_base <= '0;
+    end else if (e_valid && stage[STAGE_LAT-1].final_entry) begin
+      e_base <= e_base + STORE_ADDR_W'(k);
+    end
+  end
+
+  assign e_valid = stage_valid[STAGE_LAT-1];
+  assign e_row   = stage[STAGE_LAT-1].row;
+  assign e_col   = stage[STAGE_LAT-1].col;
+
+  // A group with X = I skips the correction, so nothing of this stage counts for it.
+  logic product_counts;
+  logic sum_counts;
+  logic delta_counts;
+
+  assign product_counts = stage_valid[PRODUCT_DONE-1] && !stage[PRODUCT_DONE-1].identity;
+  assign sum_counts = stage_valid[SUM_DONE-1] && !stage[SUM_DONE-1].identity;
+  assign delta_counts = e_valid && !stage[STAGE_LAT-1].identity;
+
+  assign overflow = (product_counts && (product_overflow || x_overflow))
+      || (sum_counts && sum_overflow) || (delta_counts && delta_overflow);
+
+endmodule

@@ -1,0 +1,126 @@
+// First weight-product stage, W = H^H X, one entry a cycle.
+module czf_wprod_w
+  import czf_pkg::*;
+#(
+    parameter  int STORE_DEPTH  = 32,
+    localparam int STORE_ADDR_W = $clog2(STORE_DEPTH)
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    clear,
+    input  logic [    COUNT8_W-1:0] k,
+    input  logic [    COUNT8_W-1:0] nt,
+    input  logic [     NSTREAM-1:0] lane_used,
+    input  logic                    start,
+    // Column reads of the X and H stores
+    output logic                    read,
+    output logic [STORE_ADDR_W-1:0] read_base,
+    output logic [    STREAM_W-1:0] x_col,
+    output logic [       ANT_W-1:0] h_col,
+    input  cfp_t [     NSTREAM-1:0] x_column,
+    input  cfp_t [     NSTREAM-1:0] h_column,
+    // W[a][k], written as lane a of row w_base + k
+    output logic                    w_valid,
+    output logic [       ANT_W-1:0] w_row,
+    output logic [    STREAM_W-1:0] w_col,
+    output logic [STORE_ADDR_W-1:0] w_base,
+    output cfp_t                    w_data,
+    output logic                    overflow
+);
+
+  localparam int STAGE_LAT = 2 + DOT8_LAT;  // read, operands, dot product
+
+  // SEQUENCE
+  // Columns k outer, antennas a inner.
+  logic                active;
+  logic [   ANT_W-1:0] antenna;
+  logic [STREAM_W-1:0] stream;
+  logic                final_entry;
+
+  assign read        = start || active;
+  assign x_col       = stream;
+  assign h_col       = antenna;
+  assign final_entry = COUNT8_W'(antenna) == nt - 1'b1 && COUNT8_W'(stream) == k - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      active    <= 1'b0;
+      antenna   <= '0;
+      stream    <= '0;
+      read_base <= '0;
+    end else if (read) begin
+      active <= !final_entry;
+      if (final_entry) begin
+        antenna   <= '0;
+        stream    <= '0;
+        read_base <= read_base + STORE_ADDR_W'(k);
+      end else if (COUNT8_W'(antenna) == nt - 1'b1) begin
+        antenna <= '0;
+        stream  <= stream + 1'b1;
+      end else begin
+        antenna <= antenna + 1'b1;
+      end
+    end
+  end
+
+  // CONTROL PIPELINE
+  logic [STAGE_LAT-1:0] stage_valid;
+  logic [STAGE_LAT-1:0] stage_final;
+  logic [    ANT_W-1:0] stage_row   [STAGE_LAT];
+  logic [ STREAM_W-1:0] stage_col   [STAGE_LAT];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[STAGE_LAT-2:0], read};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_final  <= {stage_final[STAGE_LAT-2:0], final_entry};
+    stage_row[0] <= antenna;
+    stage_col[0] <= stream;
+    for (int s = 1; s < STAGE_LAT; s++) begin
+      stage_row[s] <= stage_row[s-1];
+      stage_col[s] <= stage_col[s-1];
+    end
+  end
+
+  // DOT PRODUCT
+  // W[a][k] = sum over m of conj(H[m][a]) X[m][k]; the complex product commutes bit for bit.
+  cfp_t x_terms[NSTREAM];
+  cfp_t h_terms[NSTREAM];
+  logic dot_overflow;
+
+  always_comb begin
+    for (int m = 0; m < NSTREAM; m++) begin
+      x_terms[m] = lane_used[m] ? x_column[m] : '0;
+      h_terms[m] = lane_used[m] ? h_column[m] : '0;
+    end
+  end
+
+  czf_cdot8 u_dot (
+      .clk     (clk),
+      .a       (x_terms),
+      .b       (h_terms),
+      .conj_b  (1'b1),
+      .y       (w_data),
+      .overflow(dot_overflow)
+  );
+
+  // W STORE ADDRESS
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      w_base <= '0;
+    end else if (w_valid && stage_final[STAGE_LAT-1]) begin
+      w_base <= w_base + STORE_ADDR_W'(k);
+    end
+  end
+
+  assign w_valid  = stage_valid[STAGE_LAT-1];
+  assign w_row    = stage_row[STAGE_LAT-1];
+  assign w_col    = stage_col[STAGE_LAT-1];
+  assign overflow = w_valid && dot_overflow;
+
+endmodule
