@@ -163,27 +163,50 @@ module czf_regs_jobs
 
   // DERIVED JOB FIELDS
   // Registered one cycle behind the staging registers. A doorbell is at least two cycles after
-  // the last staging write, so it always sees settled values.
+  // the last staging write, so it always sees settled values. During reset the derivation reads
+  // the reset values, so a doorbell in the first cycle out of reset queues the reset job.
+  mode_t                                   mode_in;
+  logic  [NGROUPS_W-1:0]                   ngroups_in;
+  fp_t                                     lambda_in;
+  fp_t                                     threshold_in;
+  fp_t                                     gain_in;
+  logic  [          7:0]                   job_id_in;
+  logic  [    NUSER-1:0][  AXI_ADDR_W-1:0] user_addr_in;
+  logic  [    NUSER-1:0][REPORT_LEN_W-1:0] user_len_in;
+  logic  [    NUSER-1:0][    LAYOUT_W-1:0] user_layout_in;
+  logic  [    NUSER-1:0][             1:0] user_nc_m1_in;
+
+  assign mode_in        = rst_n ? mode : '0;
+  assign ngroups_in     = rst_n ? ngroups : '0;
+  assign lambda_in      = rst_n ? lambda : FP_ZERO;
+  assign threshold_in   = rst_n ? threshold : FP_ZERO;
+  assign gain_in        = rst_n ? gain : FP_ONE;
+  assign job_id_in      = rst_n ? job_id : '0;
+  assign user_addr_in   = rst_n ? user_addr : '0;
+  assign user_len_in    = rst_n ? user_len : '0;
+  assign user_layout_in = rst_n ? user_layout : '0;
+  assign user_nc_m1_in  = rst_n ? user_nc_m1 : '0;
+
   logic [    COUNT8_W-1:0]                   users;
   logic [       NUSER-1:0][             2:0] user_nc;
   logic [       NUSER-1:0][STREAM_SUM_W-1:0] streams_before;
   logic [STREAM_SUM_W-1:0]                   stream_total;
   logic [     NLAYOUT-1:0]                   layouts_named;
 
-  assign users = COUNT8_W'(mode.users_m1) + 1'b1;
+  assign users = COUNT8_W'(mode_in.users_m1) + 1'b1;
 
   always_comb begin
     logic [STREAM_SUM_W-1:0] running;
     running = '0;
     for (int u = 0; u < NUSER; u++) begin
-      user_nc[u] = 3'(user_nc_m1[u]) + 3'd1;
+      user_nc[u] = 3'(user_nc_m1_in[u]) + 3'd1;
       streams_before[u] = running;
       if (COUNT8_W'(u) < users) running = running + STREAM_SUM_W'(user_nc[u]);
     end
     stream_total  = running;
     layouts_named = '0;
     for (int u = 0; u < NUSER; u++) begin
-      if (COUNT8_W'(u) < users) layouts_named[user_layout[u]] = 1'b1;
+      if (COUNT8_W'(u) < users) layouts_named[user_layout_in[u]] = 1'b1;
     end
   end
 
@@ -192,10 +215,10 @@ module czf_regs_jobs
 
   // K above 15 saturates so that the dispatch check still sees it above eight.
   always_ff @(posedge clk) begin
-    staged_job.id <= job_id;
+    staged_job.id <= job_id_in;
     staged_job.tsf <= '0;  // stamped at the doorbell
-    staged_job.ant_mask <= mode.ant_mask;
-    staged_job.nt <= popcount8(mode.ant_mask);
+    staged_job.ant_mask <= mode_in.ant_mask;
+    staged_job.nt <= popcount8(mode_in.ant_mask);
     staged_job.users <= users;
     staged_job.k <= (stream_total > K_SATURATE) ? COUNT8_W'(K_SATURATE) : COUNT8_W'(stream_total);
     staged_job.period <= PERIOD_W'({stream_total, 3'b000});
@@ -203,18 +226,18 @@ module czf_regs_jobs
     for (int u = 0; u < NUSER; u++) begin
       staged_job.first_stream[u] <= STREAM_W'(streams_before[u]);
     end
-    staged_job.layout    <= user_layout;
-    staged_job.addr      <= user_addr;
-    staged_job.len       <= user_len;
-    staged_job.su        <= mode.su;
-    staged_job.frobenius <= mode.frobenius;
-    staged_job.tmap_slot <= mode.tmap_slot;
-    staged_job.nfft      <= nfft_e'(mode.nfft);
-    staged_job.ng        <= ng_e'(mode.ng);
-    staged_job.ngroups   <= ngroups;
-    staged_job.lambda    <= lambda;
-    staged_job.threshold <= threshold;
-    staged_job.gain      <= gain;
+    staged_job.layout    <= user_layout_in;
+    staged_job.addr      <= user_addr_in;
+    staged_job.len       <= user_len_in;
+    staged_job.su        <= mode_in.su;
+    staged_job.frobenius <= mode_in.frobenius;
+    staged_job.tmap_slot <= mode_in.tmap_slot;
+    staged_job.nfft      <= nfft_e'(mode_in.nfft);
+    staged_job.ng        <= ng_e'(mode_in.ng);
+    staged_job.ngroups   <= ngroups_in;
+    staged_job.lambda    <= lambda_in;
+    staged_job.threshold <= threshold_in;
+    staged_job.gain      <= gain_in;
     staged_job.bank      <= 1'b0;
     staged_layouts       <= layouts_named;
   end
