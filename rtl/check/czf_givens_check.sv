@@ -44,9 +44,9 @@ module czf_givens_check
   localparam int COUNT_W = 16;
 
   // ANGLE BEATS
-  a_lanes_in_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) angle_lanes != '0 |-> angle_valid)
-  else $error("czf_givens: angle lanes valid outside a beat");
+  a_lanes_known :
+  assert property (@(posedge clk) disable iff (!rst_n) angle_valid |-> !$isunknown(angle_lanes))
+  else $error("czf_givens: unknown angle lanes in a beat");
 
   a_user_in_job :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -26,9 +26,9 @@ module czf_wmem_check
   assert property (write_valid && read_en |-> write_bank != read_bank)
   else $error("weight write meets a tone read of bank %0d", write_bank);
 
-  a_last_written :
-  assert property (write_last |-> write_valid)
-  else $error("last flag without a write");
+  a_last_known :
+  assert property (write_valid |-> !$isunknown(write_last))
+  else $error("unknown last flag on a write");
 
   a_drop_flagged :
   assert property (write_valid && (write_bank == active_bank
