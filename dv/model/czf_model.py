@@ -18,16 +18,32 @@ TONE_LAT = 16
 TXV_LAT = 4
 TXV_QUEUE_DEPTH = 2
 TONE_SHIFT_RESET = 11
+RESET_LAG = 2  # rst_n is registered twice before it reaches the units
 
 # JOB TIME
-# T0 is given by the specification. The other four constants are still to be set by the design
-# and must be copied from the specification's job-time table once they are; until then every
-# expected cycle count that depends on them is wrong by their sum.
-T_GRANT = 0
+# From the specification's job-time table.
+T_GRANT = 7
 T0 = 640
-T_PIPE_A = 0
-T_PIPE_B = 0
-T_DONE = 0
+T_PIPE_A = 305
+T_PIPE_B = 10
+T_DONE = 3
+
+
+# The largest sum T_GRANT + T_PIPE + T_DONE that still meets the 72,000-cycle bound of the
+# worst-case job. Cases that must outlast a job they cannot time exactly use it as a margin.
+JOB_TIME_MAX = 72000
+JOB_OVERHEAD_MAX = JOB_TIME_MAX - T0 - (MAX_GROUPS - 1) * 64
+
+# ERROR PATHS
+# From the specification: a job is taken TAKE_LAT cycles after a doorbell that finds the engine
+# idle, a job that fails its checks pushes its result CHECK_LAT cycles after the take, and an error
+# beat or abort pushes ERR_LAT cycles after the beat or the access cycle of the APB write. JOB_DONE
+# is a register set by the push and irq is registered from it, so irq is first high two cycles
+# after the push cycle.
+TAKE_LAT = 3
+CHECK_LAT = 6
+ERR_LAT = 3
+PUSH_TO_IRQ = 2
 
 
 def group_period(k):
@@ -42,6 +58,24 @@ def job_time(k, ngroups, skipped=0):
 
 def dispatch_time(k, ngroups, skipped=0):
     return job_time(k, ngroups, skipped) - T_GRANT
+
+
+def job_time_bound(k, ngroups):
+    """Latest doorbell-to-irq count the specification allows a job with no skipped slot."""
+    return T0 + (ngroups - 1) * group_period(k) + JOB_OVERHEAD_MAX
+
+
+def check_fail_time():
+    """Doorbell to irq of a job that fails its checks on an idle engine."""
+    return TAKE_LAT + CHECK_LAT + PUSH_TO_IRQ
+
+
+def error_bound(k, group):
+    """Latest irq after the doorbell of a job whose first error beat belongs to group `group`.
+
+    Within the memory contract the beat has arrived by the start of that group.
+    """
+    return T_GRANT + T0 + group * group_period(k) + ERR_LAT + PUSH_TO_IRQ
 
 
 # ENCODINGS
@@ -263,6 +297,10 @@ def weights(h, k, nt, lam=0, threshold=0, gain=fp.FP_ONE, su=False, frobenius=Fa
     g, overflow = gram(h, k, nt, lam)
     x, flagged, o, _ = gauss_jordan(g, threshold)
     overflow = overflow | o
+    if su:
+        # An SU job bypasses steps 1 and 2: nothing is flagged and their overflows do not count.
+        overflow = np.zeros_like(overflow)
+        flagged = np.zeros_like(flagged)
     use_identity = flagged | su
     eye = identity(groups, k)
     x = (np.where(use_identity[:, None, None], eye[0], x[0]),
@@ -620,6 +658,12 @@ class BankTable:
         self.muted_count = 0
         self.refused_count = 0
 
+    def reset(self):
+        """Reset of the block: the weight RAM keeps its words, every state returns to reset."""
+        words = self.words
+        self.__init__()
+        self.words = words
+
     @property
     def shadow(self):
         return 1 - self.active
@@ -707,6 +751,27 @@ class BankTable:
         self.current = PpduCfg(False, txv.bank, meta.slot, txv.nfft_code, txv.ant_mask, lanes,
                                self.tone_shift, meta.ngroups)
         return self.current
+
+
+# TABLE LOCKS
+
+
+def locked_slots(table, job_slots=(), replaced=None):
+    """Tone-map slots that refuse APB access.
+
+    job_slots: slots of queued and running jobs. replaced: the configuration that a commit replaced
+    within the last L cycles, if any.
+    """
+    slots = set(job_slots)
+    for bank in range(2):
+        if table.state[bank] in (BANK_READY, BANK_USED):
+            slots.add(table.meta[bank].slot)
+    for txv in table.pending:
+        slots.add(table.meta[txv.bank].slot)
+    for cfg in (table.current, replaced):
+        if cfg is not None and not cfg.muted:
+            slots.add(cfg.slot)
+    return slots
 
 
 # TONE PATH

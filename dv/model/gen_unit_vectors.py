@@ -107,7 +107,8 @@ def gj_block(g, k, su, threshold):
     for r in range(k):
         for c in range(k):
             lines.append("x %d %d %s %s" % (r, c, hex_float(x[0][0, r, c]), hex_float(x[1][0, r, c])))
-    lines.append("flag %d" % int(flagged[0]))
+    # An SU job bypasses the inversion, so it flags nothing.
+    lines.append("flag %d" % int(flagged[0] and not su))
     lines.append("end")
     return lines
 

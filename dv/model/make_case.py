@@ -14,6 +14,7 @@ import czf_model as model
 # take no cycle, so a thread released by `wait` issues its next line in the cycle the signal was
 # raised, and an APB transfer spends one setup cycle before its access cycle.
 APB_SETUP_CYCLES = 1
+APB_CYCLES = APB_SETUP_CYCLES + 1  # a register access takes no wait state
 
 REPORT_BASE = 0x12_3400_0000
 REPORT_REGION = 0x10_0000
@@ -23,10 +24,12 @@ DRAIN = model.TONE_LAT + 4
 # REGISTERS
 REG_ID = 0x000
 REG_VERSION = 0x004
+REG_CTRL = 0x008
 REG_STATUS = 0x00C
 REG_IRQ_STATUS = 0x010
 REG_IRQ_ENABLE = 0x014
 REG_FAULT = 0x018
+REG_CSI_MAX_AGE = 0x01C
 REG_TONE_SHIFT = 0x020
 REG_COUNT_MUTED = 0x024
 REG_COUNT_TONE_SAT = 0x028
@@ -39,13 +42,14 @@ REG_JOB_LAMBDA = 0x108
 REG_JOB_THRESHOLD = 0x10C
 REG_JOB_GAIN = 0x110
 REG_JOB_ID = 0x114
+REG_DOORBELL = 0x118
 REG_USER_BASE = 0x140
-REG_RESULT_INFO = 0x180
-REG_RESULT_WEIGHT_SAT = 0x184
-REG_RESULT_CYCLES_DOORBELL = 0x188
-REG_RESULT_CYCLES_DISPATCH = 0x18C
-REG_RESULT_SLOT_DELAY = 0x190
-REG_RESULT_POP = 0x194
+REG_RESULT_INFO = 0x1C0
+REG_RESULT_WEIGHT_SAT = 0x1C4
+REG_RESULT_CYCLES_DOORBELL = 0x1C8
+REG_RESULT_CYCLES_DISPATCH = 0x1CC
+REG_RESULT_SLOT_DELAY = 0x1D0
+REG_RESULT_POP = 0x1D4
 REG_LAYOUT_BASE = 0x200
 DESC_WINDOW_BASE = 0x1000
 TMAP_WINDOW_BASE = 0x10000
@@ -53,12 +57,26 @@ TMAP_WINDOW_BASE = 0x10000
 ID_VALUE = 0x435A4642
 VERSION_VALUE = 0x00010000
 
+FAULT_DOORBELL_FULL = 0
+FAULT_LOCKED_WRITE = 1
+FAULT_APB_DECODE = 2
 FAULT_PPDU_MUTED = 4
 FAULT_TONE_RANGE = 5
 FAULT_TONE_SAT = 6
 FAULT_WEIGHT_SAT = 7
+FAULT_SLOT_DELAY = 8
 FAULT_TXV_REFUSED = 9
+FAULT_AXI_ERROR = 10
+FAULT_JOB_ERROR = 11
 FAULT_SINGULAR = 12
+FAULT_BAD_ENTRY = 13
+
+CTRL_ABORT = 1 << 0
+CTRL_FLUSH = 1 << 1
+CTRL_CANCEL_COMMIT = 1 << 2
+
+RESP_SLVERR = 2
+RESP_DECERR = 3
 
 
 @dataclass
@@ -76,11 +94,12 @@ def hex_lanes(values):
 
 
 class Case:
-    def __init__(self, name, seed, description, findings):
+    def __init__(self, name, seed, description, findings, use_cases=()):
         self.name = name
         self.seed = seed
         self.description = description
         self.findings = findings
+        self.use_cases = list(use_cases)
         self.rng = np.random.default_rng(seed)
         self.firmware = []
         self.tones = []
@@ -97,6 +116,10 @@ class Case:
         self.weight_lines = []
         self.tone_cycle = 0
         self.in_flight = []  # (response cycle, line, txv, expected code, user count)
+        self.tsf_now = 0  # TSF seen by TX-vector checks, in the same units as the jobs' TSF
+        self.reset_window = None  # (first, last) cycle of the block in reset, tone-thread cycles
+        self.reset_windows = []
+        self.muted_from = None  # first tone cycle muted by a reset in the current PPDU
 
     # FIRMWARE THREAD
 
@@ -123,14 +146,17 @@ class Case:
             self.layouts[index] = model.LayoutRegs(layout.entries(), layout.header_bits, layout.group_bits)
         return self.layout_keys[key]
 
-    def program_layouts(self):
+    def program_layouts(self, layouts=None, registers_only=False):
         self.fw("# descriptor layouts")
-        for index, regs in enumerate(self.layouts):
+        layouts = self.layouts if layouts is None else layouts
+        for index, regs in enumerate(layouts):
             if regs is None:
                 continue
             base = REG_LAYOUT_BASE + 8 * index
             self.write(base, regs.num_fields | (regs.header_bits << 16))
             self.write(base + 4, regs.group_bits)
+            if registers_only:
+                continue
             entries = regs.entries + [0] * (len(regs.entries) % 2)
             for j in range(len(entries) // 2):
                 self.write(DESC_WINDOW_BASE + 128 * index + 4 * j, entries[2 * j] | (entries[2 * j + 1] << 16))
@@ -168,6 +194,26 @@ class Case:
         faults |= (self.table.refused_count > 0) << FAULT_TXV_REFUSED
         self.read(REG_FAULT, faults)
 
+    def map_write(self, slot, tone, value, locked=False):
+        """One tone-map entry by APB. A locked slot refuses it and keeps its entry."""
+        address = TMAP_WINDOW_BASE + 0x4000 * slot + 4 * tone
+        if locked:
+            self.fw("write_err %x %x" % (address, value))
+            self.faults |= 1 << FAULT_LOCKED_WRITE
+            return
+        self.write(address, value)
+        if self.tone_maps[slot] is None:
+            self.tone_maps[slot] = np.zeros(model.NTONE, dtype=np.int64)
+        self.tone_maps[slot][tone] = value & 0xFFF
+
+    def map_read(self, slot, tone, locked=False):
+        address = TMAP_WINDOW_BASE + 0x4000 * slot + 4 * tone
+        if locked:
+            self.fw("read_err %x" % address)
+            self.faults |= 1 << FAULT_LOCKED_WRITE
+            return
+        self.read(address, int(self.tone_maps[slot][tone]))
+
     def set_tone_shift(self, shift):
         self.write(REG_TONE_SHIFT, shift)
         self.read(REG_TONE_SHIFT, shift)
@@ -176,7 +222,8 @@ class Case:
     # JOBS
 
     def add_job(self, tag, ncs, ngroups, nfft, ng, slot, channel="iid", lam=0.0, frobenius=False,
-                gain=1.0, threshold=2.0 ** -20, ant_mask=0xFF, su=False, addresses=None, identical=None):
+                gain=1.0, threshold=2.0 ** -20, ant_mask=0xFF, su=False, addresses=None, identical=None,
+                record=True):
         """Channel, reports in memory and the model's result for one job."""
         nt = bin(ant_mask).count("1")
         users = []
@@ -190,8 +237,8 @@ class Case:
                 v = ch.random_unitary(self.rng, ngroups, nt, nc)
             vs.append(v)
         if identical is not None:
-            group, first, second = identical
-            vs[second][group] = vs[first][group]
+            for group, first, second in ([identical] if isinstance(identical, tuple) else identical):
+                vs[second][group] = vs[first][group]
 
         for u, nc in enumerate(ncs):
             layout = self.default_layout(nt, nc, u)
@@ -213,7 +260,7 @@ class Case:
                         int(fp.from_float(gain)))
         result = model.run_job(job, self.layouts, self.memory)
         assert result.status == model.JOB_OK and result.complete
-        for group in range(ngroups):
+        for group in range(ngroups if record else 0):
             self.weight_lines.append("%02x %03x %s" % (tag, group, model.word_hex(result.words[group])))
         return Plan(job, result)
 
@@ -291,6 +338,103 @@ class Case:
         self.grant(plan)
         self.wait_job(plan)
 
+    # RESULTS AND ERRORS
+
+    def result_read(self, tag, status, bank=None, singular=0, overflow=False, weight_sat=0,
+                    cycles_doorbell=None, cycles_dispatch=None, slot_delay=0, pop=True):
+        """Check the head of the result FIFO. None leaves a field unchecked."""
+        info = (tag | (status << 8) | ((bank or 0) << 12) | (1 << 13) | (int(bool(overflow)) << 14)
+                | ((singular or 0) << 16))
+        mask = 0xFFFFFFFF
+        if bank is None:
+            mask &= ~(1 << 12)
+        if overflow is None:
+            mask &= ~(1 << 14)
+        if singular is None:
+            mask &= ~(0x7FF << 16)
+        self.read(REG_RESULT_INFO, info, mask)
+        if weight_sat is not None:
+            self.read(REG_RESULT_WEIGHT_SAT, weight_sat)
+        if cycles_doorbell is not None:
+            self.read(REG_RESULT_CYCLES_DOORBELL, cycles_doorbell)
+        if cycles_dispatch is not None:
+            self.read(REG_RESULT_CYCLES_DISPATCH, cycles_dispatch)
+        if slot_delay is not None:
+            self.read(REG_RESULT_SLOT_DELAY, slot_delay)
+        if pop:
+            self.write(REG_RESULT_POP, 0)
+
+    def plan_result(self, plan, pop=True, **fields):
+        """The model's result of a completed job."""
+        job = plan.job
+        result = plan.result
+        fields.setdefault("cycles_dispatch", model.dispatch_time(job.k, job.ngroups))
+        self.result_read(job.tag, model.JOB_OK, plan.bank, result.singular, result.overflow,
+                         result.weight_sat, pop=pop, **fields)
+
+    def clear_irq(self):
+        self.write(REG_IRQ_STATUS, 1)
+        self.read(REG_IRQ_STATUS, 0, 1)
+
+    def job_error(self, plan, status):
+        """A job that ends with an error status: its shadow, if granted, returns to EMPTY."""
+        if plan.bank is not None:
+            self.table.finish(plan.bank, plan.job, model.JobResult(status))
+        self.faults |= 1 << FAULT_JOB_ERROR
+        if status == model.JOB_AXI_ERROR:
+            self.faults |= 1 << FAULT_AXI_ERROR
+
+    def failed_check(self, plan, status):
+        """Doorbell a job that fails a dispatch check on an idle engine, and check its result."""
+        assert model.check_job(plan.job, self.layouts, self.tsf_now, self.table.csi_max_age) == status
+        self.stage(plan)
+        self.fw("doorbell")
+        self.fw("wait_irq %d" % model.check_fail_time())
+        self.fw("expect_job_cycles %d" % model.check_fail_time())
+        self.job_error(plan, status)
+        self.read(REG_IRQ_STATUS, 1, 1)
+        self.result_read(plan.job.tag, status, cycles_doorbell=model.check_fail_time(), cycles_dispatch=0)
+        self.clear_irq()
+        self.read(REG_RESULT_INFO, 0)
+
+    def status_fields(self, queue=None, busy=None, results=None, banks=True, pending=True, muted=None,
+                      owed=None):
+        """STATUS, with each field given checked. pending=False while the tone thread may be queueing."""
+        self.read(REG_STATUS, *self.status_value(queue, busy, results, banks, pending, muted, owed))
+
+    def status_value(self, queue=None, busy=None, results=None, banks=True, pending=True, muted=None,
+                     owed=None):
+        """STATUS as the model has it now, as (value, mask)."""
+        expect = 0
+        mask = 0
+        fields = [(queue, 0, 7), (busy, 3, 1), (results, 4, 7), (muted, 15, 1), (owed, 16, 1)]
+        if banks:
+            fields += [(self.table.state[0], 8, 3), (self.table.state[1], 10, 3), (self.table.active, 12, 1)]
+        if pending:
+            fields.append((len(self.table.pending), 13, 3))
+        for value, shift, width in fields:
+            if value is not None:
+                expect |= int(value) << shift
+                mask |= width << shift
+        return expect, mask
+
+    def set_csi_max_age(self, age):
+        self.write(REG_CSI_MAX_AGE, age)
+        self.read(REG_CSI_MAX_AGE, age)
+        self.table.csi_max_age = age
+
+    def error_beat(self, plan, user, bit, resp):
+        """Make the beat that holds report bit `bit` of `user` answer with RRESP = resp.
+
+        Returns the first group that needs the beat.
+        """
+        cfg = plan.job.users[user]
+        layout = self.layouts[cfg.layout]
+        beat = (cfg.address + bit // 8) & ~15
+        self.memory_options.append("error %x %x" % (beat, resp))
+        first_bit = 8 * (beat - cfg.address)
+        return max(0, (first_bit - layout.header_bits) // layout.group_bits)
+
     # TONE THREAD
     # Cycles are counted from the last `wait`, and a TX vector takes effect in its response cycle.
 
@@ -300,27 +444,43 @@ class Case:
     def signal(self, name, thread):
         (self.fw if thread == "fw" else self.tone_line)("signal %s" % name)
 
-    def wait(self, name, thread):
+    def wait(self, name, thread, reset=False):
+        """A wait. reset: the block is reset while the tone thread waits, after every vector settled."""
         if thread == "fw":
             self.fw("wait %s" % name)
             return
+        assert self.reset_window is None, "a reset must fall in the tone lines before the wait"
         self.resolve(lambda response: True)
+        if reset:
+            self.reset_model()
         self.tone_line("wait %s" % name)
         self.tone_cycle = 0
+        self.reset_windows = []
+        self.muted_from = None
 
-    def occupy(self, cycles, commit=False):
-        """Advance the tone thread, committing at its first cycle when asked."""
+    def occupy(self, cycles, commit=False, after_take=None):
+        """Advance the tone thread, committing at its first cycle when asked.
+
+        after_take: called between the commit and the vectors answered in the same cycle, the place of
+        a CANCEL_COMMIT in that cycle.
+        """
         start = self.tone_cycle
+        self.pass_reset(start + 1)
         self.resolve(lambda response: response < start)
         cfg = None
         if commit:
+            assert not self.in_reset(start), "PPDU start while the block is in reset"
             # a vector answered in the PPDU-start cycle is checked before the commit, queued after it
             coincident = [v for v in self.in_flight if v[0] == start]
             self.in_flight = [v for v in self.in_flight if v[0] != start]
-            decided = [(v, self.table.check(v[2])) for v in coincident]
+            decided = [(v, self.table.check(v[2], self.tsf_now)) for v in coincident]
             cfg = self.table.commit()
+            self.muted_from = None
+            if after_take is not None:
+                after_take()
             for v, code in decided:
                 self.settle(v, code)
+        self.pass_reset(start + cycles)
         self.resolve(lambda response: response < start + cycles)
         self.tone_cycle += cycles
         return cfg
@@ -329,16 +489,24 @@ class Case:
         ready = [v for v in self.in_flight if due(v[0])]
         self.in_flight = [v for v in self.in_flight if not due(v[0])]
         for v in sorted(ready, key=lambda v: v[0]):
-            self.settle(v, self.table.check(v[2]))
+            self.settle(v, self.table.check(v[2], self.tsf_now))
 
     def settle(self, vector, code):
         response, line, txv, expect_code, count = vector
-        assert code == expect_code, "%s: vector %s expected code %d, model gives %d" % (
+        assert expect_code is None or code == expect_code, "%s: vector %s expected code %d, model gives %d" % (
             self.name, txv, expect_code, code)
         if code == model.TXV_OK:
             self.table.pending.append(txv)
         else:
             self.table.refused_count += 1
+        self.tones[line] = "txv %x %x %02x %x %06x %06x %x %x" % (
+            txv.bank, txv.nfft_code, txv.ant_mask, count, txv.user_field(), txv.nss_field(),
+            int(code == model.TXV_OK), code)
+
+    def drop(self, vector):
+        """A vector that a reset takes away: the testbench expects no response, whatever the code."""
+        response, line, txv, expect_code, count = vector
+        code = model.TXV_EMPTY if expect_code is None else expect_code
         self.tones[line] = "txv %x %x %02x %x %06x %06x %x %x" % (
             txv.bank, txv.nfft_code, txv.ant_mask, count, txv.user_field(), txv.nss_field(),
             int(code == model.TXV_OK), code)
@@ -349,39 +517,95 @@ class Case:
             self.occupy(cycles)
 
     def txv(self, txv, expect_code):
-        self.in_flight.append((self.tone_cycle + model.TXV_LAT, len(self.tones), txv, expect_code,
-                               txv.user_count))
+        vector = (self.tone_cycle + model.TXV_LAT, len(self.tones), txv, expect_code, txv.user_count)
         self.tone_line("txv")
+        if any(first - model.TXV_LAT <= self.tone_cycle <= last for first, last in self.reset_windows):
+            self.drop(vector)
+        else:
+            self.in_flight.append(vector)
 
     def full_txv(self, plan, bank=None):
         job = plan.job
         return model.TxVector(plan.bank if bank is None else bank, job.nfft_code, job.ant_mask,
                               list(range(len(job.users))), [u.nc for u in job.users])
 
-    def ppdu(self, symbols, txv_at=None, on_commit=None):
-        """One PPDU from (tone indices, lanes) symbols. txv_at = (symbol, tone, txv, code)."""
-        if txv_at is not None and txv_at[:2] == (0, 0):
-            self.txv(txv_at[2], txv_at[3])
-        cfg = self.occupy(1, commit=True)
+    # RESET
+    # The firmware holds rst_n low from cycle r for N cycles. The block is then in reset from r + 2 to
+    # r + N + 1, tones presented from r + 2 - L on are lost, and the first tone out of reset is muted.
+
+    def reset_model(self):
+        self.table.reset()
+        self.counts = model.ToneCounts()
+        self.faults = 0
+
+    def schedule_reset(self, low_cycle, length):
+        """Reset at a tone-thread cycle, with rst_n low from `low_cycle` for `length` cycles."""
+        assert self.reset_window is None
+        window = (low_cycle + model.RESET_LAG, low_cycle + length + model.RESET_LAG - 1)
+        self.reset_window = window
+        self.reset_windows.append(window)
+
+    def in_reset(self, cycle):
+        return any(first <= cycle <= last for first, last in self.reset_windows)
+
+    def pass_reset(self, upto):
+        """Apply the scheduled reset once the tone thread reaches its first cycle in reset."""
+        if self.reset_window is None or self.reset_window[0] >= upto:
+            return
+        first, last = self.reset_window
+        self.resolve(lambda response: response < first)
+        dropped = [v for v in self.in_flight if v[0] - model.TXV_LAT <= last]
+        self.in_flight = [v for v in self.in_flight if v[0] - model.TXV_LAT > last]
+        for vector in dropped:
+            self.drop(vector)
+        self.reset_model()
+        self.reset_window = None
+        self.muted_from = last + 1
+
+    def reset_from_tones(self, name, delay, length):
+        """Tone-thread action: signal the firmware, which resets the block `delay` cycles later."""
+        def action():
+            self.tone_line("signal %s" % name)
+            self.schedule_reset(self.tone_cycle + delay, length)
+        return action
+
+    # PPDUS
+
+    def ppdu(self, symbols, txv_at=None, on_commit=None, events=None, after_take=None):
+        """One PPDU from (tone indices, lanes) symbols. txv_at = (symbol, tone, txv, code).
+
+        events: {(symbol, tone): [action, ...]}, each action a function called before that tone's
+        line, so a TX vector or a signal it adds falls in the cycle of that tone.
+        """
+        events = {key: list(actions) for key, actions in (events or {}).items()}
+        if txv_at is not None:
+            events.setdefault(txv_at[:2], []).insert(0, lambda: self.txv(txv_at[2], txv_at[3]))
+        for action in events.get((0, 0), []):
+            action()
+        cfg = self.occupy(1, commit=True, after_take=after_take)
         if on_commit is not None:
             on_commit()
         words = None if cfg.muted else self.table.words[cfg.bank]
         tone_map = None if cfg.muted else self.tone_maps[cfg.slot]
         for number, (index, lanes) in enumerate(symbols):
-            out = model.precode(cfg, words, tone_map, index, lanes, self.counts)
+            live = cfg if self.muted_from is None else model.MUTED
+            out = model.precode(live, words, tone_map, index, lanes, self.counts)
             inputs = hex_lanes(lanes)
             outputs = hex_lanes(out)
+            muted = hex_lanes(np.zeros((1, 8, 2), dtype=np.int64))[0]
             count = len(index)
             for n in range(count):
                 first = number == 0 and n == 0
                 if not first:
-                    if txv_at is not None and txv_at[:2] == (number, n):
-                        self.txv(txv_at[2], txv_at[3])
+                    for action in events.get((number, n), []):
+                        action()
                     self.occupy(1)
+                cycle = self.tone_cycle - 1
                 user = model.tuser(int(index[n]), n == 0, first)
                 last = int(n == count - 1)
+                data = muted if self.muted_from is not None and cycle >= self.muted_from else outputs[n]
                 self.tone_line("tone %s %04x %x" % (inputs[n], user, last))
-                self.expect.append("%s %04x %x" % (outputs[n], user, last))
+                self.expect.append("%s %04x %x" % (data, user, last))
         return cfg
 
     def probe_symbols(self, nfft, lanes_used, shift):
@@ -428,6 +652,8 @@ class Case:
             out.write("seed %d\n" % self.seed)
             out.write("description %s\n" % self.description)
             out.write("findings %s\n" % (" ".join(str(f) for f in self.findings) or "none"))
+            if self.use_cases:
+                out.write("use_cases %s\n" % " ".join(str(u) for u in self.use_cases))
 
 
 # TONE MAPS
@@ -507,6 +733,12 @@ def job_case(name, mode, ngroups, seed, findings=(2, 3)):
     case.ppdu(case.random_symbols(nfft, 2))
     case.idle(DRAIN)
     case.signal("probe_done", "tones")
+
+    # The shift changes before the subset PPDU is computed, as it does in simulated time.
+    case.wait("probe_done", "fw")
+    case.set_tone_shift(int(case.rng.choice([0, 7, 9, 12])))
+    case.signal("shift_set", "fw")
+
     case.wait("shift_set", "tones")
     users, nss = mode.subset
     case.txv(model.TxVector(plan.bank, plan.job.nfft_code, plan.job.ant_mask, users, nss), model.TXV_OK)
@@ -515,9 +747,6 @@ def job_case(name, mode, ngroups, seed, findings=(2, 3)):
     case.idle(DRAIN)
     case.signal("tones_done", "tones")
 
-    case.wait("probe_done", "fw")
-    case.set_tone_shift(int(case.rng.choice([0, 7, 9, 12])))
-    case.signal("shift_set", "fw")
     case.wait("tones_done", "fw")
     case.counters()
     case.status(muted=False, idle=True)
@@ -871,6 +1100,16 @@ def registry():
     for offset in range(-8, 9):
         label = "same" if offset == 0 else ("before%d" % -offset if offset < 0 else "after%d" % offset)
         cases["txv_race_%s" % label] = (lambda o: lambda seed: race_case(o, seed))(offset)
+
+    # the further cases build on this module, so they are imported here
+    import cases_ppdu
+    import cases_recovery
+    import cases_reset
+    import cases_tables
+    cases.update(cases_ppdu.cases())
+    cases.update(cases_recovery.cases())
+    cases.update(cases_tables.cases())
+    cases.update(cases_reset.cases())
     return cases
 
 

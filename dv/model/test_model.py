@@ -620,3 +620,131 @@ def test_unit_vectors_consistent(tmp_path):
                     error = np.linalg.norm(x - inverse, 2) / np.linalg.norm(inverse, 2)
                     assert error < 2 ** -14 * np.linalg.cond(g)
     assert flagged > 0
+
+
+# LOCKS, RESET AND THE FURTHER CASES
+
+
+def small_table():
+    table = model.BankTable()
+    words = np.zeros((2, 8, 8, 2), dtype=np.int64)
+    for tag, slot in ((1, 2), (2, 3)):
+        job = model.Job(tag, 0x0F, [model.UserCfg(0, 0, 0, 1)], 2, slot=slot)
+        table.finish(table.grant(), job, model.JobResult(model.JOB_OK, words=words))
+        if tag == 1:
+            table.present(model.TxVector(1, 0, 0x0F, [0], [1]))
+            table.commit()
+    return table
+
+
+def test_locked_slots():
+    table = small_table()
+    # bank 1 USED and current (slot 2), bank 0 READY (slot 3)
+    assert model.locked_slots(table) == {2, 3}
+    assert model.locked_slots(table, job_slots=[0]) == {0, 2, 3}
+    table.release(0)
+    assert model.locked_slots(table) == {2}
+    replaced = table.current
+    table.commit()
+    assert table.current.muted
+    assert model.locked_slots(table) == {2}
+    table.release(1)
+    assert table.state[1] == model.BANK_USED  # active banks are never released
+    assert model.locked_slots(table, replaced=replaced) == {2}
+
+
+def test_bank_table_reset():
+    table = small_table()
+    words = table.words
+    table.reset()
+    assert table.state == [model.BANK_EMPTY, model.BANK_EMPTY] and table.active == 0
+    assert table.current.muted and not table.pending and table.words is words
+    assert table.tone_shift == model.TONE_SHIFT_RESET and table.csi_max_age == 0xFFFFFFFF
+
+
+def tone_timeline(lines):
+    """TX vectors and PPDU starts of a tones.txt on one cycle axis; a wait counts as a long pause."""
+    cycle = 0
+    vectors = []
+    starts = []
+    for line in lines:
+        if line[0] == "txv":
+            vectors.append((cycle, int(line[7], 16), int(line[8], 16)))
+        elif line[0] == "tone":
+            if int(line[2], 16) >> 13 & 1:
+                starts.append(cycle)
+            cycle += 1
+        elif line[0] == "idle":
+            cycle += int(line[1])
+        elif line[0] == "wait":
+            cycle += 10 ** 6
+    return vectors, starts
+
+
+def test_random_ppdu_case(tmp_path):
+    import make_case
+    case = make_case.registry()["ppdu_random_200"](5)
+    case.write_files(str(tmp_path))
+    files = read_case(tmp_path)
+    vectors, starts = tone_timeline(files["tones"])
+    assert len(starts) == 200
+
+    # replay the pending queue: every accepted vector serves a PPDU at least 64 cycles later
+    events = [(cycle + model.TXV_LAT, 1, n) for n, (cycle, accept, _) in enumerate(vectors) if accept]
+    events += [(cycle, 0, None) for cycle in starts]
+    pending = []
+    muted = 0
+    back_to_back = sum(1 for a, b in zip(starts, starts[1:]) if b - a in (256, 512, 1024, 2048, 4096))
+    for cycle, kind, n in sorted(events):
+        if kind == 0:
+            if pending:
+                assert cycle - vectors[pending.pop(0)][0] >= 64
+            else:
+                muted += 1
+        else:
+            pending.append(n)
+            assert len(pending) <= 2
+    assert not pending
+    assert back_to_back >= 20
+    codes = {int(line[2], 16) for line in files["tones"] if line[0] == "txv"}
+    assert len(codes) >= 4 and 4 in codes
+    refused = sum(1 for _, accept, _ in vectors if not accept)
+    fw = files["firmware"]
+    assert ["read", "24", "%x" % muted, "ffffffff"] in fw
+    assert ["read", "34", "%x" % refused, "ffffffff"] in fw
+
+
+def test_reset_mutes_the_rest_of_the_ppdu(tmp_path):
+    import make_case
+    case = make_case.registry()["reset_mid_job_ppdu"](4)
+    case.write_files(str(tmp_path))
+    files = read_case(tmp_path)
+    tones = [line for line in files["tones"] if line[0] == "tone"]
+    starts = [n for n, line in enumerate(tones) if int(line[2], 16) >> 13 & 1]
+    # the PPDU cut by the reset is the second one; from its tone 210 on every output is zero
+    cut = starts[1]
+    for n in range(cut + 210, cut + 1024):
+        assert int(files["expect"][n][0], 16) == 0
+        assert files["expect"][n][1:] == tones[n][2:]
+    assert any(int(files["expect"][n][0], 16) != 0 for n in range(cut, cut + 190))
+    # the vector in flight at the reset is not answered, the one just after it is refused EMPTY
+    lines = [line for line in files["tones"] if line[0] == "txv"]
+    assert [line[7:] for line in lines[2:4]] == [["0", "2"], ["0", "2"]]
+    assert ["reset", "5"] in files["firmware"]
+
+
+def test_further_cases_name_what_they_cover(tmp_path):
+    import make_case
+    for name, build in make_case.registry().items():
+        if not name.startswith(("err_", "lock_", "reset_", "ppdu_random", "ppdu_mode", "txv_commit", "mem_")):
+            continue
+        if name == "ppdu_random_200":
+            continue
+        case = build(2)
+        assert case.findings or case.use_cases, name
+        case.write_files(str(tmp_path / name))
+        files = read_case(tmp_path / name)
+        commands = {line[0] for line in files["firmware"]}
+        assert commands <= {"write", "write_err", "read", "read_err", "doorbell", "doorbell_err", "wait_irq",
+                            "expect_job_cycles", "expect_job_cycles_slots", "read_slots", "idle", "signal",
+                            "wait", "reset"}, name

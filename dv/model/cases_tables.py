@@ -1,0 +1,240 @@
+import czf_model as model
+from cases_recovery import commit, finish_case, setup
+from make_case import (
+    DESC_WINDOW_BASE, DRAIN, FAULT_APB_DECODE, REG_CTRL, REG_LAYOUT_BASE, Case, standard_map)
+
+CTRL_RELEASE = (1 << 3, 1 << 4)
+UNMAPPED = 0x3FFFC
+GARBAGE = (1 << 11) | 0x3FF  # an occupied entry of group 1,023, past every job's Ngroups
+
+
+def expect_locks(case, locked, job_slots=(), replaced=None):
+    """The slots the test treats as locked must be those the model locks."""
+    assert set(locked) == model.locked_slots(case.table, job_slots, replaced), (
+        case.name, sorted(locked), sorted(model.locked_slots(case.table, job_slots, replaced)))
+
+
+def layout_write(case, index, locked):
+    """Rewrite both layout registers and the first descriptor word with their own values."""
+    regs = case.layouts[index]
+    base = REG_LAYOUT_BASE + 8 * index
+    entries = regs.entries + [0] * (len(regs.entries) % 2)
+    words = [(base, regs.num_fields | (regs.header_bits << 16)), (base + 4, regs.group_bits),
+             (DESC_WINDOW_BASE + 128 * index, entries[0] | (entries[1] << 16))]
+    for address, value in words:
+        if locked:
+            # a changed value shows it if the write got through
+            case.fw("write_err %x %x" % (address, value ^ 1))
+        else:
+            case.write(address, value)
+    if locked:
+        case.faults |= 1 << 1
+
+
+def slots_case(seed):
+    case = Case("lock_slots", seed, "APB writes and reads of tone-map slots referenced by a queued job, a "
+                "running job, a READY bank, a USED bank, a pending TX vector, the current PPDU and the "
+                "configuration a commit replaced within L cycles get PSLVERR, as do writes to layouts named "
+                "by a queued or running job; free slots and layouts take them, and every PPDU is exact", [4])
+    first = case.add_job(0x31, [2, 2], 6, 256, 16, 0, "iid")
+    second = case.add_job(0x32, [1, 1, 1], 5, 512, 16, 1, "correlated", ant_mask=0x0F)
+    first_layouts = sorted({u.layout for u in first.job.users})
+    second_layouts = sorted({u.layout for u in second.job.users})
+    spare = next(index for index in range(model.NLAYOUT) if case.layouts[index] is None)
+    setup(case, [first, second])
+    case.program_tone_map(2, standard_map(case, 256, 4), 256)
+    case.program_tone_map(3, standard_map(case, 256, 4), 256)
+
+    # the first job runs and the second waits in the queue behind it
+    case.stage(first)
+    case.fw("doorbell")
+    case.grant(first)
+    case.stage(second)
+    case.fw("doorbell")
+    expect_locks(case, [0, 1], [0, 1])
+    case.map_write(0, 3, GARBAGE, locked=True)
+    case.map_read(0, 3, locked=True)
+    case.map_write(1, 7, GARBAGE, locked=True)
+    case.map_read(1, 7, locked=True)
+    for index in first_layouts + second_layouts:
+        layout_write(case, index, locked=True)
+    case.map_write(2, 9, (1 << 11) | 2)
+    case.map_read(2, 9)
+    case.write(REG_LAYOUT_BASE + 8 * spare, 14 | (24 << 16))
+    case.read(REG_LAYOUT_BASE + 8 * spare, 14 | (24 << 16))
+    case.fw("write_err %x 0" % UNMAPPED)
+    case.fw("read_err %x" % UNMAPPED)
+    case.faults |= 1 << FAULT_APB_DECODE
+    case.status_fields(queue=1, busy=1, results=0)
+
+    # READY: the second job is taken and waits for the shadow, which it cannot have yet
+    case.wait_job(first, last_doorbell=False)
+    expect_locks(case, [0], [])
+    case.map_write(0, 3, GARBAGE, locked=True)
+    case.map_read(0, 3, locked=True)
+    case.signal("first_done", "fw")
+
+    # pending: a TX vector names the READY bank
+    case.wait("first_done", "tones")
+    case.txv(case.full_txv(first), model.TXV_OK)
+    case.idle(8)
+    case.signal("pending", "tones")
+    case.wait("pending", "fw")
+    expect_locks(case, [0], [])
+    case.map_write(0, 4, GARBAGE, locked=True)
+    case.map_read(0, 4, locked=True)
+    case.signal("pending_checked", "fw")
+
+    # current PPDU and USED bank: the commit lets the second job start on the other bank
+    case.wait("pending_checked", "tones")
+    case.ppdu_gap()
+    case.ppdu(case.probe_symbols(256, range(4), case.table.tone_shift), on_commit=lambda: case.grant(second),
+              events={(0, 100): [lambda: case.tone_line("signal current")]})
+    case.idle(DRAIN)
+    case.wait("current", "fw")
+    expect_locks(case, [0, 1], [1])
+    case.map_write(0, 5, GARBAGE, locked=True)
+    case.map_write(1, 5, GARBAGE, locked=True)
+    case.map_write(3, 5, (1 << 11) | 1)
+    for index in second_layouts:
+        layout_write(case, index, locked=True)
+    for index in first_layouts:
+        layout_write(case, index, locked=False)
+    case.wait_job(second, formula=False)
+    expect_locks(case, [0, 1], [])
+    case.map_write(1, 6, GARBAGE, locked=True)
+    case.signal("second_done", "fw")
+
+    # the replaced configuration: a swap at no gap, then the old bank released at once
+    case.wait("second_done", "tones")
+    case.txv(case.full_txv(first), model.TXV_OK)
+    case.idle(6)
+    case.txv(case.full_txv(second), model.TXV_OK)
+    case.ppdu_gap()
+    case.ppdu(case.random_symbols(256, 1))
+    case.ppdu(case.random_symbols(512, 1), events={(0, 0): [lambda: case.tone_line("signal swap")]})
+    replaced = model.PpduCfg(False, first.bank, first.job.slot)
+    case.wait("swap", "fw")
+    case.write(REG_CTRL, CTRL_RELEASE[first.bank])
+    case.table.release(first.bank)
+    assert case.table.state[first.bank] == model.BANK_EMPTY
+    expect_locks(case, [0, 1], [], replaced)
+    case.map_write(0, 8, GARBAGE, locked=True)
+    case.fw("idle 30")
+    expect_locks(case, [1], [])
+    case.map_write(0, 8, (1 << 11) | 3)
+    case.map_read(0, 8)
+    for index in second_layouts:
+        layout_write(case, index, locked=False)
+    case.status_fields(queue=0, busy=0, results=0)
+    case.signal("swap_checked", "fw")
+
+    # the second job's bank stays exact
+    case.idle(DRAIN)
+    case.wait("swap_checked", "tones")
+    case.txv(case.full_txv(second), model.TXV_OK)
+    case.ppdu_gap()
+    case.ppdu(case.probe_symbols(512, range(3), case.table.tone_shift))
+    case.idle(DRAIN)
+    case.signal("tones_done", "tones")
+    finish_case(case, "tones_done")
+    return case
+
+
+def load_case(seed):
+    case = Case("lock_load_ppdu", seed, "a tone map loaded into a free slot while a two-symbol PPDU runs "
+                "leaves that PPDU exact, and a job that uses the loaded slot is exact", [4])
+    first = case.add_job(0x41, [1, 1], 8, 1024, 16, 0, "iid", ant_mask=0x0F)
+    second = case.add_job(0x42, [2, 1, 1], 10, 1024, 16, 2, "correlated")
+    setup(case, [first])
+    case.run_job(first)
+    case.signal("first_done", "fw")
+
+    case.wait("first_done", "tones")
+    case.txv(case.full_txv(first), model.TXV_OK)
+    case.ppdu_gap()
+    case.ppdu(case.random_symbols(1024, 2), events={(0, 10): [lambda: case.tone_line("signal loading")]})
+    case.idle(DRAIN)
+    case.signal("ppdu_done", "tones")
+
+    case.wait("loading", "fw")
+    case.program_tone_map(2, standard_map(case, 1024, 10), 1024)
+    for tone in (0, 511, 512, 1023):
+        case.map_read(2, tone)
+    case.wait("ppdu_done", "fw")
+    case.run_job(second)
+    case.signal("second_done", "fw")
+    commit(case, second, "second_done", "tones_done")
+    finish_case(case, "tones_done")
+    return case
+
+
+def swap_case(seed):
+    case = Case("lock_swap_cycle", seed, "back-to-back PPDUs on alternating banks with APB tone-map writes "
+                "two cycles before, in and two cycles after each swap cycle: free slots take them, the old "
+                "and new configuration's slots refuse them, and every PPDU and a later job on the written "
+                "slot are exact", [4])
+    first = case.add_job(0x21, [1, 1, 1, 1], 4, 256, 16, 0, "iid", ant_mask=0xF0)
+    second = case.add_job(0x22, [2, 2], 5, 256, 16, 1, "unitary")
+    third = case.add_job(0x23, [1, 2], 8, 256, 16, 2, "correlated", ant_mask=0x3F)
+    setup(case, [first, second, third])
+    case.run_job(first)
+    case.signal("first_done", "fw")
+    commit(case, first, "first_done", "first_used", case.random_symbols(256, 1))
+    case.wait("first_used", "fw")
+    case.run_job(second)
+    case.signal("second_done", "fw")
+
+    # six PPDUs with no gap, each vector sent during the PPDU before its own
+    order = [first, second, first, second, first, second]
+    case.wait("second_done", "tones")
+    case.txv(case.full_txv(order[0]), model.TXV_OK)
+    case.ppdu_gap()
+    free = 2
+    plans = []
+    for k, plan in enumerate(order):
+        events = {}
+        if k + 1 < len(order):
+            nxt = order[k + 1]
+            events[(0, 100)] = [(lambda p: lambda: case.txv(case.full_txv(p), model.TXV_OK))(nxt)]
+            events[(0, 253)] = [(lambda n: lambda: case.tone_line("signal swap%d" % n))(k + 1)]
+            plans.append((plan, nxt))
+        case.ppdu(case.random_symbols(256, 1), events=events)
+    case.idle(DRAIN)
+    case.signal("train_done", "tones")
+
+    # the firmware wakes three cycles before the swap: accesses at c - 2, c and c + 2
+    tones = list(range(20, 200, 7))
+    for k, (old, new) in enumerate(plans, start=1):
+        case.wait("swap%d" % k, "fw")
+        old_slot, new_slot = old.job.slot, new.job.slot
+        steps = {
+            1: [("w", free, False), ("w", free, False), ("w", old_slot, True)],
+            2: [("w", free, False), ("w", new_slot, True), ("w", free, False)],
+            3: [("w", old_slot, True), ("w", free, False), ("w", new_slot, True)],
+            4: [("w", 3, False), ("r", free, False), ("w", free, False)],
+            5: [("w", free, False), ("w", free, False), ("w", free, False)],
+        }[k]
+        for kind, slot, locked in steps:
+            tone = tones.pop(0)
+            if kind == "r":
+                case.map_read(slot, tone, locked)
+            else:
+                value = (1 << 11) | int(case.rng.integers(0, third.job.ngroups + 2))
+                case.map_write(slot, tone, GARBAGE if locked else value, locked)
+    case.wait("train_done", "fw")
+    for tone in range(20, 200, 7):
+        case.map_read(free, tone)
+    case.run_job(third)
+    case.signal("third_done", "fw")
+    commit(case, third, "third_done", "tones_done")
+    finish_case(case, "tones_done")
+    return case
+
+
+def cases():
+    return {
+        "lock_slots": slots_case,
+        "lock_load_ppdu": load_case,
+        "lock_swap_cycle": swap_case,
+    }
