@@ -45,9 +45,10 @@ elab: | $(LOGS)
 # TESTS
 include dv/model/model.mk
 include dv/unit/arith/arith.mk
--include dv/unit/givens/givens.mk
--include dv/unit/gj/gj.mk
--include dv/tb/tb.mk
+include dv/unit/givens/givens.mk
+include dv/unit/gj/gj.mk
+include dv/tb/tb.mk
+include dv/formal/formal.mk
 
 test: test-model test-arith test-givens test-gj test-top
 

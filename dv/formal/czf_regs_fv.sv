@@ -1,0 +1,354 @@
+// Formal harness of czf_regs: free ports, the APB and czf_jobctl contracts, and queue properties.
+module czf_regs_fv
+  import czf_pkg::*;
+#(
+    parameter string PROOF = "all"  // property group to assert, the rest are left out
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 requester
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pwrite,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic [           3:0] pstrb,
+    input logic [           2:0] pprot,
+
+    input logic [TSF_W-1:0] tsf,
+
+    // czf_jobctl
+    input logic                        pop,
+    input logic                        result_push,
+    input logic        [          7:0] result_id,
+    input job_status_e                 result_status,
+    input logic                        result_bank,
+    input logic                        result_overflow,
+    input logic        [NGROUPS_W-1:0] result_singular,
+    input logic        [         31:0] result_weight_sat,
+    input logic        [         31:0] result_cycles_doorbell,
+    input logic        [         31:0] result_cycles_dispatch,
+    input logic        [         31:0] result_slot_delay,
+    input logic                        busy,
+    input logic                        reads_owed,
+    input logic        [  NLAYOUT-1:0] run_layouts,
+    input logic        [    NSLOT-1:0] run_slots,
+    input logic                        slot_skipped,
+    input logic                        weight_saturated,
+    input logic                        group_singular,
+    input logic                        axi_error,
+
+    // czf_unpack and czf_seq
+    input logic                       desc_rd_en,
+    input logic        [LAYOUT_W-1:0] desc_rd_layout,
+    input logic        [ FIELD_W-2:0] desc_rd_pair,
+    input logic                       tmap_rd_en,
+    input logic        [  SLOT_W-1:0] tmap_rd_slot,
+    input logic        [  TONE_W-1:0] tmap_rd_tone,
+    input logic        [   NSLOT-1:0] slot_ref,
+    input bank_state_e [   NBANK-1:0] bank_state,
+    input logic                       active_bank,
+    input logic        [         1:0] pending_count,
+    input logic                       current_muted,
+    input logic                       ppdu_muted,
+    input logic                       tone_range,
+    input logic                       tone_sat,
+    input logic                       txv_refused,
+    input logic                       active_write
+);
+
+  localparam int QUEUE_W = $clog2(JOBQ_DEPTH + 1);
+  localparam int TAG_W = 8;
+
+  localparam bit CHECK_ALL = PROOF == "all";
+  localparam bit CHECK_JOB_ORDER = CHECK_ALL || PROOF == "job_order";
+  localparam bit CHECK_JOB_BOUND = CHECK_ALL || PROOF == "job_bound";
+  localparam bit CHECK_JOB_FULL = CHECK_ALL || PROOF == "job_full";
+  localparam bit CHECK_RESULT_ORDER = CHECK_ALL || PROOF == "result_order";
+  localparam bit CHECK_RESULT_BOUND = CHECK_ALL || PROOF == "result_bound";
+  localparam bit CHECK_COVER = PROOF == "cover";
+
+  // DESIGN
+  czf_jobq_if jobq ();
+  czf_desc_if desc ();
+  czf_tmap_if tmap ();
+  czf_seqctl_if seqctl ();
+
+  logic                  pready;
+  logic [APB_DATA_W-1:0] prdata;
+  logic                  pslverr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  irq;  // no property on the interrupt
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign jobq.pop                    = pop;
+  assign jobq.result_push            = result_push;
+  assign jobq.result_id              = result_id;
+  assign jobq.result_status          = result_status;
+  assign jobq.result_bank            = result_bank;
+  assign jobq.result_overflow        = result_overflow;
+  assign jobq.result_singular        = result_singular;
+  assign jobq.result_weight_sat      = result_weight_sat;
+  assign jobq.result_cycles_doorbell = result_cycles_doorbell;
+  assign jobq.result_cycles_dispatch = result_cycles_dispatch;
+  assign jobq.result_slot_delay      = result_slot_delay;
+  assign jobq.busy                   = busy;
+  assign jobq.reads_owed             = reads_owed;
+  assign jobq.run_layouts            = run_layouts;
+  assign jobq.run_slots              = run_slots;
+  assign jobq.slot_skipped           = slot_skipped;
+  assign jobq.weight_saturated       = weight_saturated;
+  assign jobq.group_singular         = group_singular;
+  assign jobq.axi_error              = axi_error;
+  assign desc.rd_en                  = desc_rd_en;
+  assign desc.rd_layout              = desc_rd_layout;
+  assign desc.rd_pair                = desc_rd_pair;
+  assign tmap.rd_en                  = tmap_rd_en;
+  assign tmap.rd_slot                = tmap_rd_slot;
+  assign tmap.rd_tone                = tmap_rd_tone;
+  assign tmap.slot_ref               = slot_ref;
+  assign seqctl.bank_state           = bank_state;
+  assign seqctl.active_bank          = active_bank;
+  assign seqctl.pending_count        = pending_count;
+  assign seqctl.current_muted        = current_muted;
+  assign seqctl.ppdu_muted           = ppdu_muted;
+  assign seqctl.tone_range           = tone_range;
+  assign seqctl.tone_sat             = tone_sat;
+  assign seqctl.txv_refused          = txv_refused;
+  assign seqctl.active_write         = active_write;
+
+  czf_regs dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .paddr  (paddr),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .pready (pready),
+      .prdata (prdata),
+      .pslverr(pslverr),
+      .tsf    (tsf),
+      .irq    (irq),
+      .jobq   (jobq),
+      .desc   (desc),
+      .tmap   (tmap),
+      .seqctl (seqctl)
+  );
+
+  // FIRST CYCLE
+  // The harness alone has an initial value, so that every proof starts in reset with the bus idle.
+  /* verilator lint_off PROCASSINIT */
+  logic started = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always @(posedge clk) begin
+    if (!started) assume (!rst_n && !psel);
+  end
+
+  // APB REQUESTER
+  // A transfer is a setup cycle, then access cycles with the same request until PREADY.
+  logic                  last_sel;
+  logic                  last_enable;
+  logic                  last_ready;
+  logic [APB_ADDR_W-1:0] last_addr;
+  logic                  last_write;
+  logic [APB_DATA_W-1:0] last_wdata;
+  logic                  transfer_open;
+
+  always_ff @(posedge clk) begin
+    last_sel    <= psel;
+    last_enable <= penable;
+    last_ready  <= pready;
+    last_addr   <= paddr;
+    last_write  <= pwrite;
+    last_wdata  <= pwdata;
+  end
+
+  assign transfer_open = last_sel && !(last_enable && last_ready);
+
+  always @(posedge clk) begin
+    if (started) begin
+      assume (!penable || transfer_open);
+      if (transfer_open) begin
+        assume (psel && penable);
+        assume (paddr == last_addr && pwrite == last_write && pwdata == last_wdata);
+      end
+    end
+  end
+
+  // CZF_JOBCTL CONTRACT
+  // The head is taken only when valid, and a result is pushed only into a free entry.
+  always @(posedge clk) begin
+    if (started) begin
+      assume (!pop || jobq.head_valid);
+      assume (!result_push || jobq.result_space);
+    end
+  end
+
+  // COMPLETED TRANSFERS
+  logic                  done;
+  logic [APB_ADDR_W-1:2] word;
+  logic                  write_job_id;
+  logic                  doorbell;
+  logic                  flush;
+  logic                  result_pop;
+  logic                  read_status;
+  logic                  read_result;
+
+  assign done         = psel && penable && pready;
+  assign word         = paddr[APB_ADDR_W-1:2];
+  assign write_job_id = done && pwrite && word == REG_JOB_ID[APB_ADDR_W-1:2];
+  assign doorbell     = done && pwrite && word == REG_DOORBELL[APB_ADDR_W-1:2];
+  assign flush        = done && pwrite && word == REG_CTRL[APB_ADDR_W-1:2] && pwdata[CTRL_FLUSH];
+  assign result_pop   = done && pwrite && word == REG_RESULT_POP[APB_ADDR_W-1:2];
+  assign read_status  = done && !pwrite && word == REG_STATUS[APB_ADDR_W-1:2];
+  assign read_result  = done && !pwrite && word == REG_RESULT_INFO[APB_ADDR_W-1:2];
+
+  // Tag of the next doorbell, as firmware last wrote JOB_ID.
+  logic [TAG_W-1:0] job_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) job_tag <= '0;
+    else if (write_job_id) job_tag <= pwdata[TAG_W-1:0];
+  end
+
+  // REFERENCE QUEUES
+  logic [QUEUE_W-1:0] job_count;
+  logic [  TAG_W-1:0] job_head;
+  logic               job_head_flushed;
+  logic               job_full;
+  logic [QUEUE_W-1:0] result_count;
+  logic [  TAG_W-1:0] result_head;
+  logic               result_full;
+  // Results are never marked.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               result_head_marked;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  czf_fifo_ref #(
+      .DEPTH(JOBQ_DEPTH),
+      .WIDTH(TAG_W)
+  ) u_job_ref (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (doorbell),
+      .push_tag   (job_tag),
+      .pop        (pop),
+      .mark       (flush),
+      .count      (job_count),
+      .head_tag   (job_head),
+      .head_marked(job_head_flushed),
+      .full       (job_full)
+  );
+
+  czf_fifo_ref #(
+      .DEPTH(RESQ_DEPTH),
+      .WIDTH(TAG_W)
+  ) u_result_ref (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (result_push),
+      .push_tag   (result_id),
+      .pop        (result_pop),
+      .mark       (1'b0),
+      .count      (result_count),
+      .head_tag   (result_head),
+      .head_marked(result_head_marked),
+      .full       (result_full)
+  );
+
+  // PROPERTIES
+  logic check;
+
+  assign check = started && rst_n;
+
+  // Jobs leave in doorbell order with the tag and flush mark they had, none lost or repeated.
+  if (CHECK_JOB_ORDER) begin : g_job_order
+    always @(posedge clk) begin
+      if (check) begin
+        job_head_present : assert (jobq.head_valid == (job_count != '0));
+        if (job_count != '0) begin
+          job_head_tag : assert (jobq.head.id == job_head);
+          job_head_flush : assert (jobq.head_flushed == job_head_flushed);
+        end
+      end
+    end
+  end
+
+  // The queue holds at most four jobs, and STATUS counts them.
+  if (CHECK_JOB_BOUND) begin : g_job_bound
+    always @(posedge clk) begin
+      if (check) begin
+        job_count_bound : assert (dut.u_jobs.queue_count <= QUEUE_W'(JOBQ_DEPTH));
+        job_count_valid : assert ($countones(dut.u_jobs.queue_valid) == dut.u_jobs.queue_count);
+        job_count_ref : assert (dut.u_jobs.queue_count == job_count);
+      end
+      if (check && read_status) begin
+        job_count_status : assert (prdata[2:0] == job_count && !pslverr);
+      end
+    end
+  end
+
+  // A doorbell is refused exactly when four jobs are queued at the start of its cycle.
+  if (CHECK_JOB_FULL) begin : g_job_full
+    always @(posedge clk) begin
+      if (check && doorbell) begin
+        job_doorbell_refused : assert (pslverr == job_full);
+      end
+    end
+  end
+
+  // Results leave in push order, none lost or repeated, and RESULT_INFO shows the head.
+  if (CHECK_RESULT_ORDER) begin : g_result_order
+    always @(posedge clk) begin
+      if (check && result_count != '0) begin
+        result_head_tag : assert (dut.u_jobs.result_entry[0].id == result_head);
+      end
+      if (check && read_result) begin
+        result_info_valid : assert (prdata[13] == (result_count != '0) && !pslverr);
+        if (result_count != '0)
+          result_info_tag :
+          assert (prdata[7:0] == result_head);
+          else result_info_empty : assert (prdata == '0);
+      end
+    end
+  end
+
+  // The result FIFO holds at most four, offers space exactly when it has a free entry, and
+  // STATUS counts it.
+  if (CHECK_RESULT_BOUND) begin : g_result_bound
+    always @(posedge clk) begin
+      if (check) begin
+        result_count_bound : assert (dut.u_jobs.result_count <= QUEUE_W'(RESQ_DEPTH));
+        result_count_ref : assert (dut.u_jobs.result_count == result_count);
+        result_space : assert (jobq.result_space == !result_full);
+      end
+      if (check && read_status) begin
+        result_count_status : assert (prdata[6:4] == result_count);
+      end
+    end
+  end
+
+  // REACHABILITY
+  if (CHECK_COVER) begin : g_cover
+    always @(posedge clk) begin
+      if (check) begin
+        cover_queue_full : cover (job_full);
+        cover_doorbell_refused : cover (doorbell && pslverr);
+        cover_pop_full : cover (pop && job_full);
+        cover_doorbell_pop : cover (doorbell && pop && !pslverr);
+        cover_flushed_head : cover (job_head_flushed && pop && job_count == QUEUE_W'(2));
+        cover_result_full : cover (result_full);
+        cover_result_pop_full : cover (result_pop && result_full);
+        cover_result_read : cover (read_result && result_count == QUEUE_W'(2));
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,196 @@
+// Random stimulus for the czf_regs formal harness, so that its checkers also run in simulation.
+module czf_regs_fv_tb;
+  import czf_pkg::*;
+
+  logic                  clk;
+  logic                  rst_n;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic                  psel;
+  logic                  penable;
+  logic                  pwrite;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [     TSF_W-1:0] tsf;
+  logic                  pop;
+  logic                  result_push;
+  logic [           7:0] result_id;
+
+  czf_regs_fv u_fv (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .paddr                 (paddr),
+      .psel                  (psel),
+      .penable               (penable),
+      .pwrite                (pwrite),
+      .pwdata                (pwdata),
+      .pstrb                 (4'hf),
+      .pprot                 (3'd0),
+      .tsf                   (tsf),
+      .pop                   (pop),
+      .result_push           (result_push),
+      .result_id             (result_id),
+      .result_status         (JOB_OK),
+      .result_bank           (1'b0),
+      .result_overflow       (1'b0),
+      .result_singular       ('0),
+      .result_weight_sat     ('0),
+      .result_cycles_doorbell('0),
+      .result_cycles_dispatch('0),
+      .result_slot_delay     ('0),
+      .busy                  (1'b0),
+      .reads_owed            (1'b0),
+      .run_layouts           ('0),
+      .run_slots             ('0),
+      .slot_skipped          (1'b0),
+      .weight_saturated      (1'b0),
+      .group_singular        (1'b0),
+      .axi_error             (1'b0),
+      .desc_rd_en            (1'b0),
+      .desc_rd_layout        ('0),
+      .desc_rd_pair          ('0),
+      .tmap_rd_en            (1'b0),
+      .tmap_rd_slot          ('0),
+      .tmap_rd_tone          ('0),
+      .slot_ref              ('0),
+      .bank_state            ({NBANK{BANK_EMPTY}}),
+      .active_bank           (1'b0),
+      .pending_count         ('0),
+      .current_muted         (1'b1),
+      .ppdu_muted            (1'b0),
+      .tone_range            (1'b0),
+      .tone_sat              (1'b0),
+      .txv_refused           (1'b0),
+      .active_write          (1'b0)
+  );
+
+  always #5 clk = ~clk;
+
+  // APB REQUESTER
+  // One transfer at a time, with an idle gap of zero to three cycles, mostly to the queue
+  // registers.
+  typedef enum logic [1:0] {
+    BUS_IDLE,
+    BUS_SETUP,
+    BUS_ACCESS
+  } bus_e;
+
+  bus_e bus;
+  int   gap;
+
+  task automatic pick_transfer();
+    int choice;
+    choice = $urandom_range(0, 99);
+    pwrite <= 1'b1;
+    pwdata <= $urandom();
+    if (choice < 20) begin
+      paddr <= REG_JOB_ID;
+    end else if (choice < 45) begin
+      paddr <= REG_DOORBELL;
+    end else if (choice < 50) begin
+      paddr  <= REG_CTRL;
+      pwdata <= 32'(1) << CTRL_FLUSH;
+    end else if (choice < 65) begin
+      paddr <= REG_RESULT_POP;
+    end else if (choice < 75) begin
+      paddr  <= REG_STATUS;
+      pwrite <= 1'b0;
+    end else if (choice < 90) begin
+      paddr  <= REG_RESULT_INFO;
+      pwrite <= 1'b0;
+    end else begin
+      paddr  <= APB_ADDR_W'($urandom_range(0, 32'h3ffff));
+      pwrite <= 1'($urandom_range(0, 1));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    unique case (bus)
+      BUS_IDLE: begin
+        if (gap == 0) begin
+          pick_transfer();
+          psel <= 1'b1;
+          bus  <= BUS_SETUP;
+        end else begin
+          gap <= gap - 1;
+        end
+      end
+      BUS_SETUP: begin
+        penable <= 1'b1;
+        bus     <= BUS_ACCESS;
+      end
+      default: begin
+        if (u_fv.pready) begin
+          psel    <= 1'b0;
+          penable <= 1'b0;
+          gap     <= $urandom_range(0, 3);
+          bus     <= BUS_IDLE;
+        end
+      end
+    endcase
+  end
+
+  // RESET, TSF AND CZF_JOBCTL
+  int cycles;
+  int cycle;
+  int reset_left;
+
+  always @(negedge clk) begin
+    cycle <= cycle + 1;
+    tsf   <= tsf + 1'b1;
+    if (reset_left > 0) begin
+      rst_n      <= 1'b0;
+      reset_left <= reset_left - 1;
+    end else begin
+      rst_n <= 1'b1;
+      if ($urandom_range(0, 1999) == 0) reset_left <= $urandom_range(1, 3);
+    end
+    pop         <= u_fv.jobq.head_valid && $urandom_range(0, 5) == 0;
+    result_push <= u_fv.jobq.result_space && $urandom_range(0, 4) == 0;
+    result_id   <= 8'($urandom());
+  end
+
+  // EVENTS SEEN
+  int doorbells;
+  int refused;
+  int pops;
+  int result_reads;
+
+  always @(posedge clk) begin
+    if (u_fv.check) begin
+      if (u_fv.doorbell && !u_fv.pslverr) doorbells <= doorbells + 1;
+      if (u_fv.doorbell && u_fv.pslverr) refused <= refused + 1;
+      if (pop) pops <= pops + 1;
+      if (u_fv.read_result && u_fv.result_count != '0) result_reads <= result_reads + 1;
+    end
+  end
+
+  initial begin
+    clk          = 1'b0;
+    rst_n        = 1'b0;
+    paddr        = '0;
+    psel         = 1'b0;
+    penable      = 1'b0;
+    pwrite       = 1'b0;
+    pwdata       = '0;
+    tsf          = '0;
+    pop          = 1'b0;
+    result_push  = 1'b0;
+    result_id    = '0;
+    bus          = BUS_IDLE;
+    gap          = 2;
+    cycle        = 0;
+    reset_left   = 3;
+    doorbells    = 0;
+    refused      = 0;
+    pops         = 0;
+    result_reads = 0;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
+    wait (cycle == cycles);
+    $display("czf_regs_fv_tb: %0d cycles, %0d doorbells, %0d refused, %0d pops, %0d result reads",
+             cycles, doorbells, refused, pops, result_reads);
+    if (doorbells == 0 || refused == 0 || pops == 0 || result_reads == 0) begin
+      $error("stimulus left an event unexercised");
+    end
+    $finish;
+  end
+
+endmodule
