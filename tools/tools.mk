@@ -19,3 +19,21 @@ elab_check = $(GATESYN) lint --top $(1) --rules chip --no-latches --portable \
 
 SIM_NAME := Poppy
 ELAB_NAME := gatesyn
+
+# SYNTHESIS, LAYOUT AND EQUIVALENCE
+# $(call synth_run,TOP,FILELIST,OUTDIR,LIBERTY,DONT_USE,SDC,KEPT_MODULES,STAGES): synthesize at
+# the corner of LIBERTY and write OUTDIR/summary.txt; STAGES=1 also writes the reference and the
+# stages for the equivalence check
+synth_run = mkdir -p $(3) && \
+	{ $(GATESYN) tools/synth.tcl -top $(1) -list $(2) -out $(3) -libs "$(4)" -dont_use "$(5)" \
+	  -sdc $(6) -keep "$(7)" -stages $(8) > $(3)/synth.log 2>&1 || \
+	  { tail -n 20 $(3)/synth.log; false; }; } && \
+	sed -n 's/^Note: \[FLOW-040\] /estimate /p' $(3)/synth.log >> $(3)/summary.txt
+
+# Variables for the stock flow's make call
+PNR_FLOW_VARS = OPENROAD_EXE=$(LAYPNR)
+
+# $(call equiv_run,TOP,SYNTH_OUTDIR,NETLIST,WORKDIR,LIBERTY): prove NETLIST equal to the RTL
+# reference written by synth_run; only exit 0 passes
+EQUIV_WALL_S ?= 1800
+equiv_run = EQCHECK=$(EQCHECK) tools/equiv.sh $(1) $(2) $(3) $(4) $(EQUIV_WALL_S) $(5)
