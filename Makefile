@@ -11,6 +11,7 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 
 include tools/tools.mk
+include syn/syn.mk
 
 TOP := czf_top
 RTL_F := rtl/czf_top.f
