@@ -18,7 +18,7 @@ module czf_tb_apb_fw
 );
 
   // COMMANDS
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     CMD_WRITE,
     CMD_WRITE_ERR,
     CMD_READ,
@@ -30,7 +30,9 @@ module czf_tb_apb_fw
     CMD_IDLE,
     CMD_SIGNAL,
     CMD_WAIT,
-    CMD_RESET
+    CMD_RESET,
+    CMD_EXPECT_JOB_CYCLES_SLOTS,
+    CMD_READ_SLOTS
   } command_kind_e;
 
   typedef struct packed {
@@ -73,6 +75,7 @@ module czf_tb_apb_fw
   longint doorbell_cycle = -1;
   longint irq_cycle = -1;
   longint irq_rise_cycle = -1;
+  longint slot_delay = -1;
   logic irq_previous = 1'b0;
 
   // Statistics
@@ -94,6 +97,7 @@ module czf_tb_apb_fw
     words_t words;
     logic [255:0] value[3];
     longint count;
+    longint value_count;
     command_t command;
 
     reset_request = 1'b0;
@@ -155,6 +159,17 @@ module czf_tb_apb_fw
             endcase
             ok = words.size() == 2 && parse_decimal(words[1], count);
             if (command.kind inside {CMD_WAIT_IRQ, CMD_RESET} && count < 1) ok = 1'b0;
+          end
+          "expect_job_cycles_slots": begin
+            command.kind = CMD_EXPECT_JOB_CYCLES_SLOTS;
+            ok = words.size() == 3 && parse_decimal(words[1], count) &&
+                parse_decimal(words[2], value_count);
+            value[1] = 256'(value_count);
+          end
+          "read_slots": begin
+            command.kind = CMD_READ_SLOTS;
+            ok = words.size() == 4 && parse_hex(words[1], APB_ADDR_W, value[0]) &&
+                parse_hex(words[2], APB_DATA_W, value[1]) && parse_decimal(words[3], count);
           end
           "signal", "wait": begin
             command.kind = (words[0] == "signal") ? CMD_SIGNAL : CMD_WAIT;
@@ -220,7 +235,27 @@ module czf_tb_apb_fw
       CMD_WRITE_ERR: begin
         check(pslverr === 1'b1, $sformatf("%s: PSLVERR is %b, expected 1", what, pslverr));
       end
+      CMD_READ_SLOTS: begin
+        if (slot_delay < 0) begin
+          fail($sformatf("%s: no RESULT_SLOT_DELAY read since the doorbell", what));
+        end else begin
+          check(
+              pslverr === 1'b0 && longint'(prdata) == longint'(current.data) + current.count * slot_delay,
+              $sformatf(
+              "%s: PRDATA %0d PSLVERR %b, expected %0d + %0d * %0d",
+              what,
+              prdata,
+              pslverr,
+              current.data,
+              current.count,
+              slot_delay
+              ));
+        end
+      end
       CMD_READ: begin
+        if ((current.addr & ~APB_ADDR_W'(3)) == REG_RESULT_SLOT_DELAY && pslverr === 1'b0) begin
+          slot_delay = longint'(prdata);
+        end
         check(pslverr === 1'b0 && (prdata & current.mask) === current.data, $sformatf(
               "%s: PRDATA %h PSLVERR %b, expected (PRDATA & %h) = %h and PSLVERR 0",
               what,
@@ -237,6 +272,7 @@ module czf_tb_apb_fw
       CMD_DOORBELL: begin
         check(pslverr === 1'b0, $sformatf("%s: PSLVERR is %b, expected 0", what, pslverr));
         doorbell_cycle = at_cycle;
+        slot_delay = -1;
         doorbells_done++;
       end
       CMD_DOORBELL_ERR: begin
@@ -248,7 +284,7 @@ module czf_tb_apb_fw
 
   task automatic start_transfer(command_t command);
     bit is_write;
-    is_write = !(command.kind inside {CMD_READ, CMD_READ_ERR});
+    is_write = !(command.kind inside {CMD_READ, CMD_READ_ERR, CMD_READ_SLOTS});
     current  = command;
     psel <= 1'b1;
     penable <= 1'b0;
@@ -273,7 +309,7 @@ module czf_tb_apb_fw
       program_counter++;
       name = (command.name >= 0) ? signal_names[command.name] : "";
       case (command.kind)
-        CMD_WRITE, CMD_WRITE_ERR, CMD_READ, CMD_READ_ERR, CMD_DOORBELL, CMD_DOORBELL_ERR: begin
+        CMD_WRITE, CMD_WRITE_ERR, CMD_READ, CMD_READ_ERR, CMD_READ_SLOTS, CMD_DOORBELL, CMD_DOORBELL_ERR: begin
           start_transfer(command);
         end
         CMD_IDLE: begin
@@ -306,6 +342,26 @@ module czf_tb_apb_fw
                   irq_cycle,
                   irq_cycle - doorbell_cycle
                   ));
+          end
+        end
+        CMD_EXPECT_JOB_CYCLES_SLOTS: begin
+          if (doorbell_cycle < 0 || irq_cycle < 0 || slot_delay < 0) begin
+            fail($sformatf(
+                 "firmware line %0d expect_job_cycles_slots: no doorbell, irq or slot count",
+                 command.line
+                 ));
+          end else begin
+            check(
+                slot_delay > 0 && irq_cycle - doorbell_cycle == command.count + longint'(command.data) *
+                  slot_delay,
+                $sformatf(
+                "firmware line %0d expect_job_cycles_slots %0d %0d: %0d cycles with %0d slots skipped",
+                command.line,
+                command.count,
+                command.data,
+                irq_cycle - doorbell_cycle,
+                slot_delay
+                ));
           end
         end
         CMD_SIGNAL: raise_signal(name, at_cycle);
