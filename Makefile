@@ -51,7 +51,7 @@ include dv/unit/gj/gj.mk
 include dv/tb/tb.mk
 include dv/formal/formal.mk
 
-test: test-model test-arith test-givens test-gj test-top
+test: test-model test-arith test-givens test-gj test-top accuracy
 
 clean:
 	rm -rf $(BUILD)

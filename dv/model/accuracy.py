@@ -87,6 +87,7 @@ def main():
              codebook))
 
     missed = False
+    met_sets = 0
     half = args.groups // 2
     for name, correlated, count in (("iid", False, half), ("correlated", True, args.groups - half)):
         h, cond = draw_groups(rng, count, args.nt, ncs, correlated, codebook)
@@ -101,7 +102,9 @@ def main():
               % (name, count, cond.max(), figure, np.percentile(unrounded, 99),
                  np.percentile(reference, 99), int((worst > TARGET_DB).sum()), TARGET_DB, saturated))
         missed |= not figure < TARGET_DB
+        met_sets += int(figure < TARGET_DB)
     print("target %.0f dB %s" % (TARGET_DB, "missed" if missed else "met"))
+    print("%d passed, %d failed" % (met_sets, 2 - met_sets))
     return 1 if missed else 0
 
 

@@ -167,7 +167,7 @@ def random_case(seed, total=200):
     case = Case("ppdu_random_%d" % total, seed, "%d PPDUs of random FFT size, users, streams and antenna "
                 "masks, from banks written by eight jobs while PPDUs run, with random TX-vector timing, "
                 "vectors up to two PPDUs ahead, minimum gaps and refused vectors: every tone is exact at "
-                "its input cycle plus L" % total, [1, 4, 5], use_cases=[1])
+                "its input cycle plus L" % total, [4], use_cases=[1])
     rng = case.rng
     sizes = [256, 512, 1024, 256, 4096, 512, 256, 1024]
     su_job = int(rng.integers(0, len(sizes)))
@@ -379,19 +379,24 @@ def same_cycle_case(seed):
     pause("mode")
     assert case.ppdu(symbols()).bank == second.bank
     case.idle(70)
-    # CANCEL_COMMIT in the PPDU-start cycle with a vector answered there: the vector survives
+    # CANCEL_COMMIT written in the PPDU-start cycle acts in the next cycle, so it also drops a
+    # vector answered in the start cycle
     case.txv(one, model.TXV_OK)
     case.idle(6)
     case.txv(two, model.TXV_OK)
     case.idle(model.TXV_LAT - 1)
     cancel("cancel_answered")
-    assert case.ppdu(symbols(), after_take=case.table.cancel).bank == first.bank
-    assert case.ppdu(symbols()).bank == second.bank
+    taken = case.ppdu(symbols())
+    case.table.cancel()
+    assert taken.bank == first.bank
+    assert case.ppdu(symbols()).muted
     pause("after_cancel_answered")
-    # CANCEL_COMMIT in the PPDU-start cycle with two pending: the second is dropped
+    # CANCEL_COMMIT written in the PPDU-start cycle with two pending: the second is dropped
     two_pending()
     cancel("cancel_pending")
-    assert case.ppdu(symbols(), after_take=case.table.cancel).bank == first.bank
+    taken = case.ppdu(symbols())
+    case.table.cancel()
+    assert taken.bank == first.bank
     assert case.ppdu(symbols()).muted
     pause("after_cancel_pending")
     case.signal("tones_done", "tones")

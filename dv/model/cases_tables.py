@@ -1,7 +1,8 @@
 import czf_model as model
 from cases_recovery import commit, finish_case, setup
 from make_case import (
-    DESC_WINDOW_BASE, DRAIN, FAULT_APB_DECODE, REG_CTRL, REG_LAYOUT_BASE, Case, standard_map)
+    DESC_WINDOW_BASE, DRAIN, FAULT_APB_DECODE, FAULT_LOCKED_WRITE, REG_CTRL, REG_LAYOUT_BASE, Case,
+    standard_map)
 
 CTRL_RELEASE = (1 << 3, 1 << 4)
 UNMAPPED = 0x3FFFC
@@ -28,7 +29,7 @@ def layout_write(case, index, locked):
         else:
             case.write(address, value)
     if locked:
-        case.faults |= 1 << 1
+        case.faults |= 1 << FAULT_LOCKED_WRITE
 
 
 def slots_case(seed):

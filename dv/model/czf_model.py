@@ -40,7 +40,7 @@ JOB_OVERHEAD_MAX = JOB_TIME_MAX - T0 - (MAX_GROUPS - 1) * 64
 # beat or abort pushes ERR_LAT cycles after the beat or the access cycle of the APB write. JOB_DONE
 # is a register set by the push and irq is registered from it, so irq is first high two cycles
 # after the push cycle.
-TAKE_LAT = 3
+TAKE_LAT = 1
 CHECK_LAT = 6
 ERR_LAT = 3
 PUSH_TO_IRQ = 2

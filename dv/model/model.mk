@@ -6,4 +6,4 @@ test-model: | $(LOGS)
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/test_model.py 2>&1 | tee $(LOGS)/test_model.log
 
 accuracy: | $(LOGS)
-	$(PYTHON) dv/model/accuracy.py 2>&1 | tee $(LOGS)/accuracy.log
+	$(PYTHON) dv/model/accuracy.py 2>&1 | tee $(LOGS)/test_accuracy.log
