@@ -449,8 +449,9 @@ and no read beat is owed. It is then checked, in this order of priority:
    some user.
 4. ``STALE``: ``tsf - job TSF > CSI_MAX_AGE`` (unsigned 64-bit difference).
 
-A job that fails ends there, with its result pushed ``CHECK_LAT`` = 6 cycles after it was taken
-(9 cycles after its doorbell when it finds the engine idle). A layout of more than 64 fields, or
+A doorbell that finds the engine idle has its job taken in the next cycle. A job that fails ends
+there, with its result pushed ``CHECK_LAT`` = 6 cycles after it was taken, so ``irq`` rises 9
+cycles after the doorbell of a job that found the engine idle. A layout of more than 64 fields, or
 of more than 1,024 header or group bits, fails ``BAD_LAYOUT``. No
 read is issued and no bank changes. A job leaves the queue when it is taken, so ``STATUS`` no longer counts it. A job that passes requests a dispatch grant from the bank
 table. The grant moves the shadow bank to ``WRITING`` and records it in the job. The grant is
@@ -465,7 +466,7 @@ exactly ``P``, so every unit keeps its fixed timing.
 
 The job ends when the weight word of its last group is written. The shadow bank becomes
 ``READY``, and the result is pushed, or held until the result FIFO has room. ``JOB_DONE`` is set
-in the cycle of the push, and ``irq`` follows one cycle later.
+in the cycle after the push, and ``irq`` follows one cycle later.
 
 Results
 ~~~~~~~
@@ -529,7 +530,7 @@ SU flag or λ. A skipped slot adds ``P``.
      - 640
      - grant to the start of group 0
    * - ``T_PIPE``
-     - ``A + B * P``, both to be set by the design
+     - ``305 + 10P``
      - start of the last group to the write of its word
    * - ``T_DONE``
      - 3
@@ -573,8 +574,9 @@ next job is taken only when no beat is owed. ``STATUS`` bit 16 shows that beats 
 
 ``CTRL.FLUSH`` marks every queued job as flushed. Flushed jobs leave the queue in order and each
 pushes an ``ABORTED`` result without a grant or a read. A doorbell written after the flush queues
-behind them and runs normally. ``ABORT`` with ``FLUSH`` does both. Abort with no job running does
-nothing.
+behind them when there is room and runs normally. ``ABORT`` with ``FLUSH`` does both. Abort with
+no job running does nothing. ``ABORT`` and ``FLUSH`` act in the access cycle of their APB write,
+``CANCEL_COMMIT`` and ``RELEASE`` in the cycle after it.
 
 Rules for requests that meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
