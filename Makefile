@@ -31,10 +31,11 @@ $(LOGS):
 	mkdir -p $@
 
 # LINT
-# Each shipped file list on its own, then the simulation build with checkers and macro models.
+# The block with the macro models standing in for the PDK's macros, then the simulation build with
+# the bound checkers.
 lint: | $(LOGS)
-	$(VERILATOR_LINT) $(TOP) -f $(RTL_F) 2>&1 | tee $(LOGS)/lint_verilator.log
-	$(SLANG) --top $(TOP) -f $(RTL_F) 2>&1 | tee $(LOGS)/lint_slang.log
+	$(VERILATOR_LINT) $(TOP) -f $(RTL_F) -f $(MODELS_F) 2>&1 | tee $(LOGS)/lint_verilator.log
+	$(SLANG) --top $(TOP) -f $(RTL_F) -f $(MODELS_F) 2>&1 | tee $(LOGS)/lint_slang.log
 	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME --top-module $(TOP) \
 	  -f $(RTL_F) -f $(CHECK_F) -f $(MODELS_F) 2>&1 | tee $(LOGS)/lint_sim.log
 	$(SLANG) --top $(TOP) -f $(RTL_F) -f $(CHECK_F) -f $(MODELS_F) 2>&1 | tee $(LOGS)/lint_sim_slang.log

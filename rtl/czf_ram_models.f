@@ -12,6 +12,3 @@ rtl/ram/models/fakeram7_2048x39.sv
 rtl/ram/models/fakeregfile_32x46.sv
 rtl/ram/models/fakeregfile_64x64.sv
 rtl/ram/models/fakeregfile_128x64.sv
-rtl/check/czf_ram_1p_check.sv
-rtl/check/czf_ram_1r1w_check.sv
-rtl/check/czf_ram_bind.sv
