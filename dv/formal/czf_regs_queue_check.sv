@@ -36,7 +36,7 @@ module czf_regs_queue_check
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (rst_n !== 1'b1);
 
   // COMPLETED TRANSFERS
   logic                  done;

@@ -39,7 +39,7 @@ module czf_seq_commit_check
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (rst_n !== 1'b1);
 
   // REFERENCE BANK TABLE
   logic                                        commit;

@@ -59,7 +59,7 @@ module czf_gj_check
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || clear);
+  default disable iff (rst_n !== 1'b1 || clear);
 
   // G ENTRIES
   a_entry_upper :
@@ -137,7 +137,9 @@ module czf_gj_check
   end
 
   a_load_ring_capacity :
-  assert property (load_groups * k <= LOAD_DEPTH);
+  assert property ($isunknown(
+      k
+  ) || load_groups * k <= LOAD_DEPTH);  // K unknown before the first job
 
   // GROUP QUEUE
   a_queue_no_overflow :
@@ -164,7 +166,7 @@ module czf_gj_check
   assert property (singular |-> ginv_valid && ginv_row == '0);
 
   a_overflow_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n) start |=> !overflow);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) start |=> !overflow);
 
 endmodule
 

@@ -50,7 +50,7 @@ module czf_jobctl_check
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (rst_n !== 1'b1);
 
   // CHECKER STATE
   // One job is in the engine from its take to its push, and it owns the shadow from its grant to

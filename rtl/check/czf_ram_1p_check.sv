@@ -9,7 +9,18 @@ module czf_ram_1p_check #(
     input logic [ADDR_W-1:0] addr
 );
 
-  a_known_access :
+  // START
+  // The wrapper has no reset, so checking starts once every input has been known (see the
+  // two-port check).
+  logic started;
+
+  initial started = 1'b0;
+
+  always @(posedge clk) begin
+    if (!$isunknown({en, we, addr})) started <= 1'b1;
+  end
+
+  default disable iff (!started); a_known_access :
   assert property (@(posedge clk) en |-> !$isunknown({we, addr}))
   else $error("czf_ram_1p: unknown write enable or address on an enabled access");
 

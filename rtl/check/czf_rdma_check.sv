@@ -43,38 +43,38 @@ module czf_rdma_check
 
   // ADDRESS CHANNEL
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) arvalid && !arready |=> arvalid && $stable(
       araddr
   ) && $stable(
       arlen
   ));
 
   a_ar_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> araddr[3:0] == '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) arvalid |-> araddr[3:0] == '0);
 
   a_ar_length :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arlen < 8'(MAX_BURST));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) arvalid |-> arlen < 8'(MAX_BURST));
 
   a_ar_page :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       arvalid |-> 9'(araddr[11:4]) + 9'(arlen) < 9'(PAGE_BEATS));
 
   a_no_issue_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) stopped && !arvalid |=> !arvalid);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) stopped && !arvalid |=> !arvalid);
 
   // OUTSTANDING BURSTS
   a_outstanding_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= COUNT_W'(MAX_OUTSTANDING));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) outstanding <= COUNT_W'(MAX_OUTSTANDING));
 
   a_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       burst_push |-> outstanding < COUNT_W'(MAX_OUTSTANDING));
 
   a_rready_when_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding != '0 |-> rready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) outstanding != '0 |-> rready);
 
   a_beat_owed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rvalid && rready |-> outstanding != '0 || burst_push);
 
   // The memory's RLAST must match the beat count kept against ARLEN.
@@ -83,36 +83,36 @@ module czf_rdma_check
   always_ff @(posedge clk) rlast_seen <= rlast;
 
   a_rlast_count :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> rlast_seen == beat_last);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) beat_take |-> rlast_seen == beat_last);
 
   a_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> outstanding == '0 && !arvalid);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) idle |-> outstanding == '0 && !arvalid);
 
   a_error_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) error |=> !error);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) error |=> !error);
 
   // BUFFER RESERVATION AND SLICES
   for (genvar u = 0; u < NUSER; u++) begin : g_user
     a_reserved_fits :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         plan_done && !stopped && COUNT8_W'(u) < users |->
         resv[u] - freed[u] <= STREAM_WORD_W'(size[u]));
 
     a_level_reserved :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         plan_done && !stopped && COUNT8_W'(u) < users |-> level[u] <= resv[u]);
 
     a_freed_written :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         plan_done && !stopped && COUNT8_W'(u) < users |-> freed[u] <= level[u]);
 
     a_slice_min :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         plan_done && COUNT8_W'(u) < users |-> size[u] >= SLICE_W'(MIN_SLICE) && !size[u][0]);
 
     if (u + 1 < NUSER) begin : g_next
       a_slices_apart :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
           plan_done && COUNT8_W'(u + 1) < users |->
           (ROW_W + 1)'(base_row[u]) + (ROW_W + 1)'(size[u] >> 1) <= (ROW_W + 1)'(base_row[u+1]));
     end
@@ -128,15 +128,15 @@ module czf_rdma_check
   end
 
   a_slices_fit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       plan_done |-> size_sum <= (SLICE_W + USER_W)'(REPORT_WORDS));
 
   a_write_in_slice :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       write_now |-> SLICE_W'(write_slot[write_user]) < size[write_user]);
 
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> idle);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) start |-> idle);
 
 endmodule
 

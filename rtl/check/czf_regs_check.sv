@@ -70,7 +70,7 @@ module czf_regs_check
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (rst_n !== 1'b1);
 
   localparam int QUEUE_W = 3;
 

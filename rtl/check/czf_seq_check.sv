@@ -45,7 +45,7 @@ module czf_seq_check
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (rst_n !== 1'b1);
 
   function automatic logic legal_step(input bank_state_e from, input bank_state_e to);
     unique case (from)

@@ -23,7 +23,7 @@ module czf_tone_check
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (rst_n !== 1'b1);
 
   // The lane map must be one-to-one, because the lane select ORs the lanes of a column.
   function automatic logic columns_distinct(input logic [NSTREAM-1:0] enable,

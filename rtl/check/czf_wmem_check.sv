@@ -18,7 +18,7 @@ module czf_wmem_check
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n); a_write_shadow :
+  default disable iff (rst_n !== 1'b1); a_write_shadow :
   assert property (write_valid |-> write_bank != active_bank)
   else $error("weight write to the active bank %0d at group %0d", write_bank, write_addr);
 

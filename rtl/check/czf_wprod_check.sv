@@ -48,7 +48,7 @@ module czf_wprod_check
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || clear);
+  default disable iff (rst_n !== 1'b1 || clear);
 
   // X ROWS
   a_row_range :
@@ -76,7 +76,7 @@ module czf_wprod_check
   assert property (fix_start |-> !fix_busy);
 
   a_delay_in_range :
-  assert property (scale_delay < $clog2(DELAY_DEPTH)'(DELAY_DEPTH - 1));
+  assert property ($isunknown(scale_delay) || scale_delay < $clog2(DELAY_DEPTH)'(DELAY_DEPTH - 1));
 
   // STORE OCCUPANCY
   // Groups hold K rows of the input stores from row 0 to the last X read of the residual, and K
@@ -113,12 +113,13 @@ module czf_wprod_check
     end
   end
 
+  // The job's K and period are unknown before the first job of a four-state run.
   a_in_store_capacity :
-  assert property (in_groups * k <= STORE_DEPTH);
+  assert property ($isunknown(k) || in_groups * k <= STORE_DEPTH);
   a_w_store_capacity :
-  assert property (w_groups * k <= STORE_DEPTH);
+  assert property ($isunknown(k) || w_groups * k <= STORE_DEPTH);
   a_e_store_capacity :
-  assert property (e_groups * k <= STORE_DEPTH);
+  assert property ($isunknown(k) || e_groups * k <= STORE_DEPTH);
 
   // FIXED LATENCY
   // Every group's word is written a fixed time after its first X row.
@@ -168,7 +169,7 @@ module czf_wprod_check
   assert property (weight_sat_valid |-> weight_sat <= 8'd128);
 
   a_overflow_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n) start |=> !overflow);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) start |=> !overflow);
 
 endmodule
 
