@@ -481,8 +481,9 @@ module czf_wprod
   wword_t                           word;
   logic   [                    7:0] saturated;
 
+  // Taken at the job's start, so the delay line reads known addresses between jobs.
   always_ff @(posedge clk) begin
-    scale_delay <= $clog2(DELAY_DEPTH)'(SCALE_DELAY) + $clog2(DELAY_DEPTH)'(period);
+    if (cfg.start) scale_delay <= $clog2(DELAY_DEPTH)'(SCALE_DELAY) + $clog2(DELAY_DEPTH)'(period);
   end
 
   czf_wprod_out #(
