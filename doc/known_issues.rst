@@ -1,0 +1,58 @@
+Known issues
+============
+
+Every item is a missed target, a check that is not run, a failing test or a weakness found by
+review. Each has its reason and its best figure where there is one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - reason and status
+   * - Layout of units with RAM macros
+     - ``make pnr-czf_rdma`` leaves about 720 router DRC violations, nearly all on M4 at the pins
+       of two of its eight ``fakeregfile_128x64`` macros, and the flow stops at extraction.
+       Re-oriented macros, 30% utilisation and a 4 um halo only moved them. Every unit that
+       tiles macros is expected to hit the same problem. Units without macros route clean with
+       positive setup and hold slack at both corners and pass the equivalence check
+       (czf_fmul, czf_cdot8, czf_unpack, czf_jobctl). The other units have not been taken
+       through layout.
+   * - Timing with ideal clocks
+     - Synthesis meets 3,125 ps on every unit with its layout estimate, but ``report_checks``
+       with ideal clocks and no buffering shows negative slack on czf_wprod (-366 ps), czf_cdot8
+       (-316 ps), czf_tone (-146 ps), czf_cmul (-102 ps), czf_gj (-47 ps) and czf_seq (-22 ps).
+       czf_cdot8 met with +379 ps after layout. The others are unconfirmed until they are laid
+       out. The full ``czf_top`` synthesizes to about 905,000 cells with 6 ps of estimated slack.
+   * - Accuracy margin
+     - ``make accuracy`` meets -40 dB at the 99th percentile with ``JOB_GAIN`` = 1.25 (-42.1 dB
+       i.i.d., -40.6 dB correlated), but misses it at the reset gain of 1.0 (-40.4 dB and
+       -38.8 dB). The margin on the correlated set is under 1 dB. The figure is measured on the
+       bit-true model. The RTL matches the model bit for bit in every tested case, but the
+       10,000 groups have not been run through the RTL.
+   * - Report start-up corner
+     - A layout outside ``HEADER_BITS + 3 * GROUP_BITS <= 2,048`` (for example a 1,024-bit header
+       and 1,024-bit groups, with every report just below a 4 KB boundary and every read at the
+       contract limit) can make group slots 1 and 2 skip, so the job time exceeds the formula by
+       ``P`` for each. Weights stay exact. The specification states the condition.
+   * - Descriptor reads during a job
+     - An APB read of the descriptor window waits for a free cycle of the table's read port. If
+       the running job's layouts use every cycle of the group period, the read waits until the
+       job ends, which breaks the specification's bound of 64 wait states.
+   * - Fields beyond ``GROUP_BITS``
+     - A layout whose field widths add up to more than its group bits is not refused at dispatch.
+       Its angles are undefined, but the job ends on time.
+   * - Jobs of 2, 3 and 1,023 groups
+     - Design-review finding 2 asks for them. The top-level cases run 1, 5, 64, 100, 250 and 1,024
+       groups, and the czf_gj unit testbench runs random group counts, but these three counts
+       are not run at the top.
+   * - Top-level tests in the event simulator
+     - Every top-level case runs in Verilator in ``make test``. The event simulator runs the same
+       testbench (``make tb-sim-run``) but is not part of ``make test``.
+   * - Gate-level checks
+     - The synthesized netlist has not run a top-level test, and the check that it leaves reset
+       with every control output known, starting from X, has not been run.
+   * - Unspecified status details
+     - The ``RESULT_INFO`` bank bit of a job that never got a grant, whether a job waiting for its
+       grant locks its tone-map slot and layouts, and the engine-busy bit while beats are owed
+       are not specified, and the tests mask them.
