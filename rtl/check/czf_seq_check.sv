@@ -191,8 +191,10 @@ module czf_seq_check
   assert property (s_axis_tvalid && !ppdu_start && seen_tone |-> tone_cfg == last_cfg)
   else $error("configuration changed inside a PPDU");
 
+  // The antecedent takes the sampled reset too, because a simulator may evaluate the disable
+  // condition after the reset has been released in the same edge.
   a_tone_latency :
-  assert property (s_axis_tvalid |-> ##SEQ_STAGES tone_valid)
+  assert property (s_axis_tvalid && rst_n |-> ##SEQ_STAGES tone_valid)
   else $error("tone lost on its way to czf_tone");
 
   a_tone_origin :
