@@ -52,7 +52,7 @@ include dv/unit/gj/gj.mk
 include dv/tb/tb.mk
 include dv/formal/formal.mk
 
-test: test-model test-arith test-givens test-gj test-top accuracy
+test: test-model test-arith test-givens test-gj test-top test-top-sim accuracy
 
 clean:
 	rm -rf $(BUILD)
