@@ -1,7 +1,9 @@
 TB_BUILD ?= $(BUILD)/tb
 TB_CASES ?= $(BUILD)/cases
 TB_F := dv/tb/czf_tb.f
-TB_FILES := $(shell cat $(TB_F))
+TB_COVER_F := $(wildcard dv/tb/czf_tb_cover.f)
+TB_LISTS := $(TB_F) $(TB_COVER_F)
+TB_FILES := $(shell cat $(TB_LISTS))
 TB_RTL_LISTS ?= rtl/czf_top.f $(wildcard rtl/czf_check.f rtl/czf_ram_models.f dv/formal/czf_formal_check.f)
 TB_RTL_SOURCES := $(shell find rtl -name '*.sv' 2>/dev/null)
 TB_BINARY := $(TB_BUILD)/verilator/czf_tb
@@ -15,23 +17,39 @@ TOP_JOBS ?= $(JOBS)
 
 tb-verilator: $(TB_BINARY)
 
-$(TB_BINARY): $(TB_F) $(TB_FILES) $(TB_RTL_LISTS) $(TB_RTL_SOURCES)
+$(TB_BINARY): $(TB_LISTS) $(TB_FILES) $(TB_RTL_LISTS) $(TB_RTL_SOURCES)
 	mkdir -p $(TB_BUILD)/verilator
-	$(VERILATOR) $(TB_VERILATOR_FLAGS) $(addprefix -f ,$(TB_RTL_LISTS)) -f $(TB_F) \
+	$(VERILATOR) $(TB_VERILATOR_FLAGS) $(addprefix -f ,$(TB_RTL_LISTS)) $(addprefix -f ,$(TB_LISTS)) \
 	  -Mdir $(TB_BUILD)/verilator -o czf_tb
 
 # The simulator's own commands come from the tools include.
 tb-sim:
 	@test -n '$(value sim_lint)' || { echo "sim_lint is not defined"; exit 1; }
-	$(call sim_lint,$(addprefix -f ,$(TB_RTL_LISTS)) -f $(TB_F),czf_tb)
+	$(call sim_lint,$(addprefix -f ,$(TB_RTL_LISTS)) $(addprefix -f ,$(TB_LISTS)),czf_tb)
 
 # Runs one generated case folder: make tb-sim-run TB_CASE=build/cases/NAME
 tb-sim-run:
 	@test -n '$(value sim_run)' || { echo "sim_run is not defined"; exit 1; }
 	@test -n '$(TB_CASE)' || { echo "TB_CASE is not set"; exit 1; }
-	$(call sim_run,$(addprefix -f ,$(TB_RTL_LISTS)) -f $(TB_F) +case=$(TB_CASE) \
+	$(call sim_run,$(addprefix -f ,$(TB_RTL_LISTS)) $(addprefix -f ,$(TB_LISTS)) +case=$(TB_CASE) \
 	  +seed=$(TOP_SEED) +max_cycles=$(TOP_MAX_CYCLES),czf_tb,$(TOP_SEED))
 
 test-top: $(TB_BINARY) | $(LOGS)
 	sh dv/tb/run_cases.sh $(TB_BINARY) $(TB_CASES) $(TOP_SEED) $(TOP_MAX_CYCLES) $(TOP_JOBS) \
 	  2>&1 | tee $(LOGS)/test_top.log
+
+# Every case that test-top generated, run again in the event simulator
+TB_SIM_ARGS = $(addprefix -f ,$(TB_RTL_LISTS)) $(addprefix -f ,$(TB_LISTS))
+
+test-top-sim: test-top | $(LOGS)
+	ls -d $(TB_CASES)/*/ | xargs -P $(TOP_JOBS) -I{} sh -c \
+	  '$(call sim_run,$(TB_SIM_ARGS) +case={} +seed=$(TOP_SEED) +max_cycles=$(TOP_MAX_CYCLES),czf_tb,$(TOP_SEED)) \
+	     > {}sim.log 2>&1; echo "$$? {}"' > $(TB_CASES)/sim_results.txt || true
+	@passed=0; failed=0; \
+	while read -r status dir; do \
+	  if [ "$$status" = 0 ] && grep -qE '^[0-9]+ passed, 0 failed$$' $${dir}sim.log; then \
+	    passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); echo "FAIL $$dir (exit $$status), see $${dir}sim.log"; fi; \
+	done < $(TB_CASES)/sim_results.txt; \
+	echo "$$passed passed, $$failed failed" | tee $(LOGS)/test_top_sim.log; \
+	test $$failed -eq 0 && test $$passed -gt 0
