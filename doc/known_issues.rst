@@ -42,13 +42,6 @@ review. Each has its reason and its best figure where there is one.
    * - Fields beyond ``GROUP_BITS``
      - A layout whose field widths add up to more than its group bits is not refused at dispatch.
        Its angles are undefined, but the job ends on time.
-   * - Jobs of 2, 3 and 1,023 groups
-     - Design-review finding 2 asks for them. The top-level cases run 1, 5, 64, 100, 250 and 1,024
-       groups, and the czf_gj unit testbench runs random group counts, but these three counts
-       are not run at the top.
-   * - Top-level tests in the event simulator
-     - Every top-level case runs in Verilator in ``make test``. The event simulator runs the same
-       testbench (``make tb-sim-run``) but is not part of ``make test``.
    * - Gate-level checks
      - The synthesized netlist has not run a top-level test, and the check that it leaves reset
        with every control output known, starting from X, has not been run.

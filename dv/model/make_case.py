@@ -1090,6 +1090,10 @@ def registry():
         for ngroups in (1, 5, 1024):
             name = "job_%s_g%d" % (mode, ngroups)
             cases[name] = (lambda n, m, g: lambda seed: job_case(n, MODES[m], g, seed))(name, mode, ngroups)
+    # group counts that leave the four Gauss-Jordan slots partly used (finding 2)
+    for ngroups in (2, 3, 1023):
+        name = "job_u4s2_g%d" % ngroups
+        cases[name] = (lambda n, g: lambda seed: job_case(n, MODES["u4s2"], g, seed, findings=(2,)))(name, ngroups)
     cases["job_u1s1_g64"] = lambda seed: job_case("job_u1s1_g64", MODES["u1s1"], 64, seed, findings=(2,))
     cases["job_su_g100"] = lambda seed: job_case("job_su_g100", MODES["su"], 100, seed, findings=())
     cases["report_4k_boundary"] = boundary_case
