@@ -1,0 +1,451 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.dont_write_bytecode = True
+import draw  # noqa: E402
+
+# TESTBENCHES
+# Binaries are built by the project's own make rules inside each copy, with BUILD=build.
+BENCHES = {
+    "top": "build/tb/verilator/czf_tb",
+    "arith": "build/arith/verilator/czf_arith_tb",
+    "givens": "build/givens/verilator/czf_givens_tb",
+    "gj": "build/gj/verilator/czf_gj_tb",
+}
+VECTOR_TARGETS = {
+    "arith": "build/arith/vectors/fadd.txt",
+    "givens": "build/givens/vectors/givens.txt",
+    "gj": "build/gj/vectors/gj.txt",
+}
+
+# Optimization is off for mutant builds: a build costs a quarter of the CPU time and every test
+# still runs in seconds.
+MAKE_OVERRIDES = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+
+SUMMARY_RE = re.compile(r"^(\d+) passed, (\d+) failed$", re.MULTILINE)
+REPORT_RE = re.compile(r"Assertion failed|%Fatal|%Error: \S+\.sv:\d+: Verilog \$stop|^FAIL|^ERROR",
+                       re.MULTILINE)
+WATCHDOG_RE = re.compile(r"watchdog|FAIL: timeout")
+SIMULATOR_RE = re.compile(r"didn't converge|didn't DC converge|%Error: Internal")
+
+
+def log(message):
+    print(message, flush=True)
+
+
+# COPIES
+def make_copy(directory):
+    """A tree that builds like the repository: its own rtl/, links to everything else."""
+    if directory.exists():
+        shutil.rmtree(directory)
+    directory.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", directory / "rtl")
+    for entry in ROOT.iterdir():
+        if entry.name in ("rtl", "build") or entry.name.startswith("."):
+            continue
+        (directory / entry.name).symlink_to(entry)
+    (directory / "build").mkdir()
+
+
+def apply_row(directory, row):
+    """Puts the mutant line into the copy; returns the line it went to, or None if gone."""
+    path = directory / row["file"]
+    lines = path.read_text(encoding="utf-8").splitlines(keepends=True)
+    number = locate(lines, row)
+    if number is None:
+        return None
+    text = lines[number - 1]
+    indent = text[:len(text) - len(text.lstrip())]
+    ending = "\n" if text.endswith("\n") else ""
+    lines[number - 1] = indent + row["new"] + ending
+    path.write_text("".join(lines), encoding="utf-8")
+    return number
+
+
+def locate(lines, row):
+    """The recorded line if it still holds the old text, else its one new place."""
+    number = int(row["line"])
+    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    places = [n for n, text in enumerate(lines, start=1) if text.strip() == row["old"]]
+    return places[0] if len(places) == 1 else None
+
+
+# A make above this script must not pass its own variables and job server into the copies.
+CLEAN_ENVIRONMENT = {key: value for key, value in os.environ.items()
+                     if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+
+
+def run(command, cwd, log_path, timeout):
+    """Runs a command into a log; returns (exit status, seconds) or (None, seconds) on time-out."""
+    start = time.monotonic()
+    with open(log_path, "w", encoding="utf-8") as handle:
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   env=CLEAN_ENVIRONMENT, start_new_session=True)
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, 9)
+            process.wait()
+            status = None
+    return status, time.monotonic() - start
+
+
+def build(directory, bench, jobs, timeout, verilator, reuse_from=None):
+    binary = directory / BENCHES[bench]
+    binary.parent.mkdir(parents=True, exist_ok=True)
+    if reuse_from is not None:
+        # Verilator's own runtime objects do not depend on the design. They do depend on the
+        # generated makefile, which Verilator writes afresh, so the copies are dated an hour
+        # ahead to keep make from compiling them again (make warns of clock skew).
+        ahead = time.time() + 3600
+        for source in (reuse_from / BENCHES[bench]).parent.glob("verilated*.[od]"):
+            copy = binary.parent / source.name
+            shutil.copy(source, copy)
+            os.utime(copy, (ahead, ahead))
+    command = ["make", "-C", str(directory), "--no-print-directory", "BUILD=build",
+               f"JOBS={jobs}", f"VERILATOR={verilator}"] + MAKE_OVERRIDES + [BENCHES[bench]]
+    status, seconds = run(command, directory, directory / f"build_{bench}.log", timeout)
+    if status is None:
+        return "build-timeout", seconds
+    if status != 0 or not binary.exists():
+        return "build-error", seconds
+    return "built", seconds
+
+
+# TESTS
+def parse_test(test):
+    kind, _, name = test.partition(":")
+    if kind == "unit" and name in VECTOR_TARGETS:
+        return name, None
+    if kind == "top" and name:
+        return "top", name
+    raise ValueError(f"unknown test {test}")
+
+
+def test_command(binary, test, inputs, seed, max_cycles):
+    bench, case = parse_test(test)
+    if bench == "top":
+        return [str(binary), f"+case={inputs / 'cases' / case}", f"+seed={seed}",
+                f"+max_cycles={max_cycles}"]
+    vectors = inputs / VECTOR_TARGETS[bench]
+    if bench == "arith":
+        return [str(binary), f"+VECTORS={vectors.parent}"]
+    if bench == "givens":
+        return [str(binary), f"+VECTORS={vectors}", f"+SEED={seed}"]
+    return [str(binary), f"+vectors={vectors}", f"+seed={seed}"]
+
+
+def judge(status, text):
+    """Outcome of one test run from its exit status and log."""
+    if status is None:
+        return "timeout", "wall-clock limit, no kill"
+    summaries = SUMMARY_RE.findall(text)
+    failed = int(summaries[-1][1]) if summaries else 0
+    if WATCHDOG_RE.search(text):
+        return "killed", first_failure(text)
+    if SIMULATOR_RE.search(text):
+        return "sim-error", first_failure(text)
+    if failed > 0 or (status != 0 and REPORT_RE.search(text)):
+        return "killed", first_failure(text)
+    if status < 0:
+        return "crashed", f"signal {-status}"
+    if status != 0:
+        return "no-report", f"exit {status} without a failure report"
+    if not summaries:
+        return "no-report", "no summary line"
+    return "survived", summaries[-1][0] + " passed, 0 failed"
+
+
+def first_failure(text):
+    for line in text.splitlines():
+        if REPORT_RE.search(line) or WATCHDOG_RE.search(line) or SIMULATOR_RE.search(line):
+            return line.strip()[:160]
+    summaries = SUMMARY_RE.findall(text)
+    return f"{summaries[-1][0]} passed, {summaries[-1][1]} failed" if summaries else ""
+
+
+def run_test(binary, test, inputs, seed, max_cycles, log_path, timeout):
+    command = test_command(binary, test, inputs, seed, max_cycles)
+    status, seconds = run(command, ROOT, log_path, timeout)
+    text = Path(log_path).read_text(encoding="utf-8", errors="replace")
+    outcome, detail = judge(status, text)
+    return outcome, detail, seconds
+
+
+# INPUTS
+def prepare_inputs(base, tests, seed, jobs, timeout):
+    """Generates the case folders and unit vectors once, in the unmutated copy."""
+    problems = {}
+    vector_targets = sorted({VECTOR_TARGETS[parse_test(t)[0]] for t in tests
+                             if parse_test(t)[0] != "top"})
+    if vector_targets:
+        command = ["make", "-C", str(base), "--no-print-directory", "BUILD=build"] + vector_targets
+        status, _ = run(command, base, base / "vectors.log", timeout)
+        if status != 0:
+            for test in tests:
+                if parse_test(test)[0] != "top":
+                    problems[test] = f"vectors not generated, see {base / 'vectors.log'}"
+
+    cases = sorted({parse_test(t)[1] for t in tests if parse_test(t)[0] == "top"})
+    (base / "cases").mkdir(exist_ok=True)
+
+    def generate(case):
+        command = [sys.executable, "dv/model/make_case.py", case, "--out",
+                   str(base / "cases" / case), "--seed", str(seed)]
+        status, _ = run(command, base, base / "cases" / f"{case}.log", timeout)
+        return case, status
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for case, status in pool.map(generate, cases):
+            if status != 0:
+                problems[f"top:{case}"] = f"case not generated, see {base / 'cases' / case}.log"
+    return problems
+
+
+# COVERAGE SURVEY
+# Line and toggle coverage of every top-level case on the unmutated RTL, which draw.py reads to
+# give each row a case that runs its line.
+def coverage_fields(line):
+    match = re.match(r"C '(.*)' (\d+)$", line)
+    if not match:
+        return None, 0
+    fields = {}
+    for item in match.group(1).split("\x01"):
+        key, _, value = item.partition("\x02")
+        fields[key] = value
+    return fields, int(match.group(2))
+
+
+def reduce_coverage(source, destination):
+    lines = {}
+    toggles = {}
+    with open(source, encoding="utf-8", errors="replace") as handle:
+        for text in handle:
+            fields, count = coverage_fields(text.rstrip("\n"))
+            if not fields or not fields.get("f", "").startswith("rtl/"):
+                continue
+            if fields.get("t") in ("line", "branch"):
+                numbers = set()
+                for span in (fields.get("S") or fields.get("l", "")).split(","):
+                    low, _, high = span.partition("-")
+                    if low.isdigit():
+                        numbers.update(range(int(low), int(high or low) + 1))
+                for number in numbers:
+                    key = (fields["f"], number)
+                    lines[key] = max(lines.get(key, 0), count)
+            elif fields.get("t") == "toggle":
+                name = re.sub(r"\[\d+\]", "", fields.get("o", "").split(":")[0])
+                key = (fields["f"], name)
+                toggles[key] = toggles.get(key, 0) + count
+    destination.mkdir(parents=True, exist_ok=True)
+    (destination / "lines.tsv").write_text(
+        "".join(f"{f}\t{n}\t{c}\n" for (f, n), c in sorted(lines.items())), encoding="utf-8")
+    (destination / "toggles.tsv").write_text(
+        "".join(f"{f}\t{n}\t{c}\n" for (f, n), c in sorted(toggles.items())), encoding="utf-8")
+
+
+def survey(args, out):
+    directory = out / "survey"
+    make_copy(directory)
+    verilator = f"{args.verilator} -Wno-fatal --coverage-line --coverage-toggle"
+    log("coverage build of the top-level testbench")
+    state, _ = build(directory, "top", args.make_jobs, args.build_timeout, verilator)
+    if state != "built":
+        log(f"coverage build: {state}, see {directory / 'build_top.log'}")
+        return 1
+    listing = subprocess.run([sys.executable, "dv/model/make_case.py", "--list"], cwd=ROOT,
+                             capture_output=True, text=True)
+    cases = listing.stdout.split()
+    if listing.returncode != 0 or not cases:
+        log("no top-level case listed")
+        return 1
+    problems = prepare_inputs(directory, [f"top:{case}" for case in cases], args.seed,
+                              args.make_jobs, args.test_timeout)
+
+    def one(case):
+        if f"top:{case}" in problems:
+            return case, "not-run"
+        folder = directory / "cases" / case
+        command = test_command(directory / BENCHES["top"], f"top:{case}", directory, args.seed,
+                               args.max_cycles)
+        command.append(f"+verilator+coverage+file+{folder / 'coverage.dat'}")
+        status, _ = run(command, ROOT, folder / "run.log", args.test_timeout * 4)
+        outcome, _ = judge(status, (folder / "run.log").read_text(errors="replace"))
+        if outcome == "survived":
+            reduce_coverage(folder / "coverage.dat", directory / "coverage" / case)
+            (folder / "coverage.dat").unlink()
+        return case, outcome
+
+    passing = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.make_jobs) as pool:
+        for case, outcome in pool.map(one, cases):
+            log(f"  {case}: {'passes' if outcome == 'survived' else outcome}")
+            if outcome == "survived":
+                passing.append(case)
+    (directory / "passing.txt").write_text("".join(f"{c}\n" for c in passing), encoding="utf-8")
+    log(f"{len(passing)} of {len(cases)} cases pass, survey in {directory}")
+    return 0
+
+
+# WAIVERS AND EQUIVALENCE RECORDS
+def read_records(path, fields):
+    records = {}
+    if not path.exists():
+        return records
+    for line in path.read_text(encoding="utf-8").splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        parts = line.split("\t") if "\t" in line else line.split(None, fields - 1)
+        records[parts[0]] = parts[1:]
+    return records
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run every mutant of the table against its test.")
+    parser.add_argument("--table", default=str(HERE / "mutants.tsv"))
+    parser.add_argument("--out", default=str(ROOT / "build/mutants"))
+    parser.add_argument("--jobs", type=int, default=3, help="mutants built and run at once")
+    parser.add_argument("--make-jobs", type=int, default=os.cpu_count() or 4)
+    parser.add_argument("--ids", nargs="*", help="run only these rows")
+    parser.add_argument("--units", nargs="*", help="run only the rows of these units")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--max-cycles", type=int, default=5_000_000,
+                        help="cycle watchdog of the top-level testbench")
+    parser.add_argument("--build-timeout", type=int, default=1200)
+    parser.add_argument("--test-timeout", type=int, default=600)
+    parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
+    parser.add_argument("--waivers", default=str(HERE / "waivers.txt"))
+    parser.add_argument("--equivalent", default=str(HERE / "equivalent.tsv"))
+    parser.add_argument("--survey", action="store_true",
+                        help="write the coverage survey for draw.py instead of running mutants")
+    args = parser.parse_args()
+
+    out = Path(args.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    if args.survey:
+        return survey(args, out)
+    rows = draw.read_table(Path(args.table))
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    if args.units:
+        rows = [row for row in rows if row["unit"] in args.units]
+    if not rows:
+        log("no mutant selected")
+        log("0 passed, 1 failed")
+        return 1
+    waivers = read_records(Path(args.waivers), 2)
+    equivalent = read_records(Path(args.equivalent), 3)
+    verilator = f"{args.verilator} -Wno-fatal"
+
+    # UNMUTATED BUILD
+    # Every named test must pass on the unmutated RTL, or none of its kills would mean anything.
+    base = out / "base"
+    make_copy(base)
+    tests = sorted({row["test"] for row in rows})
+    benches = sorted({parse_test(test)[0] for test in tests})
+    log(f"unmutated build of {', '.join(benches)}, {len(tests)} tests")
+    problems = prepare_inputs(base, tests, args.seed, args.make_jobs, args.test_timeout)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(benches)) as pool:
+        built = dict(zip(benches, pool.map(
+            lambda bench: build(base, bench, args.make_jobs, args.build_timeout, verilator),
+            benches)))
+    for bench, (state, _) in built.items():
+        if state != "built":
+            for test in tests:
+                if parse_test(test)[0] == bench:
+                    problems.setdefault(test, f"unmutated {bench} build: {state}")
+
+    def baseline(test):
+        if test in problems:
+            return test, "not-run", problems[test]
+        bench, _ = parse_test(test)
+        name = test.replace(":", "_")
+        outcome, detail, _ = run_test(base / BENCHES[bench], test, base, args.seed,
+                                      args.max_cycles, base / f"{name}.log", args.test_timeout)
+        return test, outcome, detail
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.make_jobs) as pool:
+        for test, outcome, detail in pool.map(baseline, tests):
+            if outcome != "survived":
+                problems[test] = f"fails unmutated: {outcome} {detail}"
+                log(f"  {test}: FAILS UNMUTATED ({outcome}) {detail}")
+            else:
+                log(f"  {test}: passes unmutated ({detail})")
+
+    # MUTANTS
+    def mutant(row):
+        directory = out / row["id"]
+        make_copy(directory)
+        number = apply_row(directory, row)
+        if number is None:
+            return row, "gone", "old text not found on its line or once elsewhere", 0.0
+        moved = "" if number == int(row["line"]) else f"moved to line {number}, "
+        if row["test"] in problems:
+            return row, "not-run", moved + problems[row["test"]], 0.0
+        bench, _ = parse_test(row["test"])
+        state, build_seconds = build(directory, bench, max(1, args.make_jobs // 2),
+                                     args.build_timeout, verilator, reuse_from=base)
+        if state != "built":
+            return row, state, moved + f"see {directory / f'build_{bench}.log'}", build_seconds
+        outcome, detail, seconds = run_test(directory / BENCHES[bench], row["test"], base,
+                                            args.seed, args.max_cycles, directory / "test.log",
+                                            args.test_timeout)
+        return row, outcome, moved + detail, build_seconds + seconds
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome, detail, seconds in pool.map(mutant, rows):
+            results.append((row, outcome, detail))
+            log(f"  {row['id']} {outcome} ({seconds:.0f} s)")
+
+    # RESULTS
+    passed = failed = 0
+    lines = []
+    header = ("id", "unit", "class", "operator", "place", "test", "result", "detail")
+    for row, outcome, detail in results:
+        verdict = outcome
+        if outcome == "killed":
+            passed += 1
+        elif outcome == "survived" and row["id"] in equivalent:
+            verdict = "equivalent"
+            detail = " ".join(equivalent[row["id"]])
+            passed += 1
+        elif outcome == "survived" and row["id"] in waivers:
+            verdict = "waived"
+            detail = " ".join(waivers[row["id"]])
+            passed += 1
+        else:
+            failed += 1
+        lines.append((row["id"], row["unit"], row["class"], row["operator"],
+                      f"{row['file']}:{row['line']}", row["test"], verdict, detail))
+    if len(waivers) > 2:
+        lines.append(("-", "-", "-", "-", str(args.waivers), "-", "too-many-waivers",
+                      f"{len(waivers)} waivers, at most 2"))
+        failed += 1
+
+    widths = [max(len(str(line[i])) for line in lines + [header]) for i in range(len(header) - 1)]
+    report = []
+    for line in [header] + lines:
+        report.append("  ".join(str(field).ljust(widths[i]) for i, field in
+                                enumerate(line[:-1])) + "  " + str(line[-1]))
+    report.append(f"{passed} passed, {failed} failed")
+    (out / "results.txt").write_text("\n".join(report) + "\n", encoding="utf-8")
+    print("\n".join(report))
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
