@@ -51,6 +51,8 @@ include dv/unit/givens/givens.mk
 include dv/unit/gj/gj.mk
 include dv/tb/tb.mk
 include dv/formal/formal.mk
+include dv/mutants/mutants.mk
+include dv/cov/coverage.mk
 
 test: test-model test-arith test-givens test-gj test-top test-top-sim accuracy
 

@@ -1,80 +1,450 @@
-``cg_txv.code``
-``cg_txv.users``
-``cg_txv.nfft``
-``c_txv_every_cycle``
-``c_txv_job_end_in_check``
-``c_txv_accept_at_ppdu_start``
-``cg_bank.bank0_step``
-``cg_bank.bank1_step``
-``cg_bank.pending``
-``cg_bank.active``
-``cg_commit.pending``
-``cg_commit.swap``
-``cg_commit.shift``
-``c_ppdu_muted``
-``c_cancel_commit``
-``c_cancel_at_commit``
-``c_release_done``
-``c_release_ignored``
-``c_release_at_grant``
-``c_grant_wait_ready``
-``c_grant_wait_swap``
-``c_grant_wait_named``
-``c_tone_range``
-``c_tone_unoccupied``
-``c_tone_beyond_groups``
-``c_tone_weighted``
-``c_tone_muted``
-``c_tone_sat``
-``c_tone_gap``
-``c_ppdu_start_without_tone``
-``cg_job.streams``
-``cg_job.users``
-``cg_job.antennas``
-``cg_job.single_user``
-``cg_job.frobenius``
-``cg_job.nfft``
-``cg_job.grouping``
-``cg_job.groups``
-``cg_result.status``
-``cg_queue.jobs``
-``cg_queue.results``
-``c_one_stream_eight_antennas``
-``c_slot_skipped``
-``c_group_singular``
-``c_weight_saturated``
-``c_result_after_full``
-``c_flushed_take``
-``c_flush_queued``
-``c_take_waits_for_beats``
-``c_abort_checking``
-``c_abort_running``
-``c_abort_at_grant``
-``c_abort_at_last_write``
-``c_abort_with_error``
-``c_abort_ignored``
-``c_axi_error_running``
-``c_read_slverr``
-``c_read_decerr``
-``c_reads_eight``
-``c_read_address_wait``
-``c_read_to_4k_boundary``
-``c_apb_decode_error``
-``c_apb_locked_layout``
-``c_apb_locked_descriptor``
-``c_apb_locked_map_write``
-``c_apb_locked_map_read``
-``c_apb_bad_entry``
-``c_doorbell_refused``
-``c_doorbell_at_take``
-``c_table_read_wait``
-``c_table_read_wait_busy``
-``c_counter_clear_at_event``
-``c_fault_clear_at_event``
-``c_irq_raised``
-``c_reset_mid_job``
-``c_reset_mid_ppdu``
-``c_reset_reads_owed``
-``c_first_cycle_apb``
-``c_first_cycle_txv``
-``c_first_cycle_tone``
+Verification plan
+=================
+
+Cleat-ZFBF is verified against one transaction-level reference model, the bit-true Python model
+in ``dv/model``, written from the interface specification. The model generates every top-level
+case: the memory image of the reports, the firmware program, the tones and TX vectors of the MAC,
+and the expected output of every tone. The SystemVerilog testbench in ``dv/tb`` runs a case
+against ``czf_top`` and checks each output tone on its exact cycle, each TX-vector response, each
+APB transfer, each interrupt and each job time. Bound checkers in ``rtl/check`` hold the
+assertions of every unit and run in every test.
+
+The hardest units also have testbenches of their own, each fed with vectors from the same model:
+
+* the float units of czf_arith (``make test-arith``);
+* czf_givens, the reconstruction of V (``make test-givens``);
+* czf_gj, the interleaved Gauss-Jordan array (``make test-gj``).
+
+SymbiYosys proves the properties that random simulation reaches least often: bank-commit
+atomicity, the TX-vector response and the order and bounds of the job queue and the result FIFO
+(``make formal``, described in ``dv/formal/README.rst``). The accuracy target is measured on the
+bit-true model (``make accuracy``), which the RTL matches bit for bit in every tested case.
+
+Test plan
+---------
+
+The table lists the features and rules of the interface specification and the use cases,
+invariants and corner cases of the requirements. Each row names the tests that cover it and the
+cover point that shows it was reached. Top-level cases are named as ``make_case.py --list`` gives
+them. Cover points are defined in ``dv/tb/czf_tb_cover.sv``. A name with a dot, such as
+``cg_txv.code``, is a covergroup point whose every bin must be hit, and a name without one, such as
+``c_ppdu_muted``, is a cover property. Where a row says "line and branch", the files named are
+measured by code coverage only. A row whose test is "none yet" has no test, and its cover point
+stays unhit until one is written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 36 28 24
+
+   * - area
+     - feature or rule
+     - tests
+     - cover point
+   * - reset
+     - An access, a TX vector and a tone in the first cycle out of reset are taken
+     - ``reset_first_cycle``, ``reset_mid_job_ppdu``
+     - ``c_first_cycle_apb``, ``c_first_cycle_txv``, ``c_first_cycle_tone``
+   * - reset
+     - No port accepts a transfer in reset, so ``PREADY`` stays low and tones are dropped
+     - ``reset_first_cycle``, ``reset_mid_job_ppdu`` (port checker)
+     - ``c_apb_in_reset``, ``c_tone_in_reset``
+   * - reset
+     - A TX vector presented in reset is dropped without a response
+     - none yet
+     - ``c_txv_in_reset``
+   * - reset
+     - Reset in mid-job and mid-PPDU, with reads outstanding, then the next job exact
+     - ``reset_mid_job_ppdu``
+     - ``c_reset_mid_job``, ``c_reset_mid_ppdu``, ``c_reset_reads_owed``
+   * - registers
+     - Register map, reset values, read-only and write-one-to-clear registers, ``STATUS``
+     - every case (preamble and result reads)
+     - line and branch of czf_regs and czf_regs_jobs
+   * - registers
+     - ``PSLVERR`` on an unmapped address
+     - ``lock_slots``
+     - ``c_apb_decode_error``
+   * - registers
+     - ``PSLVERR`` on a locked layout register, descriptor word and tone-map slot, write and read
+     - ``lock_slots``, ``lock_load_ppdu``, ``lock_swap_cycle``
+     - ``c_apb_locked_layout``, ``c_apb_locked_descriptor``, ``c_apb_locked_map_write``,
+       ``c_apb_locked_map_read``
+   * - registers
+     - ``PSLVERR`` and ``BAD_ENTRY`` on an invalid descriptor entry, word unchanged
+     - none yet
+     - ``c_apb_bad_entry``
+   * - registers
+     - Doorbell refused with the queue full, ``DOORBELL_FULL``
+     - ``err_flush_queue``
+     - ``c_doorbell_refused``
+   * - registers
+     - A doorbell in the cycle of a take still finds the queue full
+     - none yet
+     - ``c_doorbell_at_take``
+   * - registers
+     - Table-window reads take wait states, at most 2 when idle and 64 while a job runs
+     - ``lock_slots``, ``lock_load_ppdu``, ``lock_swap_cycle``; none yet for a read held by a
+       running job
+     - ``c_table_read_wait``, ``c_table_read_contended``
+   * - registers
+     - A counter cleared in the cycle of an event reads 1, and a fault bit set and cleared in
+       one cycle stays set
+     - none yet
+     - ``c_counter_clear_at_event``, ``c_fault_clear_at_event``
+   * - registers
+     - Counter saturation at 2^32 - 1
+     - none yet (it takes 2^32 events in simulation)
+     - line and branch of czf_regs
+   * - registers
+     - ``irq`` is the registered OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``
+     - every case (``wait_irq``)
+     - ``c_irq_raised``
+   * - jobs
+     - Four-entry job queue in order, flush marks, four-entry result FIFO in order
+     - ``err_flush_queue``, ``err_stale_burst``; proofs ``czf_regs_job_order``,
+       ``czf_regs_job_full``, ``czf_regs_job_bound``, ``czf_regs_result_order``,
+       ``czf_regs_result_bound``
+     - ``cg_queue.jobs``, ``cg_queue.results``
+   * - jobs
+     - A result waits for a free FIFO entry, and a take waits for owed beats
+     - ``err_stale_burst``, ``err_flush_queue``, ``err_abort_slow``
+     - ``c_result_after_full``, ``c_take_waits_for_beats``
+   * - jobs
+     - Dispatch checks in priority order: ``BAD_MODE``, ``BAD_LAYOUT``, ``SHORT_REPORT``,
+       ``STALE``, each pushed ``CHECK_LAT`` after the take
+     - ``err_bad_mode``, ``err_bad_layout``, ``err_short_report``, ``err_stale_job``,
+       ``err_stale_burst``
+     - ``cg_result.status``
+   * - jobs
+     - Grant only onto an ``EMPTY`` or ``USED`` shadow that no vector names, and not within
+       ``L`` cycles of a swap
+     - ``jobs_back_to_back``, ``txv_race_before8`` to ``txv_race_after8``; proof
+       ``czf_seq_grant``
+     - ``c_grant_wait_ready``, ``c_grant_wait_named``, ``c_grant_wait_swap``
+   * - jobs
+     - Job time equals the formula for AXI latencies up to 256 cycles (use case 2, invariant)
+     - ``job_u8s1_g1``, ``job_u8s1_g5``, ``job_u8s1_g1024``, ``job_u2s4_g1``, ``job_u2s4_g5``,
+       ``job_u2s4_g1024``, ``job_u4s2_g1``, ``job_u4s2_g2``, ``job_u4s2_g3``, ``job_u4s2_g5``,
+       ``job_u4s2_g1023``, ``job_u4s2_g1024``, ``job_u1s1_g64``, ``job_su_g100``,
+       ``report_4k_boundary``
+     - ``cg_job.groups``
+   * - jobs
+     - A slot skipped for want of report data shifts the grid by ``P``
+     - ``mem_slow_slots``, ``err_abort_slow``
+     - ``c_slot_skipped``
+   * - jobs
+     - Every mode: K of 1 to 8, 1 to 8 users, 1 to 8 antennas, every FFT size and grouping, SU
+       and Frobenius
+     - the ``job_*`` cases, ``ppdu_random_200``, ``ppdu_mode_switch`` and the error cases
+     - ``cg_job.streams``, ``cg_job.users``, ``cg_job.antennas``, ``cg_job.nfft``,
+       ``cg_job.grouping``, ``cg_job.single_user``, ``cg_job.frobenius``
+   * - jobs
+     - One stream on eight antennas (corner case)
+     - ``job_u1s1_g64``
+     - ``c_one_stream_eight_antennas``
+   * - jobs
+     - Layouts outside the job-time conditions get equal report slices and exact weights
+     - none yet
+     - line and branch of czf_rdma_plan
+   * - AXI
+     - Bursts of at most 16 beats that never cross 4 KB, eight reads outstanding, ``RREADY``
+       high while a read is outstanding, ``ARREADY`` delays
+     - ``report_4k_boundary`` and every job case (port checker and memory model)
+     - ``c_read_to_4k_boundary``, ``c_reads_eight``, ``c_read_address_wait``
+   * - AXI
+     - SLVERR and DECERR end the job with ``AXI_ERROR``, the shadow ``EMPTY``, the next job
+       exact (use case 5)
+     - ``err_slverr_mid_job``, ``err_decerr_last_beat``
+     - ``c_read_slverr``, ``c_read_decerr``, ``c_axi_error_running``
+   * - abort
+     - ``ABORT`` of a running job, owed beats drained, then the next job exact (use case 5)
+     - ``err_abort_slow``
+     - ``c_abort_running``
+   * - abort
+     - Abort in the check, in the grant cycle, in the cycle of the last word write, with an
+       error beat in the same cycle, and with no job running
+     - none yet
+     - ``c_abort_checking``, ``c_abort_at_grant``, ``c_abort_at_last_write``,
+       ``c_abort_with_error``, ``c_abort_ignored``
+   * - abort
+     - ``FLUSH`` of queued jobs, each ending ``ABORTED``, and a doorbell after it
+     - ``err_flush_queue``
+     - ``c_flush_queued``, ``c_flushed_take``
+   * - results
+     - Status, tag, bank, singular count, saturation count, cycle counts and slot delay of
+       every result
+     - every job and error case
+     - ``cg_result.status``
+   * - results
+     - Float overflow in a job sets the result's overflow bit
+     - none yet
+     - ``c_result_overflow``
+   * - numerics
+     - Float add, multiply, reciprocal and reciprocal square root, complex products and the
+       eight-term tree
+     - czf_arith unit testbench
+     - line and branch of ``rtl/arith``
+   * - numerics
+     - Angle decoding, the sine table and the reconstruction of V
+     - czf_givens unit testbench and every job case
+     - line and branch of czf_unpack, czf_givens and czf_sincos_rom
+   * - numerics
+     - Reconstructed V orthonormal within 2^-10 (invariant)
+     - model self-test ``test_bit_true_v``, with the RTL equal to the model in the czf_givens
+       unit testbench
+     - line and branch of czf_givens
+   * - numerics
+     - Gauss-Jordan with the pivot threshold, matched-filter weights for a flagged group
+     - czf_gj unit testbench, ``err_singular_g250``, ``job_u4s2_g1024``
+     - ``c_group_singular``
+   * - numerics
+     - Two users with identical V and λ = 0 (corner case)
+     - ``err_singular_g250``, the ``job_u4s2_*`` cases
+     - ``c_group_singular``
+   * - numerics
+     - W, residual correction, per-stream and Frobenius normalization, gain, Q1.11 rounding
+       with saturation counts
+     - every job case through its probe PPDU
+     - ``c_weight_saturated``, ``cg_job.frobenius``
+   * - numerics
+     - Inter-stream leakage below -40 dB at the 99th percentile (use case 3)
+     - ``make accuracy`` on the model
+     - none (the RTL is bit-exact with the model)
+   * - banks
+     - Bank states and their transitions for both banks
+     - every job case, ``lock_slots``, the error cases
+     - ``cg_bank.bank0_step``, ``cg_bank.bank1_step``, ``cg_bank.active``
+   * - banks
+     - ``RELEASE`` empties a bank, is ignored for an active, ``WRITING`` or named bank, and is
+       ignored when a grant takes the shadow in the same cycle
+     - ``lock_slots`` for a release that acts; none yet for an ignored release
+     - ``c_release_done``, ``c_release_ignored``, ``c_release_at_grant``
+   * - TX vectors
+     - Every response code in priority order, answered ``TXV_LAT`` cycles later
+     - ``txv_refused``, ``err_stale_txv``, ``txv_pending_two``, ``txv_race_before8`` to
+       ``txv_race_after8``; proof ``czf_seq_response``
+     - ``cg_txv.code``
+   * - TX vectors
+     - A vector naming a bank whose job is still running is refused ``BUSY`` (corner case)
+     - ``txv_race_after1`` to ``txv_race_after8``, ``jobs_back_to_back``
+     - ``cg_txv.code``
+   * - TX vectors
+     - A vector whose job ends in the check cycle is judged on the finished bank, and one whose
+       job ends in the response cycle is refused ``BUSY``
+     - none yet
+     - ``c_txv_job_end_at_check``, ``c_txv_job_end_at_response``
+   * - TX vectors
+     - One vector every cycle
+     - proof ``czf_seq_response`` only (the MAC model presents at most one vector every other
+       cycle)
+     - none
+   * - TX vectors
+     - Two pending vectors, ``FULL`` on a third, ``CANCEL_COMMIT``
+     - ``txv_pending_two``, ``txv_commit_same_cycle``
+     - ``cg_bank.pending``, ``c_cancel_commit``
+   * - commit
+     - The PPDU start takes the head as it stood, and a vector accepted in that cycle does not
+       serve it (corner case)
+     - ``txv_commit_same_cycle``, ``ppdu_muted``
+     - ``c_txv_accept_at_ppdu_start``, ``cg_commit.pending``
+   * - commit
+     - In one cycle the PPDU start takes the head, ``CANCEL_COMMIT`` empties the rest, and then
+       an accepted vector is appended
+     - none yet
+     - ``c_cancel_at_commit``, ``c_cancel_at_accept``
+   * - commit
+     - Commit with and without a swap, and a PPDU never mixes banks (invariant)
+     - every PPDU case, ``ppdu_random_200``; proofs ``czf_seq_tone_bank``,
+       ``czf_seq_tone_commit``
+     - ``cg_commit.swap``
+   * - commit
+     - A refused vector leaves the pending queue and the active bank unchanged (invariant)
+     - ``txv_refused``; proof ``czf_seq_refused``
+     - ``cg_txv.code``
+   * - commit
+     - A PPDU start with no pending vector mutes the PPDU
+     - ``ppdu_muted``, ``txv_pending_two``, ``txv_commit_same_cycle``
+     - ``c_ppdu_muted``, ``c_tone_muted``
+   * - commit
+     - Tone-map slot locks, including the ``L`` cycles after a commit
+     - ``lock_slots``, ``lock_load_ppdu``, ``lock_swap_cycle``
+     - ``c_apb_locked_map_write``, ``c_apb_locked_map_read``
+   * - tones
+     - Every tone leaves exactly ``L`` cycles after it enters, bit-exact, one tone a cycle
+       (use case 1, invariant)
+     - every case (IFFT sink), ``ppdu_random_200`` for 200 random PPDUs
+     - ``c_tone_weighted``, ``cg_txv.users``, ``cg_txv.nfft``
+   * - tones
+     - A gap at the input inside a PPDU is the same gap at the output
+     - none yet (gaps are only placed between PPDUs)
+     - ``c_tone_gap``
+   * - tones
+     - Tones out of range, unoccupied, or of a group at or above Ngroups give zero data
+     - ``ppdu_muted``, ``ppdu_random_200``, the probe PPDUs of the job cases
+     - ``c_tone_range``, ``c_tone_unoccupied``, ``c_tone_beyond_groups``
+   * - tones
+     - Rounding and ``TONE_SHIFT``, including a shift of 0, and output saturation
+     - the ``job_u2s4_*`` and ``job_u4s2_*`` cases
+     - ``cg_commit.shift``, ``c_tone_sat``
+   * - tones
+     - A PPDU-start marker on a cycle without ``s_axis_tvalid`` is ignored
+     - every case (idle inputs carry random values)
+     - ``c_ppdu_start_without_tone``
+   * - tones
+     - Mode switches between PPDUs at the minimum gap with no change in ``L`` (use case 4)
+     - ``ppdu_mode_switch``
+     - ``cg_commit.swap``
+
+Coverage
+--------
+
+``make coverage`` measures the line and branch coverage of the RTL and checks the cover points
+of this plan. The target is defined in ``dv/cov/coverage.mk``, included by the top-level Makefile
+after the unit and top-level makefiles. The target does the following, in order:
+
+* builds the top-level testbench, with ``dv/tb/czf_tb_cover.sv`` bound into ``czf_top``, and the
+  three unit testbenches in Verilator with ``--coverage-line --coverage-user``;
+* runs the unit testbenches on model vectors and every top-level case that the model lists, in
+  parallel (``COV_JOBS``, default ``JOBS``), each case writing its own data;
+* merges the data of the runs that passed with ``verilator_coverage``;
+* keeps the points of the files of ``rtl/czf_top.f`` that lie under ``rtl/``, which leaves out the
+  testbench, the bound checkers and the macro models;
+* applies the exclusions, prints them, and prints the figures of each file and the files with the
+  most points missed;
+* checks the line and branch totals against 90% and every cover point named in this document.
+
+It ends with one line, ``N passed, N failed``, that counts the line check, the branch check and
+one check for each cover point. It fails when any of them fails. A run that fails is listed and
+its data left out, because a failed run stopped early or disagreed with the model.
+
+Verilator counts a line point for each block of procedural statements and each ``case`` item,
+and a branch point for each arm of an ``if`` and each side of a ``?:``. Continuous assignments
+without a ``?:`` have no point, so purely structural files (czf_cdot8, czf_gj_pe and the
+interfaces) do not appear in the figures. The points of the specializations of one parameterized
+module are merged, and a point counts as reached when any instance reached it. The totals are the
+figures that ``verilator_coverage`` prints for the kept points, and ``build/cov/report/annotate``
+holds the annotated sources.
+
+Cover points are sampled in the clock domain of the block while its units are out of reset,
+except those that look at reset itself. ``dv/tb/czf_tb_cover.sv`` reads the ports and, where a
+rule is not visible at the ports, unit signals through the hierarchy of ``czf_top``. It checks
+nothing, and the testbench runs the same with or without it.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/cov/exclusions.txt`` holds one exclusion a line, as ``FILE | SOURCE TEXT | POINTS |
+REASON``. The source text must occur on exactly one line of the file, and POINTS is ``line``,
+``branch``, ``all`` or one branch kind (``if``, ``else``, ``cond_then``, ``cond_else``), with
+``@COLUMN`` to pick one of several points on the line. An exclusion that matches no point, or
+whose point was reached in the run, fails both coverage checks, since its reason no longer holds.
+
+We accept four kinds of reason:
+
+* a defensive default that the state encoding or the address range cannot reach;
+* an overflow flag that the magnitudes of the operands cannot raise;
+* an input that every instance ties to a constant;
+* a point that Verilator cannot count. Verilator 5.052 drops the counter of a ``case`` item or
+  ``if`` arm that ends in a ``return`` from a function, so such a point reads zero however often
+  it runs. Each of these exclusions names the cover point that samples the same condition.
+
+Code is never excluded only because no test reaches it.
+
+Results
+-------
+
+The figures below come from a run with seed 1 over 56 top-level cases and the three unit
+testbenches, on 8 cores. It took about 4 minutes, builds included, and all 59 runs passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - measure
+     - result
+     - limit
+   * - line coverage of the RTL
+     - 99.8% (1,258 of 1,261 points)
+     - 90%
+   * - branch coverage of the RTL
+     - 99.2% (741 of 747 points)
+     - 90%
+   * - cover points of this plan
+     - 59 of 85 hit
+     - all
+
+Every file reaches 100% of its line points except czf_jobctl (95.6%) and czf_rdma_plan (95.7%),
+and every file reaches 100% of its branch points except czf_rdma_plan (89.3%), czf_unpack_field
+(91.7%), czf_wprod (95.5%) and czf_regs_jobs (98.1%).
+
+Open items
+~~~~~~~~~~
+
+``make coverage`` fails until the missed cover points below are reached. Each row gives the test
+that would reach it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - missed
+     - test that would reach it
+   * - ``c_txv_in_reset``
+     - a TX vector presented while the block is in reset, in ``reset_mid_job_ppdu``
+   * - ``c_apb_bad_entry``
+     - descriptor writes with a type-3 entry, a φ entry wider than 9 bits and a ψ entry with
+       ``col >= row``, each word read back unchanged
+   * - ``c_doorbell_at_take``
+     - a full queue behind a job that is about to end, and a doorbell in the take cycle of the
+       next job
+   * - ``c_table_read_contended``
+     - a descriptor read while a job runs layouts that keep the table's read port busy
+   * - ``c_counter_clear_at_event``, ``c_fault_clear_at_event``
+     - writes of ``COUNT_MUTED`` and of the ``PPDU_MUTED`` fault bit in the cycle of a muted PPDU
+       start
+   * - ``c_abort_checking``, ``c_abort_at_grant``, ``c_abort_at_last_write``,
+       ``c_abort_with_error``, ``c_abort_ignored``
+     - aborts within ``CHECK_LAT`` of a take, while a job waits for its grant behind a ``READY``
+       shadow, in the cycle of the last weight write, in the cycle of an error beat, and with the
+       engine idle
+   * - ``c_result_overflow``
+     - a job with ``JOB_GAIN`` near ``FP_MAX`` and λ above zero, so that the normalization
+       overflows
+   * - ``c_release_ignored``, ``c_release_at_grant``
+     - releases of the active bank, of a ``WRITING`` bank and of a bank named by a pending vector,
+       and a release of the shadow in the grant cycle of a queued job
+   * - ``cg_bank.bank0_step``, ``cg_bank.bank1_step``
+     - releases of a ``READY`` and of a ``USED`` bank of each index, and a job on bank 1 that ends
+       with an error
+   * - ``c_txv_job_end_at_check``, ``c_txv_job_end_at_response``
+     - vectors naming the shadow whose responses fall in the cycle in which its job finishes and
+       in the cycle after
+   * - ``c_cancel_at_commit``, ``c_cancel_at_accept``
+     - ``CANCEL_COMMIT`` written with its access one cycle before a PPDU start, and one cycle
+       before an accepting response
+   * - ``c_tone_gap``
+     - idle cycles between the symbols of one PPDU
+   * - ``cg_job.streams``, ``cg_job.users``, ``cg_job.nfft``, ``cg_job.grouping``,
+       ``cg_txv.users``, ``cg_txv.nfft``
+     - jobs with K = 7 and seven users, 2,048-tone jobs and PPDUs, and groupings of 1 and 2, for
+       example by drawing more jobs in ``ppdu_random_200``
+
+The line and branch points still missed, and the tests that would reach them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - missed
+     - test that would reach it
+   * - czf_jobctl, abort in the check and grant states
+     - the tests of ``c_abort_checking`` and ``c_abort_at_grant``
+   * - czf_rdma_plan, equal report slices
+     - a job whose layouts break ``HEADER_BITS + 3 * GROUP_BITS <= 2,048``, with exact weights and
+       the job time checked through ``RESULT_SLOT_DELAY``
+   * - czf_regs_jobs, K above 15
+     - a ``BAD_MODE`` job of eight users with four streams each
+   * - czf_unpack_field, a skip field wider than the top of the angle index
+     - a layout with a skip field of 10 to 16 bits
+   * - czf_wprod, the float-overflow flag
+     - the test of ``c_result_overflow``

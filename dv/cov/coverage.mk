@@ -1,0 +1,58 @@
+# Line, branch and cover-point coverage of the top-level cases and the unit testbenches. Included
+# after the unit and top-level makefiles, whose file lists and flags it reuses.
+
+COV_BUILD := $(BUILD)/cov
+COV_SEED ?= $(SEED)
+COV_JOBS ?= $(JOBS)
+COV_MAX_CYCLES ?= $(TOP_MAX_CYCLES)
+VERILATOR_COVERAGE ?= verilator_coverage
+
+# The counters make the generated functions too large for the default optimization level, where
+# one file took over fifteen minutes, so functions are split and compiled at -O1.
+COV_FLAGS := --coverage-line --coverage-user --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=-O1
+
+COV_TOP := $(COV_BUILD)/top/czf_tb
+COV_ARITH := $(COV_BUILD)/arith/czf_arith_tb
+COV_GIVENS := $(COV_BUILD)/givens/czf_givens_tb
+COV_GJ := $(COV_BUILD)/gj/czf_gj_tb
+COV_VECTORS := $(COV_BUILD)/vectors/arith/fadd.txt $(COV_BUILD)/vectors/givens/givens.txt \
+  $(COV_BUILD)/vectors/gj/gj.txt
+
+.PHONY: coverage
+
+coverage: $(COV_TOP) $(COV_ARITH) $(COV_GIVENS) $(COV_GJ) $(COV_VECTORS) | $(LOGS)
+	sh dv/cov/run_coverage.sh $(COV_BUILD) $(COV_SEED) $(COV_MAX_CYCLES) $(COV_JOBS) \
+	  $(VERILATOR_COVERAGE) 2>&1 | tee $(LOGS)/coverage.log
+
+# BUILDS
+$(COV_TOP): $(TB_LISTS) $(TB_FILES) $(TB_RTL_LISTS) $(TB_RTL_SOURCES)
+	mkdir -p $(@D)
+	$(VERILATOR) $(TB_VERILATOR_FLAGS) $(COV_FLAGS) $(addprefix -f ,$(TB_RTL_LISTS)) \
+	  $(addprefix -f ,$(TB_LISTS)) -Mdir $(@D) -o $(@F) > $(@D)/build.log 2>&1 \
+	  || { tail -n 40 $(@D)/build.log; exit 1; }
+
+$(COV_ARITH): $(ARITH_TB_FILES)
+	mkdir -p $(@D)
+	$(VERILATOR) $(ARITH_VERILATOR_FLAGS) $(COV_FLAGS) $(ARITH_TB_FILES) --top-module czf_arith_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+$(COV_GIVENS): $(GIVENS_SOURCES)
+	mkdir -p $(@D)
+	$(VERILATOR) $(GIVENS_VERILATOR_FLAGS) $(COV_FLAGS) -f $(GIVENS_TB_F) --top-module czf_givens_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+$(COV_GJ): $(GJ_TB_FILES)
+	mkdir -p $(@D)
+	$(VERILATOR) $(GJ_VERILATOR_FLAGS) $(COV_FLAGS) $(GJ_TB_FILES) --top-module czf_gj_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+# UNIT VECTORS
+$(COV_BUILD)/vectors/arith/fadd.txt: dv/model/gen_arith_vectors.py dv/model/czf_float.py
+	$(PYTHON) dv/model/gen_arith_vectors.py --out $(@D) --seed $(COV_SEED) --count $(ARITH_COUNT)
+
+$(COV_BUILD)/vectors/givens/givens.txt: $(GIVENS_MODEL)
+	$(PYTHON) dv/model/gen_unit_vectors.py --unit givens --out $(@D) --seed $(COV_SEED) \
+	  --count $(GIVENS_COUNT)
+
+$(COV_BUILD)/vectors/gj/gj.txt: $(GJ_MODEL)
+	$(PYTHON) dv/model/gen_unit_vectors.py --unit gj --out $(@D) --seed $(COV_SEED) --count $(GJ_COUNT)

@@ -1,0 +1,63 @@
+#!/bin/sh
+set -u
+build=$1
+seed=$2
+max_cycles=$3
+jobs=$4
+tool=$5
+runs=$build/runs
+rm -rf "$runs" "$build/merged.dat"
+mkdir -p "$runs"
+
+# UNIT TESTBENCHES
+unit() {
+  name=$1
+  shift
+  "$@" +verilator+coverage+file+"$runs/$name.dat" >"$runs/$name.log" 2>&1
+  status=$?
+  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$runs/$name.log" | tail -n 1)
+  if [ "$status" -eq 0 ] && [ "${summary##*, }" = "0 failed" ] && [ -s "$runs/$name.dat" ]; then
+    echo "PASS unit $name: $summary"
+  else
+    echo "FAIL unit $name: ${summary:-no summary line}, exit $status, see $runs/$name.log"
+    rm -f "$runs/$name.dat"
+  fi
+}
+
+unit arith "$build/arith/czf_arith_tb" +VECTORS="$build/vectors/arith"
+unit givens "$build/givens/czf_givens_tb" +VECTORS="$build/vectors/givens/givens.txt" +SEED="$seed"
+unit gj "$build/gj/czf_gj_tb" +vectors="$build/vectors/gj/gj.txt" +seed="$seed"
+
+# TOP-LEVEL CASES
+COV_TB_BINARY=$build/top/czf_tb
+export COV_TB_BINARY
+sh dv/tb/run_cases.sh dv/cov/cov_tb.sh "$build/cases" "$seed" "$max_cycles" "$jobs" |
+  sed -e 's/^\([0-9]* passed, [0-9]* failed\)$/cases: \1/'
+
+# MERGE
+# A failed run stopped early or disagreed with the model, so its data is left out. Every case
+# holds every point of the block, so one passed case is needed to know them all.
+cases=0
+for name in $(sed -n 's/^PASS \([^:]*\):.*/\1/p' "$build/cases/results.txt"); do
+  if [ -s "$build/cases/$name/coverage.dat" ]; then
+    ln -sf "../cases/$name/coverage.dat" "$runs/$name.dat"
+    cases=$((cases + 1))
+  fi
+done
+if [ "$cases" -eq 0 ]; then
+  echo "no top-level case passed, so the points of the block are unknown"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+set -- "$runs"/*.dat
+echo "merging the data of $# runs"
+if ! "$tool" --write "$build/merged.dat" "$@" >"$build/merge.log" 2>&1; then
+  echo "the coverage data could not be merged, see $build/merge.log"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# REPORT
+python3 dv/cov/cov_report.py --data "$build/merged.dat" --rtl-list rtl/czf_top.f \
+  --exclusions dv/cov/exclusions.txt --plan doc/verification.rst --out "$build/report" \
+  --tool "$tool"

@@ -1,0 +1,558 @@
+module czf_tb_cover
+  import czf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic unit_rst_n, // reset copy of the units
+
+    // APB
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pwrite,
+    input logic                  pready,
+    input logic                  pslverr,
+    input logic                  apb_decode_error,
+    input logic                  apb_locked,
+    input logic                  apb_bad_entry,
+    input logic                  apb_refused,
+    input logic                  apb_layout,
+    input logic                  apb_desc,
+    input logic                  apb_tmap,
+    input logic [           2:0] job_queue_count,
+    input logic [           2:0] result_count,
+    input logic                  csr_write,
+    input logic [           5:0] csr_offset,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic [           4:0] counter_select,
+    input logic [           4:0] counter_event,
+    input logic [   FAULT_W-1:0] fault_event,
+    input logic                  irq,
+
+    // AXI reads
+    input logic                  arvalid,
+    input logic                  arready,
+    input logic [AXI_ADDR_W-1:0] araddr,
+    input logic [           7:0] arlen,
+    input logic                  rvalid,
+    input logic                  rready,
+    input logic [           1:0] rresp,
+    input logic [           3:0] reads_outstanding,
+
+    // Tones
+    input logic                   s_axis_tvalid,
+    input logic [AXIS_USER_W-1:0] s_axis_tuser,
+    input logic                   m_axis_tvalid,
+    input logic                   tone_valid,     // tone at the product stage
+    input logic                   tone_muted,
+    input logic                   tone_range,
+    input logic                   tone_lookup,
+    input logic                   tone_occupied,
+    input logic                   tone_weighted,
+    input logic                   tone_sat,
+
+    // TX vectors
+    input logic                txv_valid,
+    input logic [         2:0] txv_nfft,
+    input logic [COUNT8_W-1:0] txv_users,
+    input logic                txv_resp_valid,
+    input logic                txv_resp_accept,
+    input logic [         2:0] txv_resp_code,
+    input logic                txv_check_valid,  // check stage of the vector pipeline
+
+    // Bank table and commit
+    input bank_state_e [NBANK-1:0] bank_state,
+    input logic active_bank,
+    input logic [1:0] pending_count,
+    input logic commit,
+    input logic commit_take,
+    input logic swap,
+    input logic ppdu_muted,
+    input logic cancel_commit,
+    input logic [NBANK-1:0] release_bank,
+    input logic [NBANK-1:0] release_ok,
+    input logic [$clog2(TONE_LAT+1)-1:0] swap_hold,  // cycles without a grant after a swap
+    input logic [NBANK-1:0] named_pending,  // banks named by pending vectors
+    input logic [NBANK-1:0] named_flight,  // banks named by checks in flight
+    input logic [TONE_SHIFT_W-1:0] tone_shift,
+
+    // Jobs
+    input job_t        job,
+    input logic        disp_req,
+    input logic        disp_grant,
+    input logic        job_end,
+    input logic        busy,
+    input logic        take,
+    input logic        take_flushed,
+    input logic        granted,          // the job in the engine holds its grant
+    input logic        abort_job,
+    input logic        run_abort,
+    input logic        run_error,
+    input logic        last_write,
+    input logic        flush,
+    input logic        result_push,
+    input job_status_e result_status,
+    input logic        result_overflow,
+    input logic        result_space,
+    input logic        reads_owed,
+    input logic        slot_skipped,
+    input logic        group_singular,
+    input logic        weight_saturated
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // SAMPLING VIEW
+  logic running;
+  logic apb_done;
+
+  assign running  = unit_rst_n;
+  assign apb_done = running && psel && penable && pready;
+
+  // Fields of each vector, kept until its response
+  logic [TXV_LAT-1:0][COUNT8_W-1:0] users_history;
+  logic [TXV_LAT-1:0][         2:0] nfft_history;
+
+  always_ff @(posedge clk) begin
+    users_history <= {users_history[TXV_LAT-2:0], txv_users};
+    nfft_history  <= {nfft_history[TXV_LAT-2:0], txv_nfft};
+  end
+
+  logic accepted;
+  assign accepted = running && txv_resp_valid && txv_resp_accept;
+
+  // Bank states of the previous cycle out of reset
+  bank_state_e [NBANK-1:0] bank_previous;
+  logic                    bank_previous_valid;
+
+  always_ff @(posedge clk) begin
+    bank_previous       <= bank_state;
+    bank_previous_valid <= running;
+  end
+
+  logic [NBANK-1:0][3:0] bank_step;
+  for (genvar b = 0; b < NBANK; b++) begin : g_step
+    assign bank_step[b] = {bank_previous[b], bank_state[b]};
+  end
+
+  logic stepping;
+  assign stepping = running && bank_previous_valid;
+
+  localparam logic [3:0] EMPTY_TO_WRITING = {BANK_EMPTY, BANK_WRITING};
+  localparam logic [3:0] WRITING_TO_READY = {BANK_WRITING, BANK_READY};
+  localparam logic [3:0] WRITING_TO_EMPTY = {BANK_WRITING, BANK_EMPTY};
+  localparam logic [3:0] READY_TO_USED = {BANK_READY, BANK_USED};
+  localparam logic [3:0] READY_TO_EMPTY = {BANK_READY, BANK_EMPTY};
+  localparam logic [3:0] USED_TO_WRITING = {BANK_USED, BANK_WRITING};
+  localparam logic [3:0] USED_TO_EMPTY = {BANK_USED, BANK_EMPTY};
+
+  // TX VECTORS
+  covergroup cg_txv @(posedge clk);
+    code: coverpoint txv_resp_code iff (running && txv_resp_valid) {
+      bins ok = {TXV_OK};
+      bins busy = {TXV_BUSY};
+      bins empty = {TXV_EMPTY};
+      bins stale = {TXV_STALE};
+      bins mode = {TXV_MODE};
+      bins malformed = {TXV_MALFORMED};
+      bins full = {TXV_FULL};
+    }
+    users: coverpoint users_history[TXV_LAT-1] iff (accepted) {bins count[] = {[1 : NUSER]};}
+    nfft: coverpoint nfft_history[TXV_LAT-1] iff (accepted) {
+      bins size[] = {[NFFT_256 : NFFT_4096]};
+    }
+  endgroup
+
+  cg_txv cg_txv_inst = new();
+
+  c_txv_job_end_at_check :
+  cover property (running && txv_check_valid && job_end);
+
+  c_txv_job_end_at_response :
+  cover property (running && txv_resp_valid && job_end);
+
+  c_txv_in_reset :
+  cover property (!unit_rst_n && txv_valid);
+
+  c_txv_accept_at_ppdu_start :
+  cover property (accepted && commit);
+
+  // BANKS, PENDING VECTORS AND COMMIT
+  covergroup cg_bank @(posedge clk);
+    bank0_step: coverpoint bank_step[0] iff (stepping) {
+      bins empty_to_writing = {EMPTY_TO_WRITING};
+      bins writing_to_ready = {WRITING_TO_READY};
+      bins writing_to_empty = {WRITING_TO_EMPTY};
+      bins ready_to_used = {READY_TO_USED};
+      bins ready_to_empty = {READY_TO_EMPTY};
+      bins used_to_writing = {USED_TO_WRITING};
+      bins used_to_empty = {USED_TO_EMPTY};
+    }
+    bank1_step: coverpoint bank_step[1] iff (stepping) {
+      bins empty_to_writing = {EMPTY_TO_WRITING};
+      bins writing_to_ready = {WRITING_TO_READY};
+      bins writing_to_empty = {WRITING_TO_EMPTY};
+      bins ready_to_used = {READY_TO_USED};
+      bins ready_to_empty = {READY_TO_EMPTY};
+      bins used_to_writing = {USED_TO_WRITING};
+      bins used_to_empty = {USED_TO_EMPTY};
+    }
+    pending: coverpoint pending_count iff (running) {bins depth[] = {[0 : TXV_QUEUE_DEPTH]};}
+    active: coverpoint active_bank iff (running);
+  endgroup
+
+  cg_bank cg_bank_inst = new();
+
+  covergroup cg_commit @(posedge clk);
+    pending: coverpoint pending_count iff (running && commit) {
+      bins depth[] = {[0 : TXV_QUEUE_DEPTH]};
+    }
+    swap: coverpoint swap iff (running && commit_take) {
+      bins same_bank = {1'b0}; bins swapped = {1'b1};
+    }
+    shift: coverpoint tone_shift iff (running && commit_take) {
+      bins none = {0}; bins shifted = {[1 : $]};
+    }
+  endgroup
+
+  cg_commit cg_commit_inst = new();
+
+  logic shadow_named;  // a pending vector or a check in flight names the shadow
+
+  assign shadow_named = named_pending[~active_bank] || named_flight[~active_bank];
+
+  c_ppdu_muted :
+  cover property (running && ppdu_muted);
+
+  c_cancel_commit :
+  cover property (running && cancel_commit && pending_count != 0);
+
+  c_cancel_at_commit :
+  cover property (running && cancel_commit && commit);
+
+  c_cancel_at_accept :
+  cover property (cancel_commit && accepted);
+
+  c_release_done :
+  cover property (running && (release_ok != '0));
+
+  c_release_ignored :
+  cover property (running && (release_bank != '0) && (release_ok == '0));
+
+  c_release_at_grant :
+  cover property (running && disp_grant && release_bank[~active_bank]);
+
+  c_grant_wait_ready :
+  cover property (running && disp_req && !disp_grant && bank_state[~active_bank] == BANK_READY);
+
+  c_grant_wait_swap :
+  cover property (running && disp_req && swap_hold != '0);
+
+  c_grant_wait_named :
+  cover property (running && disp_req && shadow_named);
+
+  // TONES
+  logic tone_previous;
+
+  logic tone_resumed;  // a tone after a gap, without PPDU start
+
+  always_ff @(posedge clk) tone_previous <= s_axis_tvalid;
+
+  assign tone_resumed = s_axis_tvalid && !tone_previous && !s_axis_tuser[TUSER_PPDU_START];
+
+  c_tone_range :
+  cover property (running && tone_range);
+
+  c_tone_unoccupied :
+  cover property (running && tone_valid && tone_lookup && !tone_occupied);
+
+  c_tone_beyond_groups :
+  cover property (running && tone_valid && tone_lookup && tone_occupied && !tone_weighted);
+
+  c_tone_weighted :
+  cover property (running && tone_valid && tone_weighted);
+
+  c_tone_muted :
+  cover property (running && tone_valid && tone_muted);
+
+  c_tone_sat :
+  cover property (running && tone_sat);
+
+  c_tone_gap :
+  cover property (running && tone_resumed && !tone_muted);
+
+  c_tone_in_reset :
+  cover property (!unit_rst_n && s_axis_tvalid);
+
+  c_ppdu_start_without_tone :
+  cover property (running && !s_axis_tvalid && s_axis_tuser[TUSER_PPDU_START]);
+
+  // SOUNDING JOBS
+  covergroup cg_job @(posedge clk);
+    streams: coverpoint job.k iff (running && disp_grant) {bins k[] = {[1 : NSTREAM]};}
+    users: coverpoint job.users iff (running && disp_grant) {bins count[] = {[1 : NUSER]};}
+    antennas: coverpoint job.nt iff (running && disp_grant) {bins count[] = {[1 : NANT]};}
+    single_user: coverpoint job.su iff (running && disp_grant);
+    frobenius: coverpoint job.frobenius iff (running && disp_grant && !job.su);
+    nfft: coverpoint job.nfft iff (running && disp_grant) {bins size[] = {[NFFT_256 : NFFT_4096]};}
+    grouping: coverpoint job.ng iff (running && disp_grant) {bins ng[] = {[NG_1 : NG_16]};}
+    groups: coverpoint job.ngroups iff (running && disp_grant) {
+      bins one = {1}; bins some = {[2 : MAX_GROUPS - 1]}; bins all = {MAX_GROUPS};
+    }
+  endgroup
+
+  cg_job cg_job_inst = new();
+
+  covergroup cg_result @(posedge clk);
+    status: coverpoint result_status iff (running && result_push) {
+      bins ok = {JOB_OK};
+      bins axi_error = {JOB_AXI_ERROR};
+      bins short_report = {JOB_SHORT_REPORT};
+      bins stale = {JOB_STALE};
+      bins bad_layout = {JOB_BAD_LAYOUT};
+      bins bad_mode = {JOB_BAD_MODE};
+      bins aborted = {JOB_ABORTED};
+    }
+  endgroup
+
+  cg_result cg_result_inst = new();
+
+  covergroup cg_queue @(posedge clk);
+    jobs: coverpoint job_queue_count iff (running) {bins depth[] = {[0 : JOBQ_DEPTH]};}
+    results: coverpoint result_count iff (running) {bins depth[] = {[0 : RESQ_DEPTH]};}
+  endgroup
+
+  cg_queue cg_queue_inst = new();
+
+  c_one_stream_eight_antennas :
+  cover property (running && disp_grant && job.k == COUNT8_W'(1) && job.nt == COUNT8_W'(NANT));
+
+  c_slot_skipped :
+  cover property (running && slot_skipped);
+
+  c_group_singular :
+  cover property (running && group_singular);
+
+  c_weight_saturated :
+  cover property (running && weight_saturated);
+
+  c_result_overflow :
+  cover property (running && result_push && result_overflow);
+
+  c_result_after_full :
+  cover property (running && !result_space ##1 result_push);
+
+  c_flushed_take :
+  cover property (running && take_flushed);
+
+  c_flush_queued :
+  cover property (running && flush && job_queue_count != 0);
+
+  c_take_waits_for_beats :
+  cover property (running && !busy && job_queue_count != 0 && reads_owed);
+
+  c_abort_checking :
+  cover property (running && run_abort && !disp_req && !granted);
+
+  c_abort_running :
+  cover property (running && run_abort && granted);
+
+  c_abort_at_grant :
+  cover property (running && run_abort && disp_grant);
+
+  c_abort_at_last_write :
+  cover property (running && run_abort && last_write);
+
+  c_abort_with_error :
+  cover property (running && run_abort && run_error);
+
+  c_abort_ignored :
+  cover property (running && abort_job && !run_abort);
+
+  c_axi_error_running :
+  cover property (running && run_error);
+
+  // REPORT READS
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+
+  logic burst_to_boundary;  // a short burst that ends on a 4 KB boundary
+
+  assign burst_to_boundary = arlen != 8'(MAX_BURST - 1) && (araddr[11:4] + arlen + 1'b1) == 9'h100;
+
+  c_read_slverr :
+  cover property (running && rvalid && rready && rresp == RESP_SLVERR);
+
+  c_read_decerr :
+  cover property (running && rvalid && rready && rresp == RESP_DECERR);
+
+  c_reads_eight :
+  cover property (running && reads_outstanding == 4'(MAX_OUTSTANDING));
+
+  c_read_address_wait :
+  cover property (running && arvalid && !arready);
+
+  c_read_to_4k_boundary :
+  cover property (running && arvalid && arready && burst_to_boundary);
+
+  // REGISTERS
+  logic counter_cleared;  // a counter written in the cycle of its event
+  logic fault_cleared;  // a fault bit written 1 in the cycle of its event
+
+  assign counter_cleared = csr_write && |(counter_select & counter_event);
+  assign fault_cleared = csr_write && csr_offset == REG_FAULT[7:2]
+      && |(pwdata[FAULT_W-1:0] & fault_event);
+
+  logic descriptor_wait;  // a descriptor read held while a job runs
+
+  assign descriptor_wait = running && busy && psel && penable && apb_desc && !pready;
+
+  c_apb_decode_error :
+  cover property (apb_done && apb_decode_error && pslverr);
+
+  c_apb_locked_layout :
+  cover property (apb_done && apb_locked && apb_layout && pwrite && pslverr);
+
+  c_apb_locked_descriptor :
+  cover property (apb_done && apb_locked && apb_desc && pwrite && pslverr);
+
+  c_apb_locked_map_write :
+  cover property (apb_done && apb_locked && apb_tmap && pwrite && pslverr);
+
+  c_apb_locked_map_read :
+  cover property (apb_done && apb_locked && apb_tmap && !pwrite && pslverr);
+
+  c_apb_bad_entry :
+  cover property (apb_done && apb_bad_entry && pslverr);
+
+  c_doorbell_refused :
+  cover property (apb_done && apb_refused && pslverr);
+
+  c_doorbell_at_take :
+  cover property (apb_done && apb_refused && take);
+
+  c_table_read_wait :
+  cover property (running && psel && penable && !pready);
+
+  c_table_read_contended :
+  cover property (descriptor_wait ##1 descriptor_wait ##1 descriptor_wait);
+
+  c_apb_in_reset :
+  cover property (!unit_rst_n && psel && penable);
+
+  c_counter_clear_at_event :
+  cover property (apb_done && counter_cleared);
+
+  c_fault_clear_at_event :
+  cover property (apb_done && fault_cleared);
+
+  c_irq_raised :
+  cover property (running && !irq ##1 irq);
+
+  // RESET
+  c_reset_mid_job :
+  cover property ($fell(rst_n) && busy && running);
+
+  c_reset_mid_ppdu :
+  cover property ($fell(rst_n) && running && (s_axis_tvalid || m_axis_tvalid) && !tone_muted);
+
+  c_reset_reads_owed :
+  cover property ($fell(rst_n) && running && reads_owed);
+
+  c_first_cycle_apb :
+  cover property ($rose(unit_rst_n) && psel && penable);
+
+  c_first_cycle_txv :
+  cover property ($rose(unit_rst_n) && txv_valid);
+
+  c_first_cycle_tone :
+  cover property ($rose(unit_rst_n) && s_axis_tvalid);
+
+endmodule
+
+bind czf_top czf_tb_cover u_tb_cover (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .unit_rst_n       (u_regs.rst_n),
+    .psel             (psel),
+    .penable          (penable),
+    .pwrite           (pwrite),
+    .pready           (pready),
+    .pslverr          (pslverr),
+    .apb_decode_error (u_regs.decode_error),
+    .apb_locked       (u_regs.locked),
+    .apb_bad_entry    (u_regs.bad_entry),
+    .apb_refused      (u_regs.refused),
+    .apb_layout       (u_regs.layout_area),
+    .apb_desc         (u_regs.desc_area),
+    .apb_tmap         (u_regs.tmap_area),
+    .job_queue_count  (u_regs.queue_count),
+    .result_count     (u_regs.result_count),
+    .csr_write        (u_regs.csr_write),
+    .csr_offset       (u_regs.offset),
+    .pwdata           (pwdata),
+    .counter_select   (u_regs.counter_sel),
+    .counter_event    (u_regs.counter_event),
+    .fault_event      (u_regs.fault_event),
+    .irq              (irq),
+    .arvalid          (m_axi_arvalid),
+    .arready          (m_axi_arready),
+    .araddr           (m_axi_araddr),
+    .arlen            (m_axi_arlen),
+    .rvalid           (m_axi_rvalid),
+    .rready           (m_axi_rready),
+    .rresp            (m_axi_rresp),
+    .reads_outstanding(u_rdma.outstanding),
+    .s_axis_tvalid    (s_axis_tvalid),
+    .s_axis_tuser     (s_axis_tuser),
+    .m_axis_tvalid    (m_axis_tvalid),
+    .tone_valid       (tone.valid),
+    .tone_muted       (u_seq.u_bank.current.muted),
+    .tone_range       (seqctl.tone_range),
+    .tone_lookup      (u_seq.u_tone.ctl[u_seq.SEQ_STAGES].lookup),
+    .tone_occupied    (u_seq.u_tone.ctl[u_seq.SEQ_STAGES].entry.occupied),
+    .tone_weighted    (u_seq.u_tone.ctl[u_seq.SEQ_STAGES].need),
+    .tone_sat         (seqctl.tone_sat),
+    .txv_valid        (txv_valid),
+    .txv_nfft         (txv_nfft),
+    .txv_users        (txv_users),
+    .txv_resp_valid   (txv_resp_valid),
+    .txv_resp_accept  (txv_resp_accept),
+    .txv_resp_code    (txv_resp_code),
+    .txv_check_valid  (u_seq.u_txv.lane_valid),
+    .bank_state       (seqctl.bank_state),
+    .active_bank      (seqctl.active_bank),
+    .pending_count    (seqctl.pending_count),
+    .commit           (u_seq.u_bank.commit),
+    .commit_take      (u_seq.u_bank.commit_take),
+    .swap             (u_seq.u_bank.swap),
+    .ppdu_muted       (seqctl.ppdu_muted),
+    .cancel_commit    (seqctl.cancel_commit),
+    .release_bank     (seqctl.release_bank),
+    .release_ok       (u_seq.u_bank.release_ok),
+    .swap_hold        (u_seq.u_bank.swap_hold),
+    .named_pending    (u_seq.u_bank.named_pending),
+    .named_flight     (u_seq.u_bank.named_flight),
+    .tone_shift       (seqctl.tone_shift),
+    .job              (u_jobctl.job),
+    .disp_req         (bank.disp_req),
+    .disp_grant       (bank.disp_grant),
+    .job_end          (bank.job_end),
+    .busy             (jobq.busy),
+    .take             (jobq.pop),
+    .take_flushed     (u_jobctl.flushed_take),
+    .granted          (u_jobctl.granted),
+    .abort_job        (jobq.abort_job),
+    .run_abort        (u_jobctl.run_abort),
+    .run_error        (u_jobctl.run_error),
+    .last_write       (u_jobctl.last_write),
+    .flush            (u_regs.flush),
+    .result_push      (jobq.result_push),
+    .result_status    (jobq.result_status),
+    .result_overflow  (jobq.result_overflow),
+    .result_space     (jobq.result_space),
+    .reads_owed       (jobq.reads_owed),
+    .slot_skipped     (jobq.slot_skipped),
+    .group_singular   (jobq.group_singular),
+    .weight_saturated (jobq.weight_saturated)
+);
