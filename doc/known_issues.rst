@@ -18,6 +18,10 @@ review. Each has its reason and its best figure where there is one.
        positive setup and hold slack at both corners and pass the equivalence check
        (czf_fmul, czf_cdot8, czf_unpack, czf_jobctl). The other units have not been taken
        through layout.
+   * - Reduced-depth weight memory for layout
+     - Layout runs unit by unit, and czf_wmem is meant to run at a reduced depth because a full
+       bank is 24 macros. czf_wmem has no depth parameter yet, so no reduced-depth layout has been
+       configured or run.
    * - Timing with ideal clocks
      - Synthesis meets 3,125 ps on every unit with its layout estimate, but ``report_checks``
        with ideal clocks and no buffering shows negative slack on czf_wprod (-366 ps), czf_cdot8

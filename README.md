@@ -55,7 +55,7 @@ inversion in a 25-bit float. The tone path precodes one tone per cycle and deliv
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test formal
+make lint elab test formal coverage mutants
 ```
 
 | target | what it runs |
@@ -64,8 +64,10 @@ make lint elab test formal
 | `make elab` | the elaboration check for latches, combinational loops, undriven and multiply driven nets |
 | `make test` | model self-tests, the czf_arith, czf_givens and czf_gj unit testbenches (Verilator and the event simulator) and every top-level case (Verilator) |
 | `make formal` | SymbiYosys proofs on czf_seq and czf_regs, and their properties as SVA in the event simulator |
+| `make coverage` | line, branch and cover-point coverage of every test in Verilator, with the exclusions of `dv/cov/exclusions.txt` |
+| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test |
 | `make accuracy` | the inter-stream leakage measure over 10,000 groups on the bit-true model |
-| `make synth`, `make pnr-UNIT` | synthesis and layout, see `syn/` and `tools/README.rst` |
+| `make synth`, `make pnr-UNIT` | synthesis and layout, see `syn/` and `tools/README.rst`; `make pnr-czf_wmem` runs the weight memory as written, at full depth, and no reduced-depth configuration is provided yet |
 
 Python 3.11 with NumPy, SciPy and pytest runs the model (`dv/requirements.txt`).
 
@@ -77,5 +79,11 @@ Figures from this revision, each with the target that measured it.
 |---|---|---|
 | tone latency L | `make test` (IFFT sink checks every cycle) | 16 cycles in every tested mode |
 | worst job time (8 antennas, 8 users, 1,024 groups) | `make test`, case `job_u8s1_g1024` | 67,067 cycles from doorbell to `irq`, equal to the formula |
+| job time against the formula | `make test`, every job case | equal to the cycle, both counts, reads at random latency up to 256 cycles |
+| inter-stream leakage, 99th percentile, 10,000 groups, `JOB_GAIN` 1.25 | `make accuracy` (bit-true model) | -42.1 dB i.i.d., -40.6 dB correlated |
+| line and branch coverage of `rtl/` | `make coverage` | 99.8% and 99.2% (Verilator's block points) |
+| formal proofs | `make formal` | 14 of 14 (12 unbounded) |
+| synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | about 905,000 cells, +6 ps with the layout estimate |
+| layout | `make pnr-UNIT` | czf_fmul, czf_cdot8, czf_unpack and czf_jobctl routed clean with positive slack at both corners and proved equal to the RTL; units with RAM macros do not route clean (see known issues) |
 
 See `doc/known_issues.rst` for what is missing or failing.
