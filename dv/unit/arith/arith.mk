@@ -17,6 +17,7 @@ $(ARITH_VECTORS)/fadd.txt: dv/model/gen_arith_vectors.py dv/model/czf_float.py
 	$(PYTHON) dv/model/gen_arith_vectors.py --out $(ARITH_VECTORS) --seed $(ARITH_SEED) --count $(ARITH_COUNT)
 
 $(ARITH_BUILD)/verilator/czf_arith_tb: $(ARITH_TB_FILES)
+	mkdir -p $(ARITH_BUILD)/verilator
 	$(VERILATOR) $(ARITH_VERILATOR_FLAGS) $(ARITH_TB_FILES) --top-module czf_arith_tb \
 	  -Mdir $(ARITH_BUILD)/verilator -o czf_arith_tb > $(ARITH_BUILD)/verilator.log 2>&1 \
 	  || { tail -n 40 $(ARITH_BUILD)/verilator.log; exit 1; }

@@ -25,6 +25,7 @@ $(GJ_VECTORS)/gj.txt: $(GJ_MODEL)
 	  --count $(GJ_COUNT)
 
 $(GJ_BUILD)/verilator/czf_gj_tb: $(GJ_TB_FILES)
+	mkdir -p $(GJ_BUILD)/verilator
 	$(VERILATOR) $(GJ_VERILATOR_FLAGS) $(GJ_TB_FILES) --top-module czf_gj_tb \
 	  -Mdir $(GJ_BUILD)/verilator -o czf_gj_tb > $(GJ_BUILD)/verilator.log 2>&1 \
 	  || { tail -n 40 $(GJ_BUILD)/verilator.log; exit 1; }
