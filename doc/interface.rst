@@ -173,8 +173,7 @@ Registers
 ---------
 
 APB accesses complete with ``PREADY`` in the access phase (no wait states), except reads of the
-descriptor and tone-map windows, which take wait states (at most 64 while a job runs, at most 2
-otherwise). Bits not listed read as zero and are ignored on write. ``PSLVERR`` is given for:
+descriptor and tone-map windows, which take at most two wait states. Bits not listed read as zero and are ignored on write. ``PSLVERR`` is given for:
 
 * an address that maps to nothing;
 * a write to a locked descriptor layout, layout register or tone-map slot, and a read of a locked

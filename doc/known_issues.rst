@@ -39,10 +39,6 @@ review. Each has its reason and its best figure where there is one.
        and 1,024-bit groups, with every report just below a 4 KB boundary and every read at the
        contract limit) can make group slots 1 and 2 skip, so the job time exceeds the formula by
        ``P`` for each. Weights stay exact. The specification states the condition.
-   * - Descriptor reads during a job
-     - An APB read of the descriptor window waits for a free cycle of the table's read port. If
-       the running job's layouts use every cycle of the group period, the read waits until the
-       job ends, which breaks the specification's bound of 64 wait states.
    * - Fields beyond ``GROUP_BITS``
      - A layout whose field widths add up to more than its group bits is not refused at dispatch.
        Its angles are undefined, but the job ends on time.

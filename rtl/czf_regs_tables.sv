@@ -63,14 +63,13 @@ module czf_regs_tables
   // ACCESS CHECKS
   // A table read takes wait states. Its lock is decided in the first access cycle and is not looked
   // at again while it waits.
-  logic read_pending;
   logic read_issued;
   logic read_done;
   logic read_busy;
   logic table_read;
   logic read_start;
 
-  assign read_busy = read_pending || read_issued || read_done;
+  assign read_busy = read_issued || read_done;
 
   always_comb begin
     locked = 1'b0;
@@ -110,32 +109,38 @@ module czf_regs_tables
   assign desc.layout_cfg = layout_cfg;
 
   // DESCRIPTOR TABLE
-  // czf_unpack owns the read port whenever it asks, because its latency is fixed. An APB read
-  // waits for a cycle without a request.
+  // Two copies take every write. czf_unpack reads one at its fixed latency and APB reads the
+  // other, because a job whose layouts fill the group period leaves the first no free cycle.
   logic                   desc_issue;
   logic                   desc_read;
   logic [DESC_ADDR_W-1:0] desc_raddr;
   logic [ APB_DATA_W-1:0] desc_rdata;
+  logic                   apb_desc_read;
+  logic [DESC_ADDR_W-1:0] apb_desc_raddr;
+  logic [ APB_DATA_W-1:0] apb_desc_rdata;
   logic                   desc_write;
   logic [DESC_ADDR_W-1:0] desc_waddr;
   logic [ APB_DATA_W-1:0] desc_wdata;
 
-  assign desc_issue = ((read_start && sel_desc) || read_pending) && !desc.rd_en;
+  assign desc_issue = read_start && sel_desc;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      desc_read  <= 1'b0;
-      desc_write <= 1'b0;
+      desc_read     <= 1'b0;
+      apb_desc_read <= 1'b0;
+      desc_write    <= 1'b0;
     end else begin
-      desc_read  <= desc.rd_en || desc_issue;
-      desc_write <= sel_desc && write && !locked && !bad_entry;
+      desc_read     <= desc.rd_en;
+      apb_desc_read <= desc_issue;
+      desc_write    <= sel_desc && write && !locked && !bad_entry;
     end
   end
 
   always_ff @(posedge clk) begin
-    desc_raddr <= desc.rd_en ? {desc.rd_layout, desc.rd_pair} : desc_word;
-    desc_waddr <= desc_word;
-    desc_wdata <= wdata;
+    desc_raddr     <= {desc.rd_layout, desc.rd_pair};
+    apb_desc_raddr <= desc_word;
+    desc_waddr     <= desc_word;
+    desc_wdata     <= wdata;
   end
 
   czf_ram_1r1w #(
@@ -146,6 +151,19 @@ module czf_regs_tables
       .re   (desc_read),
       .raddr(desc_raddr),
       .rdata(desc_rdata),
+      .we   (desc_write),
+      .waddr(desc_waddr),
+      .wdata(desc_wdata)
+  );
+
+  czf_ram_1r1w #(
+      .DEPTH(DESC_WORDS),
+      .WIDTH(APB_DATA_W)
+  ) u_desc_apb_ram (
+      .clk  (clk),
+      .re   (apb_desc_read),
+      .raddr(apb_desc_raddr),
+      .rdata(apb_desc_rdata),
       .we   (desc_write),
       .waddr(desc_waddr),
       .wdata(desc_wdata)
@@ -223,13 +241,11 @@ module czf_regs_tables
   // APB TABLE READS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_pending <= 1'b0;
-      read_issued  <= 1'b0;
-      read_done    <= 1'b0;
+      read_issued <= 1'b0;
+      read_done   <= 1'b0;
     end else begin
-      read_pending <= ((read_start && sel_desc) || read_pending) && !desc_issue;
-      read_issued  <= desc_issue || (read_start && sel_tmap);
-      read_done    <= read_issued;
+      read_issued <= desc_issue || (read_start && sel_tmap);
+      read_done   <= read_issued;
     end
   end
 
@@ -243,7 +259,7 @@ module czf_regs_tables
         rdata[26:16]     = layout_cfg[reg_layout].header_bits;
       end
     end else if (sel_desc) begin
-      rdata = desc_rdata;
+      rdata = apb_desc_rdata;
     end else if (sel_tmap) begin
       rdata[TMAP_ENTRY_W-1:0] = slot_rdata[tmap_slot];
     end

@@ -50,7 +50,6 @@ module czf_regs_check
     input logic                                   desc_rd_en,
     input logic        [LAYOUT_W-1:0]             desc_rd_layout,
     input logic        [ FIELD_W-2:0]             desc_rd_pair,
-    input logic                                   read_pending,
     input logic        [   NSLOT-1:0]             slot_en,
     input logic        [   NSLOT-1:0]             slot_we,
     input logic        [   NSLOT-1:0][TONE_W-1:0] slot_addr,
@@ -112,7 +111,7 @@ module czf_regs_check
   assert property (access && tmap_area && !pwrite && !$past(access) |-> ##[0:2] pready);
 
   a_desc_read_wait :
-  assert property (read_pending && !desc_rd_en |-> ##2 pready);
+  assert property (access && desc_area && !pwrite && !$past(access) |-> ##[0:2] pready);
 
   // JOB QUEUE
   a_queue_bound :
@@ -296,7 +295,6 @@ bind czf_regs czf_regs_check u_regs_check (
     .desc_rd_en    (desc.rd_en),
     .desc_rd_layout(desc.rd_layout),
     .desc_rd_pair  (desc.rd_pair),
-    .read_pending  (u_tables.read_pending),
     .slot_en       (u_tables.slot_en),
     .slot_we       (u_tables.slot_we),
     .slot_addr     (u_tables.slot_addr),
