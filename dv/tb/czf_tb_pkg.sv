@@ -7,7 +7,7 @@ package czf_tb_pkg;
   localparam longint FIRST_CYCLE_OUT_OF_RESET =
       longint'(INITIAL_RESET_CYCLES) + longint'(RESET_LAG);
   localparam logic [TSF_W-1:0] TSF_START = 64'h0000_0000_ffff_f000;
-  localparam int APB_WINDOW_WAIT_MAX = 64;
+  localparam int APB_WINDOW_WAIT_MAX = 2;
   localparam int MESSAGE_LIMIT = 40;
 
   // AXI CONTRACT
