@@ -181,7 +181,8 @@ descriptor and tone-map windows, which take at most two wait states. Bits not li
 * a descriptor write with an invalid entry (fault bit ``BAD_ENTRY``), leaving the word unchanged;
 * a doorbell when the job queue is full (fault bit ``DOORBELL_FULL``), which queues nothing.
 
-A write to a read-only register is ignored without error.
+A write to a read-only register is ignored without error. A counter or fault bit takes an event
+seen at the tone or TX-vector ports one cycle after the event.
 
 .. list-table::
    :header-rows: 1
@@ -463,8 +464,9 @@ slot is skipped when some user's report does not yet hold every bit of the group
 happens when the memory is slower than its contract. A skipped slot shifts the whole grid by
 exactly ``P``, so every unit keeps its fixed timing.
 
-The job ends when the weight word of its last group is written. The shadow bank becomes
-``READY``, and the result is pushed, or held until the result FIFO has room. ``JOB_DONE`` is set
+The job ends when the weight word of its last group is written. In the next cycle the result is
+pushed, or held until the result FIFO has room, and the shadow bank becomes ``READY`` from the
+cycle after that. ``JOB_DONE`` is set
 in the cycle after the push, and ``irq`` follows one cycle later.
 
 Results

@@ -50,7 +50,7 @@ stays unhit until one is written.
      - ``c_apb_in_reset``, ``c_tone_in_reset``
    * - reset
      - A TX vector presented in reset is dropped without a response
-     - none yet
+     - ``cover_cancel_reset``
      - ``c_txv_in_reset``
    * - reset
      - Reset in mid-job and mid-PPDU, with reads outstanding, then the next job exact
@@ -71,7 +71,7 @@ stays unhit until one is written.
        ``c_apb_locked_map_read``
    * - registers
      - ``PSLVERR`` and ``BAD_ENTRY`` on an invalid descriptor entry, word unchanged
-     - none yet
+     - ``cover_registers``
      - ``c_apb_bad_entry``
    * - registers
      - Doorbell refused with the queue full, ``DOORBELL_FULL``
@@ -82,7 +82,7 @@ stays unhit until one is written.
      - none yet
      - ``c_doorbell_at_take``
    * - registers
-     - Table-window reads take wait states, at most 2 when idle and 64 while a job runs
+     - Table-window reads take at most two wait states, also while a job runs
      - ``lock_slots``, ``lock_load_ppdu``, ``lock_swap_cycle``; none yet for a read held by a
        running job
      - ``c_table_read_wait``, ``c_table_read_contended``
@@ -163,7 +163,8 @@ stays unhit until one is written.
    * - abort
      - Abort in the check, in the grant cycle, in the cycle of the last word write, with an
        error beat in the same cycle, and with no job running
-     - none yet
+     - ``cover_abort_edges`` for the grant cycle, the last write and no job running; none yet in
+       the check or with an error beat
      - ``c_abort_checking``, ``c_abort_at_grant``, ``c_abort_at_last_write``,
        ``c_abort_with_error``, ``c_abort_ignored``
    * - abort
@@ -177,7 +178,7 @@ stays unhit until one is written.
      - ``cg_result.status``
    * - results
      - Float overflow in a job sets the result's overflow bit
-     - none yet
+     - ``cover_registers``
      - ``c_result_overflow``
    * - numerics
      - Float add, multiply, reciprocal and reciprocal square root, complex products and the
@@ -217,7 +218,7 @@ stays unhit until one is written.
    * - banks
      - ``RELEASE`` empties a bank, is ignored for an active, ``WRITING`` or named bank, and is
        ignored when a grant takes the shadow in the same cycle
-     - ``lock_slots`` for a release that acts; none yet for an ignored release
+     - ``lock_slots``, ``cover_bank_release``
      - ``c_release_done``, ``c_release_ignored``, ``c_release_at_grant``
    * - TX vectors
      - Every response code in priority order, answered ``TXV_LAT`` cycles later
@@ -231,7 +232,7 @@ stays unhit until one is written.
    * - TX vectors
      - A vector whose job ends in the check cycle is judged on the finished bank, and one whose
        job ends in the response cycle is refused ``BUSY``
-     - none yet
+     - ``cover_txv_job_end`` for the check cycle; none yet for the response cycle
      - ``c_txv_job_end_at_check``, ``c_txv_job_end_at_response``
    * - TX vectors
      - One vector every cycle
@@ -250,7 +251,7 @@ stays unhit until one is written.
    * - commit
      - In one cycle the PPDU start takes the head, ``CANCEL_COMMIT`` empties the rest, and then
        an accepted vector is appended
-     - none yet
+     - ``cover_cancel_reset``
      - ``c_cancel_at_commit``, ``c_cancel_at_accept``
    * - commit
      - Commit with and without a swap, and a PPDU never mixes banks (invariant)
@@ -276,7 +277,7 @@ stays unhit until one is written.
      - ``c_tone_weighted``, ``cg_txv.users``, ``cg_txv.nfft``
    * - tones
      - A gap at the input inside a PPDU is the same gap at the output
-     - none yet (gaps are only placed between PPDUs)
+     - ``cover_modes_gap``
      - ``c_tone_gap``
    * - tones
      - Tones out of range, unoccupied, or of a group at or above Ngroups give zero data
