@@ -1106,6 +1106,8 @@ def registry():
         cases["txv_race_%s" % label] = (lambda o: lambda seed: race_case(o, seed))(offset)
 
     # the further cases build on this module, so they are imported here
+    import cases_mutants
+    import cases_cover
     import cases_ppdu
     import cases_recovery
     import cases_reset
@@ -1114,6 +1116,8 @@ def registry():
     cases.update(cases_recovery.cases())
     cases.update(cases_tables.cases())
     cases.update(cases_reset.cases())
+    cases.update(cases_cover.cases())
+    cases.update(cases_mutants.cases())
     return cases
 
 
