@@ -563,8 +563,9 @@ handshake. The block never waits for a beat on an error path. ``RID`` is ignored
 Errors and abort
 ~~~~~~~~~~~~~~~~
 
-SLVERR or DECERR on any beat of a running job ends it with ``AXI_ERROR``. ``CTRL.ABORT`` ends the
-running job with ``ABORTED``. In both cases the reader stops issuing, the sounding units drop their
+A job is running from the cycle it is taken until its result is pushed. SLVERR or DECERR on any
+beat of a running job ends it with ``AXI_ERROR``. ``CTRL.ABORT`` ends the running job with
+``ABORTED``, also while it is in its checks or waits for its grant, in which case no bank changes. In both cases the reader stops issuing, the sounding units drop their
 work, the shadow bank becomes ``EMPTY`` and the result is pushed ``ERR_LAT`` = 3 cycles after the
 beat or the access cycle of the APB write (or later, if the result FIFO is full). An abort while no
 job runs, or while a finished job waits to push its result, does nothing. Flushed jobs also wait
