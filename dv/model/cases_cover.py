@@ -99,10 +99,11 @@ def modes_case(seed):
 
 
 def abort_case(seed):
-    case = Case("cover_abort_edges", seed, "c_abort_ignored, c_abort_at_grant, c_abort_at_last_write, "
-                "cg_bank.bank1_step: an abort with the engine idle does nothing, an abort in the grant cycle "
-                "and one in the cycle of the last weight write end their jobs ABORTED with bank 1 EMPTY, "
-                "then the next job on bank 1 is exact", [])
+    case = Case("cover_abort_edges", seed, "c_abort_ignored, c_abort_checking, c_abort_at_grant, "
+                "c_abort_at_last_write, cg_bank.bank1_step: an abort with the engine idle does nothing, an "
+                "abort in the middle of the checks ends its job ABORTED with no grant and the banks unchanged, "
+                "an abort in the grant cycle and one in the cycle of the last weight write end their jobs "
+                "ABORTED with bank 1 EMPTY, then the next job on bank 1 is exact", [])
     at_grant = case.add_job(0x21, [1, 1], 3, 256, 16, 0, "iid", ant_mask=0x0F, record=False)
     at_last = case.add_job(0x22, [2, 1], 4, 256, 16, 0, "correlated", ant_mask=0x3C, record=False)
     following = case.add_job(0x23, [1, 2], 5, 512, 16, 1, "unitary", ant_mask=0xF0)
@@ -113,6 +114,22 @@ def abort_case(seed):
     case.fw("idle 20")
     case.read(REG_IRQ_STATUS, 0)
     case.read(REG_RESULT_INFO, 0)
+    case.status_fields(queue=0, busy=0, results=0, owed=0)
+
+    # the abort write has its access in the middle of the checks, so no grant is given
+    in_check = variant(at_grant, 0x24)
+    offset = model.TAKE_LAT + model.CHECK_LAT // 2
+    case.stage(in_check)
+    case.fw("doorbell")
+    case.fw("idle %d" % idle_to_access(offset))
+    case.write(REG_CTRL, CTRL_ABORT)
+    span = offset + model.ERR_LAT + model.PUSH_TO_IRQ
+    case.fw("wait_irq %d" % (span + 20))
+    case.fw("expect_job_cycles %d" % span)
+    case.job_error(in_check, model.JOB_ABORTED)
+    case.result_read(in_check.job.tag, model.JOB_ABORTED, bank=None, singular=None, overflow=None,
+                     weight_sat=None, cycles_doorbell=span, cycles_dispatch=0, slot_delay=None)
+    case.clear_irq()
     case.status_fields(queue=0, busy=0, results=0, owed=0)
 
     # the abort write has its access in the grant cycle
@@ -255,10 +272,11 @@ def release_case(seed):
 
 
 def job_end_case(seed):
-    offsets = (0, 2, 3)
+    offsets = (0, 1, 2, 3)
     case = Case("cover_txv_job_end", seed, "c_txv_job_end_at_response, c_txv_job_end_at_check: vectors naming "
-                "the shadow answered in the cycle of its job's last weight write are refused BUSY, and those "
-                "answered 2 and 3 cycles later are accepted and serve the next PPDU", [])
+                "the shadow answered in the cycle of its job's last weight write and in the push cycle after "
+                "it are refused BUSY, and those answered 2 and 3 cycles after the write find the bank READY, "
+                "are accepted and serve the next PPDU", [])
     plans = [case.add_job(0x40 + n, [2, 2] if n % 2 else [1, 1, 1], 3, 256, 16, n % 2, "correlated")
              for n in range(len(offsets))]
     setup(case, plans[:2])
@@ -273,7 +291,7 @@ def job_end_case(seed):
         # the doorbell's access cycle is D, so the tone thread goes on at D + 1
         case.wait(name, "tones")
         case.idle(last_write_offset(plan) + offset - 1 - model.TXV_LAT)
-        if offset == 0:
+        if offset < 2:
             case.txv(case.full_txv(plan), model.TXV_BUSY)
             case.idle(10)
         case.wait_job(plan)
@@ -295,8 +313,8 @@ def job_end_case(seed):
 def register_case(seed):
     case = Case("cover_registers", seed, "c_apb_bad_entry, c_counter_clear_at_event, c_fault_clear_at_event, "
                 "c_result_overflow, K above 15: invalid descriptor entries are refused and the word reads back "
-                "unchanged, COUNT_MUTED and PPDU_MUTED cleared in the cycle of a muted PPDU start, "
-                "COUNT_TXV_REFUSED and TXV_REFUSED cleared in the response cycle of a refused vector, a "
+                "unchanged, COUNT_MUTED and PPDU_MUTED cleared in the cycle that takes a muted PPDU start, "
+                "COUNT_TXV_REFUSED and TXV_REFUSED cleared in the cycle that takes a refused vector, a "
                 "BAD_MODE job of eight four-stream users and a job whose normalization overflows", [])
     plain = case.add_job(0x51, [1, 2], 4, 256, 16, 0, "iid", ant_mask=0x1F)
     overflowing = case.add_job(0x52, [1], 3, 256, 16, 1, "correlated", ant_mask=0x0F, lam=8.0,
@@ -334,19 +352,19 @@ def register_case(seed):
     case.run_job(plain)
     case.signal("plain_done", "fw")
 
-    # muted PPDU starts: COUNT_MUTED and then FAULT written in the start cycle
+    # muted PPDU starts: COUNT_MUTED and then FAULT written in the cycle after the start
     case.wait("plain_done", "tones")
     for name in ("count", "fault"):
         case.signal(name, "tones")
-        case.idle(APB_SETUP_CYCLES)
+        case.idle(APB_SETUP_CYCLES - 1)
         assert case.ppdu(case.random_symbols(256, 1)).muted
         tone_sync(case, name + "_checked")
 
-    # refused vectors: COUNT_TXV_REFUSED and then FAULT written in the response cycle
+    # refused vectors: COUNT_TXV_REFUSED and then FAULT written in the cycle after the response
     malformed = model.TxVector(0, plain.job.nfft_code, 0, [0], [1])
     for name in ("refused_count", "refused_fault"):
         case.txv(malformed, model.TXV_MALFORMED)
-        case.idle(model.TXV_LAT - APB_SETUP_CYCLES)
+        case.idle(model.TXV_LAT + 1 - APB_SETUP_CYCLES)
         case.signal(name, "tones")
         tone_sync(case, name + "_checked")
 
