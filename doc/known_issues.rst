@@ -42,6 +42,14 @@ review. Each has its reason and its best figure where there is one.
    * - Fields beyond ``GROUP_BITS``
      - A layout whose field widths add up to more than its group bits is not refused at dispatch.
        Its angles are undefined, but the job ends on time.
+   * - Open cover points
+     - ``c_doorbell_at_take`` and ``c_abort_with_error`` are not reached. The specification fixes
+       neither the cycle in which a job queued behind a running one is taken nor the cycles of the
+       report reads, so no case can place the stimulus. ``make coverage`` lists them from
+       ``dv/cov/open_points.txt``.
+   * - Equal report slices
+     - The fallback of czf_rdma that gives every user an equal slice, for layouts outside the
+       job-time condition, is run by no test (``czf_rdma_plan``, three lines).
    * - Gate-level checks
      - The synthesized netlist has not run a top-level test, and the check that it leaves reset
        with every control output known, starting from X, has not been run.

@@ -208,8 +208,23 @@ def plan_cover_points(path):
     return names
 
 
-def check_cover(names, cover):
+def read_open_points(path):
+    """Cover points known to be missed, each with its reason."""
+    points = {}
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, reason = (part.strip() for part in line.split("|", 1))
+                points[name] = reason
+    return points
+
+
+def check_cover(names, cover, open_points):
     results = []
+    for name in sorted(set(open_points) - set(names)):
+        print("FAIL open cover point %s is not in the plan" % name)
+        results.append(False)
     for name in names:
         if name.startswith("cg_"):
             bins = sorted(h for h in cover if h.startswith(name + "."))
@@ -221,6 +236,14 @@ def check_cover(names, cover):
             continue
         missed = [h[len(name) + 1:] for h in bins if cover[h] == 0]
         reached = len(bins) - len(missed)
+        if name in open_points:
+            if missed:
+                print("OPEN cover point %s: not reached, a known issue: %s"
+                      % (name, open_points[name]))
+            else:
+                print("FAIL cover point %s is reached: take it off the open list" % name)
+                results.append(False)
+            continue
         if not missed:
             print("PASS cover point %s: %d/%d" % (name, reached, len(bins)))
         elif name.startswith("cg_"):
@@ -242,6 +265,7 @@ def main():
     parser.add_argument("--rtl-list", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True)
+    parser.add_argument("--open-points", required=True)
     parser.add_argument("--out", required=True, help="folder for the RTL data and annotation")
     parser.add_argument("--tool", default="verilator_coverage")
     args = parser.parse_args()
@@ -280,7 +304,7 @@ def main():
     if not names:
         print("FAIL no cover point named in %s" % args.plan)
         results.append(False)
-    results += check_cover(names, cover)
+    results += check_cover(names, cover, read_open_points(args.open_points))
 
     passed = sum(results)
     print("%d passed, %d failed" % (passed, len(results) - passed))

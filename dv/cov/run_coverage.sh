@@ -59,5 +59,6 @@ fi
 
 # REPORT
 python3 dv/cov/cov_report.py --data "$build/merged.dat" --rtl-list rtl/czf_top.f \
-  --exclusions dv/cov/exclusions.txt --plan doc/verification.rst --out "$build/report" \
+  --exclusions dv/cov/exclusions.txt --open-points dv/cov/open_points.txt \
+  --plan doc/verification.rst --out "$build/report" \
   --tool "$tool"

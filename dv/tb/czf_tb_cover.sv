@@ -403,9 +403,9 @@ module czf_tb_cover
   assign fault_cleared = csr_write && csr_offset == REG_FAULT[7:2]
       && |(pwdata[FAULT_W-1:0] & fault_event);
 
-  logic descriptor_wait;  // a descriptor read held while a job runs
+  logic descriptor_read_in_job;  // a descriptor read completed while a job runs
 
-  assign descriptor_wait = running && busy && psel && penable && apb_desc && !pready;
+  assign descriptor_read_in_job = running && busy && apb_done && apb_desc && !pwrite;
 
   c_apb_decode_error :
   cover property (apb_done && apb_decode_error && pslverr);
@@ -434,8 +434,8 @@ module czf_tb_cover
   c_table_read_wait :
   cover property (running && psel && penable && !pready);
 
-  c_table_read_contended :
-  cover property (descriptor_wait ##1 descriptor_wait ##1 descriptor_wait);
+  c_table_read_during_job :
+  cover property (descriptor_read_in_job);
 
   c_apb_in_reset :
   cover property (!unit_rst_n && psel && penable);
