@@ -81,7 +81,7 @@ Figures from this revision, each with the target that measured it.
 | worst job time (8 antennas, 8 users, 1,024 groups) | `make test`, case `job_u8s1_g1024` | 67,067 cycles from doorbell to `irq`, equal to the formula |
 | job time against the formula | `make test`, every job case | equal to the cycle, both counts, reads at random latency up to 256 cycles |
 | inter-stream leakage, 99th percentile, 10,000 groups, `JOB_GAIN` 1.25 | `make accuracy` (bit-true model) | -42.1 dB i.i.d., -40.6 dB correlated |
-| line and branch coverage of `rtl/` | `make coverage` | 99.8% and 99.2% (Verilator's block points) |
+| line and branch coverage of `rtl/` | `make coverage` | 99.9% and 99.6% (Verilator's block points); 83 of the plan's 85 cover points, two open (see known issues) |
 | formal proofs | `make formal` | 14 of 14 (12 unbounded) |
 | synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | about 905,000 cells, +6 ps with the layout estimate |
 | layout | `make pnr-UNIT` | czf_fmul, czf_cdot8, czf_unpack and czf_jobctl routed clean with positive slack at both corners and proved equal to the RTL; units with RAM macros do not route clean (see known issues) |
