@@ -323,7 +323,8 @@ seen at the tone or TX-vector ports one cycle after the event.
      - RW, locked
      - entry of tone ``t`` in slot ``s`` (11:0)
 
-The staging registers (0x100 to 0x14C) can be written at any time. The doorbell copies them, with
+Every register without a stated reset value resets to 0. The staging registers (0x100 to 0x14C)
+can be written at any time. The doorbell copies them, with
 the TSF of the doorbell's access cycle, into the job queue. Reading ``RESULT_*`` with the FIFO
 empty returns zeros.
 
