@@ -50,6 +50,12 @@ review. Each has its reason and its best figure where there is one.
    * - Equal report slices
      - The fallback of czf_rdma that gives every user an equal slice, for layouts outside the
        job-time condition, is run by no test (``czf_rdma_plan``, three lines).
+   * - Surviving mutants
+     - m009 (a reset value of czf_jobctl that no port can see) and m025 (an overflow flag of
+       czf_wprod that no buildable job can raise) are neither killed nor proved equivalent. The
+       miter proof of m009 was undecided after 12 minutes. Both are listed in
+       ``dv/mutants/open.txt``. The two waivers are used by m004 and m018. m017 left the table
+       because its line is gone, and m031 was drawn in its place.
    * - Gate-level checks
      - The synthesized netlist has not run a top-level test, and the check that it leaves reset
        with every control output known, starting from X, has not been run.

@@ -328,6 +328,8 @@ def main():
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
     parser.add_argument("--waivers", default=str(HERE / "waivers.txt"))
     parser.add_argument("--equivalent", default=str(HERE / "equivalent.tsv"))
+    parser.add_argument("--open", default=str(HERE / "open.txt"),
+                        help="survivors that are known issues, each with its reason")
     parser.add_argument("--survey", action="store_true",
                         help="write the coverage survey for draw.py instead of running mutants")
     args = parser.parse_args()
@@ -347,6 +349,7 @@ def main():
         return 1
     waivers = read_records(Path(args.waivers), 2)
     equivalent = read_records(Path(args.equivalent), 3)
+    open_rows = read_records(Path(args.open), 2)
     verilator = f"{args.verilator} -Wno-fatal"
 
     # UNMUTATED BUILD
@@ -417,9 +420,13 @@ def main():
     header = ("id", "unit", "class", "operator", "place", "test", "result", "detail")
     for row, outcome, detail in results:
         verdict = outcome
-        if outcome == "killed":
+        if outcome == "killed" and row["id"] in open_rows:
+            verdict = "killed-but-open"
+            detail = "take it off the open list"
+            failed += 1
+        elif outcome == "killed":
             passed += 1
-        elif outcome == "survived" and row["id"] in equivalent:
+        elif outcome == "survived" and equivalent.get(row["id"], [""])[-1].strip() == "PASS":
             verdict = "equivalent"
             detail = " ".join(equivalent[row["id"]])
             passed += 1
@@ -427,6 +434,10 @@ def main():
             verdict = "waived"
             detail = " ".join(waivers[row["id"]])
             passed += 1
+        elif outcome == "survived" and row["id"] in open_rows:
+            # A known issue: neither killed nor accepted, and not counted either way.
+            verdict = "open"
+            detail = " ".join(open_rows[row["id"]])
         else:
             failed += 1
         lines.append((row["id"], row["unit"], row["class"], row["operator"],

@@ -1,0 +1,263 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent))
+sys.dont_write_bytecode = True
+import draw  # noqa: E402
+
+# UNITS
+# Harness and sources of each unit, in read order. RAM wrappers are the abstract ones here.
+UNITS = {
+    "jobctl": ("czf_jobctl_eq", [
+        "rtl/czf_pkg.sv", "rtl/if/czf_jobq_if.sv", "rtl/if/czf_jobcfg_if.sv", "rtl/if/czf_rd_if.sv",
+        "rtl/if/czf_bank_if.sv", "rtl/if/czf_desc_if.sv", "rtl/if/czf_wwrite_if.sv",
+        "rtl/czf_jobctl.sv", "dv/mutants/equiv/czf_jobctl_eq.sv"]),
+    "regs": ("czf_regs_eq", [
+        "rtl/czf_pkg.sv", "rtl/ram/czf_ram_pkg.sv", "rtl/if/czf_jobq_if.sv",
+        "rtl/if/czf_desc_if.sv", "rtl/if/czf_tmap_if.sv", "rtl/if/czf_seqctl_if.sv",
+        "dv/mutants/equiv/czf_ram_1p_eq.sv", "dv/mutants/equiv/czf_ram_1r1w_eq.sv",
+        "rtl/czf_regs_tables.sv", "rtl/czf_regs_jobs.sv", "rtl/czf_regs.sv",
+        "dv/mutants/equiv/czf_regs_eq.sv"]),
+}
+
+# QUALIFIED OUTPUTS
+# A data output is compared only in the cycles where the interface makes it valid: result fields
+# with their push, read data two cycles after a request made and served out of reset, and APB read
+# data in the last access cycle of a transfer that had a setup cycle and kept its request. A tone-map read counts only for a slot that slot_ref holds, because
+# APB may take the port of any other slot in that cycle and its data are then never used. Every other output is compared in every cycle.
+RESULT_FIELDS = ["jobq_result_id", "jobq_result_status", "jobq_result_bank",
+                 "jobq_result_overflow", "jobq_result_singular", "jobq_result_weight_sat",
+                 "jobq_result_cycles_doorbell", "jobq_result_cycles_dispatch",
+                 "jobq_result_slot_delay"]
+QUALIFIERS = {
+    "jobctl": ([], {field: "\\gold.jobq_result_push " for field in RESULT_FIELDS}),
+    "regs": ([
+        "  reg desc_asked = 1'b0;",
+        "  reg desc_due = 1'b0;",
+        "  reg tmap_asked = 1'b0;",
+        "  reg tmap_due = 1'b0;",
+        "  always @(posedge clk) begin",
+        "    desc_asked <= desc_rd_en && rst_n;",
+        "    desc_due <= desc_asked && rst_n;",
+        "    tmap_asked <= tmap_rd_en && rst_n && tmap_slot_ref[tmap_rd_slot];",
+        "    tmap_due <= tmap_asked && rst_n;",
+        "  end",
+        "  reg apb_open = 1'b0;",
+        "  reg [APB_ADDR_W-1:0] apb_addr;",
+        "  reg apb_write;",
+        "  reg [31:0] apb_wdata;",
+        "  wire apb_same = paddr == apb_addr && pwrite == apb_write && pwdata == apb_wdata;",
+        "  wire apb_done = apb_open && rst_n && psel && penable && apb_same && \\gold.pready ;",
+        "  always @(posedge clk) begin",
+        "    if (psel && !penable) begin",
+        "      apb_open <= rst_n;",
+        "      apb_addr <= paddr;",
+        "      apb_write <= pwrite;",
+        "      apb_wdata <= pwdata;",
+        "    end else if (!(rst_n && psel && penable && apb_same) || \\gold.pready ) begin",
+        "      apb_open <= 1'b0;",
+        "    end",
+        "  end",
+    ], {"desc_rd_data": "desc_due", "tmap_rd_data": "tmap_due", "prdata": "apb_done",
+        "pslverr": "apb_done"}),
+}
+
+RAM_PORT = re.compile(r"^(.*)\.equiv_(read|raddr|write|waddr|wdata|value)$")
+
+
+def log(message):
+    print(message, flush=True)
+
+
+# MUTANT COPY
+def apply_mutant(row, directory):
+    """Copies rtl/ and puts the new line in place of the old one, matched as run.py does."""
+    if directory.exists():
+        shutil.rmtree(directory)
+    shutil.copytree(ROOT / "rtl", directory / "rtl")
+    path = directory / row["file"]
+    lines = path.read_text(encoding="utf-8").splitlines(keepends=True)
+    number = int(row["line"])
+    if not (0 < number <= len(lines) and lines[number - 1].strip() == row["old"]):
+        places = [n for n, text in enumerate(lines, start=1) if text.strip() == row["old"]]
+        if len(places) != 1:
+            raise SystemExit(f"{row['id']}: old line not found in {row['file']}")
+        number = places[0]
+    text = lines[number - 1]
+    indent = text[:len(text) - len(text.lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    path.write_text("".join(lines), encoding="utf-8")
+    return number
+
+
+# ONE DESIGN
+def flatten(name, top, sources, work):
+    """Flattens one design and exposes its registers and RAM ports; returns its port list."""
+    script = "\n".join([
+        f"read_slang --top {top} {' '.join(str(s) for s in sources)}",
+        f"hierarchy -top {top}",
+        "proc",
+        "flatten",
+        "opt_clean",
+        "expose -input w:*.equiv_value",
+        "expose w:*.equiv_read w:*.equiv_raddr w:*.equiv_write w:*.equiv_waddr w:*.equiv_wdata",
+        "expose -dff",
+        f"rename {top} {top}_{name}",
+        f"write_rtlil {work / (name + '.il')}",
+        f"write_json {work / (name + '.json')}",
+    ]) + "\n"
+    (work / f"{name}.ys").write_text(script, encoding="utf-8")
+    status = subprocess.run(["yosys", "-q", "-l", str(work / f"{name}.log"), "-s",
+                             str(work / f"{name}.ys")], capture_output=True, text=True)
+    if status.returncode != 0:
+        raise SystemExit(f"yosys failed on the {name} design, see {work / (name + '.log')}")
+    design = json.loads((work / f"{name}.json").read_text(encoding="utf-8"))
+    ports = design["modules"][f"{top}_{name}"]["ports"]
+    return {port: (info["direction"], len(info["bits"])) for port, info in ports.items()}
+
+
+# MITER
+def escaped(name):
+    return "\\" + name + " "
+
+
+def miter(unit, top, ports, work, qualified):
+    """Both designs on shared inputs, started in one state with reset low in the first cycle."""
+    inputs = [p for p, (d, _) in ports.items() if d == "input"]
+    outputs = [p for p, (d, _) in ports.items() if d == "output"]
+    unit_outputs = [p for p in outputs if "." not in p]
+    state = [p for p in outputs if "." in p and not RAM_PORT.match(p)]
+    rams = sorted({RAM_PORT.match(p).group(1) for p in ports if RAM_PORT.match(p)})
+    for ram in rams:
+        fields = {RAM_PORT.match(p).group(2): ports[p][0] for p in ports
+                  if RAM_PORT.match(p) and RAM_PORT.match(p).group(1) == ram}
+        expected = {"read": "output", "raddr": "output", "write": "output", "waddr": "output",
+                    "wdata": "output", "value": "input"}
+        if fields != expected:
+            raise SystemExit(f"RAM {ram} is not fully exposed: {fields}")
+
+    text = ["`default_nettype none", "module czf_equiv_miter ("]
+    text.append(",\n".join(f"  input [{ports[p][1] - 1}:0] {escaped(p)}" for p in inputs))
+    text.append(");")
+    for side in ("gold", "gate"):
+        for port in outputs:
+            text.append(f"  wire [{ports[port][1] - 1}:0] {escaped(side + '.' + port)};")
+    for side in ("gold", "gate"):
+        connections = [f"    .{escaped(p)}({escaped(p)})" for p in inputs]
+        connections += [f"    .{escaped(p)}({escaped(side + '.' + p)})" for p in outputs]
+        text.append(f"  {top}_{side} {side} (\n" + ",\n".join(connections) + "\n  );")
+
+    text.append("  reg started = 1'b0;")
+    text.append("  always @(posedge clk) started <= 1'b1;")
+    text.append("  always @* if (!started) assume (!rst_n);")
+    for port in state:
+        text.append(f"  always @* if (!started) assume ({escaped('gold.' + port)} == "
+                    f"{escaped('gate.' + port)});")
+
+    # Each RAM is abstract, so both designs must write it alike and read one address together.
+    for ram in rams:
+        def pair(field):
+            return escaped(f"gold.{ram}.equiv_{field}"), escaped(f"gate.{ram}.equiv_{field}")
+        gold_write, gate_write = pair("write")
+        text.append(f"  always @* assert ({gold_write} == {gate_write});  // {ram} write")
+        for field in ("waddr", "wdata"):
+            gold, gate = pair(field)
+            text.append(f"  always @* if ({gold_write}) assert ({gold} == {gate});"
+                        f"  // {ram} {field}")
+        gold_read, gate_read = pair("read")
+        gold, gate = pair("raddr")
+        text.append(f"  always @* if ({gold_read} && {gate_read}) assert ({gold} == {gate});"
+                    f"  // {ram} raddr")
+
+    helpers, conditions = QUALIFIERS[unit] if qualified else ([], {})
+    text += [line.replace("APB_ADDR_W", str(ports.get("paddr", ("", 1))[1])) for line in helpers]
+    for port in unit_outputs:
+        condition = " && " + conditions[port] if port in conditions else ""
+        text.append(f"  always @* if (started{condition}) assert ({escaped('gold.' + port)} == "
+                    f"{escaped('gate.' + port)});  // {port}")
+    text.append("endmodule")
+    (work / "miter.v").write_text("\n".join(text) + "\n", encoding="utf-8")
+    return len(unit_outputs), len(state), len(rams)
+
+
+def sby_file(work):
+    text = "\n".join([
+        "[options]", "mode prove", "", "[engines]", "abc pdr", "smtbmc yices", "", "[script]",
+        "read_rtlil gold.il", "read_rtlil gate.il", "read_verilog -formal miter.v",
+        "prep -top czf_equiv_miter", "", "[files]",
+        str(work / "gold.il"), str(work / "gate.il"), str(work / "miter.v"), ""])
+    (work / "equiv.sby").write_text(text, encoding="utf-8")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Prove a mutant equal to the RTL at its unit ports.")
+    parser.add_argument("id", help="mutant id from the table")
+    parser.add_argument("--table", default=str(HERE.parent / "mutants.tsv"))
+    parser.add_argument("--out", default=str(ROOT / "build/equiv"))
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--strict", action="store_true",
+                        help="compare every output in every cycle, valid or not")
+    args = parser.parse_args()
+
+    rows = [r for r in draw.read_table(Path(args.table)) if r["id"] == args.id]
+    if not rows:
+        raise SystemExit(f"{args.id} is not in the table")
+    row = rows[0]
+    if row["unit"] not in UNITS:
+        raise SystemExit(f"no equivalence harness for unit {row['unit']}")
+    top, sources = UNITS[row["unit"]]
+
+    work = Path(args.out).resolve() / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    number = apply_mutant(row, work / "mutant")
+    log(f"{row['id']}: {row['file']}:{number} {row['old']} => {row['new']}")
+
+    gold_ports = flatten("gold", top, [ROOT / s for s in sources], work)
+    mutant_sources = [work / "mutant" / s if s.startswith("rtl/") else ROOT / s for s in sources]
+    gate_ports = flatten("gate", top, mutant_sources, work)
+    if gold_ports != gate_ports:
+        missing = sorted(set(gold_ports) ^ set(gate_ports))
+        raise SystemExit(f"the designs expose different ports: {' '.join(missing[:8])}")
+    outputs, state, rams = miter(row["unit"], top, gold_ports, work, not args.strict)
+    log(f"  {outputs} unit outputs compared, {state} registers started alike, {rams} RAMs")
+    sby_file(work)
+
+    # The solvers run in their own process group, so a time-out ends all of them.
+    process = subprocess.Popen(["sby", "-f", "-d", str(work / "proof"), str(work / "equiv.sby")],
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=args.timeout)
+        result = process
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        result = None
+    (work / "sby.log").write_text(output, encoding="utf-8")
+    status = (work / "proof" / "status").read_text().split()[0] if (
+        work / "proof" / "status").exists() else "TIMEOUT" if result is None else "ERROR"
+    for line in output.splitlines():
+        if "Assert failed" in line or "failed assertion" in line:
+            log("  " + line.split("summary:")[-1].strip())
+            match = re.search(r"miter\.v:(\d+)", line)
+            if match:
+                source = (work / "miter.v").read_text().splitlines()[int(match.group(1)) - 1]
+                log("  " + source.strip())
+    log(f"{row['id']}: {status}")
+    return 0 if status == "PASS" else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
