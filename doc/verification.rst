@@ -356,8 +356,8 @@ Code is never excluded only because no test reaches it.
 Results
 -------
 
-The figures below come from a run with seed 1 over 65 top-level cases and the three unit
-testbenches, on 8 cores. It took about 2.5 minutes with the testbenches already built, and all
+The figures below come from ``make coverage`` with seed 1 over the top-level cases and the three
+unit testbenches, on 8 cores. It took about 2.5 minutes with the testbenches already built, and all
 68 runs passed.
 
 .. list-table::
@@ -374,7 +374,7 @@ testbenches, on 8 cores. It took about 2.5 minutes with the testbenches already 
      - 99.6% (742 of 745 points)
      - 90%
    * - cover points of this plan
-     - 82 of 85 hit
+     - 83 of 85 hit, two open (``dv/cov/open_points.txt``)
      - all
 
 Every file reaches 100% of its line and branch points except czf_rdma_plan, with 95.7% of its
