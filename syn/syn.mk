@@ -17,7 +17,7 @@ orfs_value = $(shell $(ORFS) DESIGN_NAME=$(TOP) WORK_HOME=$(abspath $(SYN_DIR)) 
 SYN_LIBERTY = $(call orfs_value,WC_LIB_FILES)
 SYN_DONT_USE = $(call orfs_value,DONT_USE_CELLS)
 
-# The integrator's list once it exists, else the unit's own, else the packages, interfaces and
+# The block's file list, else the unit's own, else the packages, interfaces and
 # top file, with the RTL folders searched by module name for the rest
 syn_list = $(firstword $(wildcard $(RTL_F) rtl/$(1).f) $(SYN_DIR)/lists/$(1).f)
 
