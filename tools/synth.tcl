@@ -69,7 +69,7 @@ report_cell_usage > $out/cells.rpt
 write_netlist $out/$top.v
 
 # SUMMARY
-# One line per figure, for the make rules and the designers.
+# One line per figure, for the make rules and the reader.
 set summary [open $out/summary.txt w]
 set results [read_text $out/results.rpt]
 foreach key {cells area} {
