@@ -73,12 +73,18 @@ def apply_row(directory, row):
     return number
 
 
+def squeeze(text):
+    """A line with its runs of white space folded, so that alignment by the formatter is no edit."""
+    return " ".join(text.split())
+
+
 def locate(lines, row):
     """The recorded line if it still holds the old text, else its one new place."""
     number = int(row["line"])
-    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
+    old = squeeze(row["old"])
+    if 0 < number <= len(lines) and squeeze(lines[number - 1]) == old:
         return number
-    places = [n for n, text in enumerate(lines, start=1) if text.strip() == row["old"]]
+    places = [n for n, text in enumerate(lines, start=1) if squeeze(text) == old]
     return places[0] if len(places) == 1 else None
 
 
