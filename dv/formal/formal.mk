@@ -1,7 +1,8 @@
 # Formal proofs of czf_seq and czf_regs, and their harness benches in the simulator.
 
 FORMAL_BUILD ?= $(BUILD)/formal
-FORMAL_TIMEOUT ?= 900
+# Each proof runs on one core, so its limit grows when fewer cores are shared by more jobs.
+FORMAL_TIMEOUT ?= $(shell n=$(JOBS); t=$$(( 7200 / n )); echo $$(( t > 900 ? t : 900 )))
 FORMAL_JOBS ?= $(JOBS)
 FORMAL_SIM_CYCLES ?= 200000
 FORMAL_MODELS_F ?= rtl/czf_ram_models.f
