@@ -1,0 +1,1 @@
+dv/tb/czf_tb_tone_log.sv
