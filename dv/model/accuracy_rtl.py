@@ -1,0 +1,314 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import subprocess
+import sys
+import time
+from concurrent.futures import ProcessPoolExecutor
+
+import numpy as np
+
+import accuracy
+import czf_channel as ch
+import czf_float as fp
+import czf_model as model
+import make_case as mc
+
+NT = 8
+ANT_MASK = 0xFF
+STREAMS = [1] * 8
+K = sum(STREAMS)
+CODEBOOK = (7, 9)
+NFFT = 4096
+NG = 4
+SLOT = 0
+JOB_GROUPS = model.MAX_GROUPS
+
+# Tone t of probe symbol s carries 2^TONE_SHIFT on stream COLUMNS_PER_SYMBOL * s + t // JOB_GROUPS, and
+# the tone map sends it to group t % JOB_GROUPS. With TONE_SHIFT 11 the tone arithmetic gives
+# (2^11 w + 2^10) >>> 11 = w, so every output tone is one 12-bit weight column, unsaturated.
+TONE_SHIFT = 11
+COLUMNS_PER_SYMBOL = NFFT // JOB_GROUPS
+PROBE_SYMBOLS = K // COLUMNS_PER_SYMBOL
+
+
+# PROBE PPDU
+
+
+def probe_map():
+    tones = np.arange(model.NTONE)
+    return (1 << 11) | (tones % JOB_GROUPS)
+
+
+def probe_symbols():
+    symbols = []
+    tones = np.arange(NFFT)
+    for symbol in range(PROBE_SYMBOLS):
+        lanes = np.zeros((NFFT, model.NSTREAM, 2), dtype=np.int64)
+        lanes[tones, COLUMNS_PER_SYMBOL * symbol + tones // JOB_GROUPS, 0] = 1 << TONE_SHIFT
+        symbols.append((tones, lanes))
+    return symbols
+
+
+def probe_position(line):
+    """Group and column carried by the probe tone on output line `line`."""
+    symbol, tone = divmod(line, NFFT)
+    return tone % JOB_GROUPS, COLUMNS_PER_SYMBOL * symbol + tone // JOB_GROUPS, tone
+
+
+def check_probe_arithmetic(cfg, words, tone_map, ngroups):
+    """Model check: every probe tone returns its weight column exactly, and nothing saturates."""
+    counts = model.ToneCounts()
+    for symbol, (tones, lanes) in enumerate(probe_symbols()):
+        out = model.precode(cfg, words, tone_map, tones, lanes, counts)
+        group, column, _ = probe_position(symbol * NFFT + tones)
+        live = group < ngroups
+        expected = np.where(live[:, None, None], words[np.minimum(group, ngroups - 1), :, column], 0)
+        assert np.array_equal(out, expected), "a probe tone does not return its weight column"
+    assert counts.saturated == 0 and counts.range_errors == 0
+
+
+# CASES
+
+
+def build_case(name, seed, tag, gain, codes):
+    """One sounding job of the set's groups, then a probe PPDU on its bank."""
+    ngroups = len(codes[0][0])
+    case = mc.Case(name, seed, "accuracy job of %d groups at JOB_GAIN %.6g: job time, result, and a probe "
+                   "PPDU that returns every weight column" % (ngroups, fp.to_float(gain)), [], use_cases=[3])
+    layout = ch.make_layout(NT, 1, CODEBOOK)
+    layout_index = case.layout_index(layout)
+    users = []
+    for user, (phi_code, psi_code) in enumerate(codes):
+        data = ch.pack_report(case.rng, layout, phi_code, psi_code)
+        address = mc.REPORT_BASE + user * mc.REPORT_REGION
+        case.memory.write(address, data)
+        users.append(model.UserCfg(address, len(data), layout_index, STREAMS[user]))
+    job = model.Job(tag, ANT_MASK, users, ngroups, model.NFFT_CODES[NFFT], model.NG_CODES[NG], SLOT,
+                    lam=0, threshold=0, gain=gain)
+    result = model.run_job(job, case.layouts, case.memory)
+    assert result.status == model.JOB_OK and result.complete
+    for group in range(ngroups):
+        case.weight_lines.append("%02x %03x %s" % (tag, group, model.word_hex(result.words[group])))
+    plan = mc.Plan(job, result)
+
+    # firmware
+    case.preamble()
+    case.program_layouts()
+    case.program_tone_map(SLOT, probe_map(), NFFT)
+    case.set_tone_shift(TONE_SHIFT)
+    case.status(muted=True, idle=True)
+    case.run_job(plan)
+    case.signal("job_done", "fw")
+
+    # tones
+    case.wait("job_done", "tones")
+    case.txv(case.full_txv(plan), model.TXV_OK)
+    case.ppdu_gap()
+    cfg = case.ppdu(probe_symbols())
+    assert not cfg.muted and cfg.shift == TONE_SHIFT
+    check_probe_arithmetic(cfg, case.table.words[cfg.bank], case.tone_maps[SLOT], ngroups)
+    case.idle(mc.DRAIN)
+    case.signal("tones_done", "tones")
+
+    case.wait("tones_done", "fw")
+    case.counters()
+    case.status(muted=False, idle=True)
+    return case, result
+
+
+def signed16(value):
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def read_tone_log(path, ngroups):
+    """Weights (groups, antennas, columns, I/Q) returned by the RTL's probe tones."""
+    q11 = np.zeros((ngroups, model.NANT, model.NSTREAM, 2), dtype=np.int64)
+    seen = np.zeros((ngroups, model.NSTREAM), dtype=bool)
+    line = 0
+    with open(path) as log:
+        for text in log:
+            if text.startswith("#"):
+                continue
+            fields = text.split()
+            if len(fields) != 4:
+                raise ValueError("%s: unreadable line %r" % (path, text))
+            user = int(fields[1], 16)
+            data = int(fields[3], 16)
+            group, column, tone = probe_position(line)
+            if line >= PROBE_SYMBOLS * NFFT or (user & 0xFFF) != tone:
+                raise ValueError("%s: output tone %d has tuser %04x, expected tone %d" % (path, line, user, tone))
+            line += 1
+            if group >= ngroups:
+                continue
+            for antenna in range(model.NANT):
+                for part in range(2):
+                    value = signed16((data >> (32 * antenna + 16 * part)) & 0xFFFF)
+                    if not -2048 <= value <= 2047:
+                        raise ValueError("%s: group %d column %d antenna %d returned %d, outside Q1.11"
+                                         % (path, group, column, antenna, value))
+                    q11[group, antenna, column, part] = value
+            seen[group, column] = True
+    if line != PROBE_SYMBOLS * NFFT or not seen.all():
+        raise ValueError("%s: %d output tones, expected %d" % (path, line, PROBE_SYMBOLS * NFFT))
+    return q11
+
+
+def run_case(task):
+    """Generate, simulate and read back one job. Returns the weights of the model and of the RTL."""
+    name, folder, gain, tag, codes, options = task
+    case, result = build_case(name, options["seed"], tag, gain, codes)
+    case.write_files(folder)
+    tone_log = os.path.join(folder, "tone_log.txt")
+    if os.path.exists(tone_log):
+        os.remove(tone_log)
+    with open(os.path.join(folder, "run.log"), "w") as log:
+        status = subprocess.run([options["binary"], "+case=" + folder, "+seed=%d" % options["tb_seed"],
+                                 "+max_cycles=%d" % options["max_cycles"], "+tone_log=" + tone_log],
+                                stdout=log, stderr=subprocess.STDOUT).returncode
+    with open(os.path.join(folder, "run.log")) as log:
+        lines = log.read().splitlines()
+    summary = [x for x in lines if x.endswith(" failed") and x.split()[0].isdigit()]
+    sink = [x for x in lines if x.startswith("ifft sink:")]
+    passed = status == 0 and bool(summary) and summary[-1].endswith(", 0 failed")
+    rtl = None
+    error = None
+    if passed:
+        try:
+            rtl = read_tone_log(tone_log, result.words.shape[0])
+        except (OSError, ValueError) as problem:
+            error = str(problem)
+    return {"name": name, "passed": passed, "status": status, "summary": summary[-1] if summary else None,
+            "sink": sink[-1] if sink else None, "model": result.words, "rtl": rtl, "error": error}
+
+
+def model_leakage(task):
+    h, gain = task
+    return accuracy.measure(h, NT, K, gain, False)[0]
+
+
+# REPORT
+
+
+def figures(name, label, h, cond, leakage_model, words_model, words_rtl, jobs):
+    """Compare the RTL's weights and figure with the model's. Returns (passed, failed)."""
+    passed = 0
+    failed = 0
+    hc = accuracy.channel_matrix(h, NT, K)
+
+    # The case's weights come through the report path and must be the ones accuracy.py measures.
+    from_cases = accuracy.leakage_db(hc, accuracy.q11_matrix(words_model, NT, K))
+    if np.array_equal(from_cases, leakage_model):
+        passed += 1
+    else:
+        failed += 1
+        print("FAIL %s %s: the weights of the cases differ from the accuracy measure's" % (name, label))
+
+    if words_rtl is None:
+        print("FAIL %s %s: no RTL figure, a job did not run" % (name, label))
+        return passed, failed + 2
+    equal = (words_rtl == words_model).all(axis=(1, 2, 3))
+    leakage_rtl = accuracy.leakage_db(hc, accuracy.q11_matrix(words_rtl, NT, K))
+    figure_rtl = accuracy.percentile_99(leakage_rtl)
+    figure_model = accuracy.percentile_99(leakage_model)
+    above, worst = accuracy.misses(leakage_rtl)
+    above_model, _ = accuracy.misses(leakage_model)
+    for group in above:
+        job, index = divmod(int(group), JOB_GROUPS)
+        print("  %s %s group %5d (job %d group %4d): condition %6.1f, worst stream %6.1f dB"
+              % (name, label, group, job, index, cond[group], worst[group]))
+
+    if equal.all():
+        agree = figure_rtl == figure_model and np.array_equal(above, above_model)
+        if agree:
+            passed += 1
+        else:
+            failed += 1
+            print("FAIL %s %s: equal weights but figures %.6f and %.6f dB" % (name, label, figure_rtl, figure_model))
+    else:
+        failed += 1
+        print("FAIL %s %s: %d groups whose RTL weights differ from the model's" % (name, label, int((~equal).sum())))
+
+    met = figure_rtl < accuracy.TARGET_DB
+    passed += int(met)
+    failed += int(not met)
+    print("%-10s %s: %d groups in %d jobs, RTL 99th percentile leakage %.1f dB (model %.1f dB), "
+          "%d groups above %.0f dB, %d of %d weight words bit-exact, target %s"
+          % (name, label, len(cond), jobs, figure_rtl, figure_model, len(above), accuracy.TARGET_DB,
+             int(equal.sum()), len(equal), "met" if met else "missed"))
+    return passed, failed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--binary", required=True, help="testbench built with the tone log")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--gains", default="1.0,1.25")
+    parser.add_argument("--groups", type=int, default=10000)
+    parser.add_argument("--seed", type=int, default=1, help="seed of the channels")
+    parser.add_argument("--case-seed", type=int, default=1)
+    parser.add_argument("--tb-seed", type=int, default=1)
+    parser.add_argument("--max-cycles", type=int, default=5000000)
+    args = parser.parse_args()
+
+    started = time.time()
+    binary = os.path.abspath(args.binary)
+    if not os.access(binary, os.X_OK):
+        print("no testbench at %s" % binary)
+        print("0 passed, 1 failed")
+        return 1
+    gains = [int(fp.from_float(float(g))) for g in args.gains.split(",")]
+    sets = accuracy.channel_sets(args.seed, args.groups, NT, STREAMS, CODEBOOK)
+    options = {"binary": binary, "seed": args.case_seed, "tb_seed": args.tb_seed, "max_cycles": args.max_cycles}
+    print("Nt %d, streams %s, per-stream normalisation, lambda 0, codebook %s, jobs of up to %d groups, "
+          "TONE_SHIFT %d" % (NT, STREAMS, CODEBOOK, JOB_GROUPS, TONE_SHIFT))
+
+    # one case a job
+    tasks = []
+    for gain in gains:
+        for name, h, cond, codes in sets:
+            for job, start in enumerate(range(0, len(cond), JOB_GROUPS)):
+                chunk = [(phi[start:start + JOB_GROUPS], psi[start:start + JOB_GROUPS]) for phi, psi in codes]
+                case_name = "%s_gain%s_job%d" % (name, ("%.2f" % fp.to_float(gain)).replace(".", "p"), job)
+                tasks.append((case_name, os.path.abspath(os.path.join(args.out, case_name)), gain,
+                              0x80 + job, chunk, options))
+
+    with ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        runs = {task[0]: pool.submit(run_case, task) for task in tasks}
+        leakages = {(gain, name): pool.submit(model_leakage, (h, gain)) for gain in gains for name, h, _, _ in sets}
+        runs = {key: value.result() for key, value in runs.items()}
+        leakages = {key: value.result() for key, value in leakages.items()}
+
+    passed = 0
+    failed = 0
+    tones_exact = True
+    for run in runs.values():
+        ok = run["passed"] and run["error"] is None
+        tones_exact &= run["passed"]
+        passed += int(ok)
+        failed += int(not ok)
+        print("%s %s: %s, %s" % ("PASS" if ok else "FAIL", run["name"], run["summary"] or "no summary line",
+                                 run["sink"] or "no sink line"))
+        if run["error"] is not None:
+            print("  %s" % run["error"])
+
+    for gain in gains:
+        label = "gain %.2f" % fp.to_float(gain)
+        for name, h, cond, _ in sets:
+            names = [t[0] for t in tasks if t[2] == gain and t[0].startswith(name + "_")]
+            words_model = np.concatenate([runs[n]["model"] for n in names])
+            pieces = [runs[n]["rtl"] for n in names]
+            words_rtl = None if any(p is None for p in pieces) else np.concatenate(pieces)
+            p, f = figures(name, label, h, cond, leakages[(gain, name)], words_model, words_rtl, len(names))
+            passed += p
+            failed += f
+
+    print("every output tone bit-exact in the testbench: %s" % ("yes" if tones_exact else "no"))
+    print("run time %.0f s" % (time.time() - started))
+    print("%d passed, %d failed" % (passed, failed))
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
