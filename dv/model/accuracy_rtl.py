@@ -137,7 +137,8 @@ def read_tone_log(path, ngroups):
             data = int(fields[3], 16)
             group, column, tone = probe_position(line)
             if line >= PROBE_SYMBOLS * NFFT or (user & 0xFFF) != tone:
-                raise ValueError("%s: output tone %d has tuser %04x, expected tone %d" % (path, line, user, tone))
+                raise ValueError("%s: output tone %d has tuser %04x, expected tone %d"
+                                 % (path, line, user, tone))
             line += 1
             if group >= ngroups:
                 continue
@@ -171,6 +172,8 @@ def run_case(task):
     summary = [x for x in lines if x.endswith(" failed") and x.split()[0].isdigit()]
     sink = [x for x in lines if x.startswith("ifft sink:")]
     passed = status == 0 and bool(summary) and summary[-1].endswith(", 0 failed")
+    probes = PROBE_SYMBOLS * NFFT
+    exact = bool(sink) and ("%d tones presented, %d checked, 0 wrong," % (probes, probes)) in sink[-1]
     rtl = None
     error = None
     if passed:
@@ -178,8 +181,9 @@ def run_case(task):
             rtl = read_tone_log(tone_log, result.words.shape[0])
         except (OSError, ValueError) as problem:
             error = str(problem)
-    return {"name": name, "passed": passed, "status": status, "summary": summary[-1] if summary else None,
-            "sink": sink[-1] if sink else None, "model": result.words, "rtl": rtl, "error": error}
+    return {"name": name, "passed": passed, "exact": exact, "status": status,
+            "summary": summary[-1] if summary else None, "sink": sink[-1] if sink else None,
+            "model": result.words, "rtl": rtl, "error": error}
 
 
 def model_leakage(task):
@@ -224,10 +228,12 @@ def figures(name, label, h, cond, leakage_model, words_model, words_rtl, jobs):
             passed += 1
         else:
             failed += 1
-            print("FAIL %s %s: equal weights but figures %.6f and %.6f dB" % (name, label, figure_rtl, figure_model))
+            print("FAIL %s %s: equal weights but figures %.6f and %.6f dB"
+                  % (name, label, figure_rtl, figure_model))
     else:
         failed += 1
-        print("FAIL %s %s: %d groups whose RTL weights differ from the model's" % (name, label, int((~equal).sum())))
+        print("FAIL %s %s: %d groups whose RTL weights differ from the model's"
+              % (name, label, int((~equal).sum())))
 
     met = figure_rtl < accuracy.TARGET_DB
     passed += int(met)
@@ -260,7 +266,8 @@ def main():
         return 1
     gains = [int(fp.from_float(float(g))) for g in args.gains.split(",")]
     sets = accuracy.channel_sets(args.seed, args.groups, NT, STREAMS, CODEBOOK)
-    options = {"binary": binary, "seed": args.case_seed, "tb_seed": args.tb_seed, "max_cycles": args.max_cycles}
+    options = {"binary": binary, "seed": args.case_seed, "tb_seed": args.tb_seed,
+               "max_cycles": args.max_cycles}
     print("Nt %d, streams %s, per-stream normalisation, lambda 0, codebook %s, jobs of up to %d groups, "
           "TONE_SHIFT %d" % (NT, STREAMS, CODEBOOK, JOB_GROUPS, TONE_SHIFT))
 
@@ -276,7 +283,8 @@ def main():
 
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         runs = {task[0]: pool.submit(run_case, task) for task in tasks}
-        leakages = {(gain, name): pool.submit(model_leakage, (h, gain)) for gain in gains for name, h, _, _ in sets}
+        leakages = {(gain, name): pool.submit(model_leakage, (h, gain))
+                    for gain in gains for name, h, _, _ in sets}
         runs = {key: value.result() for key, value in runs.items()}
         leakages = {key: value.result() for key, value in leakages.items()}
 
@@ -284,8 +292,8 @@ def main():
     failed = 0
     tones_exact = True
     for run in runs.values():
-        ok = run["passed"] and run["error"] is None
-        tones_exact &= run["passed"]
+        ok = run["passed"] and run["exact"] and run["error"] is None
+        tones_exact &= run["exact"]
         passed += int(ok)
         failed += int(not ok)
         print("%s %s: %s, %s" % ("PASS" if ok else "FAIL", run["name"], run["summary"] or "no summary line",
@@ -304,7 +312,7 @@ def main():
             passed += p
             failed += f
 
-    print("every output tone bit-exact in the testbench: %s" % ("yes" if tones_exact else "no"))
+    print("every probe tone checked and bit-exact in the testbench: %s" % ("yes" if tones_exact else "no"))
     print("run time %.0f s" % (time.time() - started))
     print("%d passed, %d failed" % (passed, failed))
     return 0 if failed == 0 else 1
