@@ -31,9 +31,10 @@ review. Each has its reason and its best figure where there is one.
    * - Accuracy margin
      - ``make accuracy`` meets -40 dB at the 99th percentile with ``JOB_GAIN`` = 1.25 (-42.1 dB
        i.i.d., -40.6 dB correlated), but misses it at the reset gain of 1.0 (-40.4 dB and
-       -38.8 dB). The margin on the correlated set is under 1 dB. The figure is measured on the
-       bit-true model. The RTL matches the model bit for bit in every tested case, but the
-       10,000 groups have not been run through the RTL.
+       -38.8 dB). The margin on the correlated set is under 1 dB. ``make accuracy-rtl`` ran the
+       same 10,000 groups through the RTL at both gains, and the weights that came back through
+       the tone path equal the model's, so its figures are the same and it fails on the correlated
+       set at the reset gain.
    * - Report start-up corner
      - A layout outside ``HEADER_BITS + 3 * GROUP_BITS <= 2,048`` (for example a 1,024-bit header
        and 1,024-bit groups, with every report just below a 4 KB boundary and every read at the

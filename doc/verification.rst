@@ -18,7 +18,8 @@ The hardest units also have testbenches of their own, each fed with vectors from
 SymbiYosys proves the properties that random simulation reaches least often: bank-commit
 atomicity, the TX-vector response and the order and bounds of the job queue and the result FIFO
 (``make formal``, described in ``dv/formal/README.rst``). The accuracy target is measured on the
-bit-true model (``make accuracy``), which the RTL matches bit for bit in every tested case.
+bit-true model (``make accuracy``) and again on the weights that the RTL returns through its tone
+path (``make accuracy-rtl``, see Accuracy below).
 
 Test plan
 ---------
@@ -211,8 +212,9 @@ stays unhit until one is written.
      - ``c_weight_saturated``, ``cg_job.frobenius``
    * - numerics
      - Inter-stream leakage below -40 dB at the 99th percentile (use case 3)
-     - ``make accuracy`` on the model
-     - none (the RTL is bit-exact with the model)
+     - ``make accuracy`` on the model, ``make accuracy-rtl`` on the RTL's weights of the same
+       10,000 groups
+     - none
    * - banks
      - Bank states and their transitions for both banks
      - every job case, ``lock_slots``, the error cases
@@ -297,6 +299,80 @@ stays unhit until one is written.
      - Mode switches between PPDUs at the minimum gap with no change in ``L`` (use case 4)
      - ``ppdu_mode_switch``
      - ``cg_commit.swap``
+
+Accuracy
+--------
+
+Use case 3 is measured twice on the same 10,000 groups: 5,000 i.i.d. Rayleigh and 5,000 correlated
+channels from a fixed seed, with condition numbers up to 100, eight one-stream users on eight
+antennas, the (7, 9) codebook, λ = 0 and per-stream normalization. ``make accuracy`` takes the
+weights from the bit-true model. ``make accuracy-rtl`` runs the same groups through ``czf_top`` as
+sounding jobs of up to 1,024 groups, five for each set and gain, and reads the weights back through
+the tone path.
+
+Each job is a case of its own, built by ``dv/model/accuracy_rtl.py`` with the case builder of the
+top-level cases. The job's result and time are checked as in the job cases. A probe PPDU of two
+4,096-tone symbols follows it:
+
+* tone ``t`` of symbol ``s`` carries 2^11 on the I part of stream ``4s + t div 1024`` and zero on
+  every other lane;
+* the tone map sends tone ``t`` to group ``t mod 1024``;
+* ``TONE_SHIFT`` is 11, so the tone path gives ``(2^11 w + 2^10) >>> 11 = w`` and each output tone
+  is one weight column of one group, with no saturation.
+
+The script checks this property on the model's tone path before it writes the case. The IFFT sink
+checks every output tone against the model. A monitor bound into ``czf_top``
+(``dv/tb/czf_tb_tone_log.sv``, in a testbench build of its own under ``build/accuracy_rtl``) writes
+the output tones to a file, and the script takes the RTL's weights from that file.
+
+The leakage of the model's and of the RTL's weights is computed with the functions of
+``accuracy.py`` on the same H. The run fails when a case fails, when a tone is missing or returns a
+value outside Q1.11, when the weights of the cases differ from those that ``make accuracy``
+measures, when the RTL's weights differ from the model's, when equal weights do not give equal
+figures, and for every set and gain whose 99th percentile is not below -40 dB. Groups whose worst
+stream is above -40 dB are printed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 20 20 16 16
+
+   * - channel set
+     - ``JOB_GAIN``
+     - RTL, 99th percentile
+     - model, 99th percentile
+     - groups above -40 dB
+     - target
+   * - i.i.d.
+     - 1.0
+     - -40.4 dB
+     - -40.4 dB
+     - 192 of 5,000
+     - met
+   * - correlated
+     - 1.0
+     - -38.8 dB
+     - -38.8 dB
+     - 488 of 5,000
+     - missed
+   * - i.i.d.
+     - 1.25
+     - -42.1 dB
+     - -42.1 dB
+     - 147 of 5,000
+     - met
+   * - correlated
+     - 1.25
+     - -40.6 dB
+     - -40.6 dB
+     - 247 of 5,000
+     - met
+
+All 20 jobs passed with every one of their 8,192 probe tones bit-exact, and the RTL's weight
+words equal the model's for all 10,000 groups at both gains. The run ends with ``31 passed, 1
+failed``, the failure being the correlated set at the reset gain (see the known issues). It took
+2 minutes 49 seconds on 3 cores with the testbench built, and the build takes about 3 minutes more,
+so the target is not part of ``make test``. ``ACCURACY_RTL_GAINS=1.25`` runs the operating gain
+only, and ``ACCURACY_RTL_JOBS`` sets the number of parallel jobs (default 3).
 
 Coverage
 --------
