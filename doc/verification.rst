@@ -326,11 +326,15 @@ checks every output tone against the model. A monitor bound into ``czf_top``
 the output tones to a file, and the script takes the RTL's weights from that file.
 
 The leakage of the model's and of the RTL's weights is computed with the functions of
-``accuracy.py`` on the same H. The run fails when a case fails, when a tone is missing or returns a
-value outside Q1.11, when the weights of the cases differ from those that ``make accuracy``
-measures, when the RTL's weights differ from the model's, when equal weights do not give equal
-figures, and for every set and gain whose 99th percentile is not below -40 dB. Groups whose worst
-stream is above -40 dB are printed.
+``accuracy.py`` on the same H. The run fails:
+
+* when a case fails, or a tone is missing or returns a value outside Q1.11;
+* when the model's weights in the cases do not give exactly the leakage that ``make accuracy``
+  measures;
+* when the RTL's weights differ from the model's, or equal weights do not give equal figures;
+* for every set and gain whose 99th percentile is not below -40 dB.
+
+Groups whose worst stream is above -40 dB are printed.
 
 .. list-table::
    :header-rows: 1
@@ -369,9 +373,10 @@ stream is above -40 dB are printed.
 
 All 20 jobs passed with every one of their 8,192 probe tones bit-exact, and the RTL's weight
 words equal the model's for all 10,000 groups at both gains. The run ends with ``31 passed, 1
-failed``, the failure being the correlated set at the reset gain (see the known issues). It took
-2 minutes 49 seconds on 3 cores with the testbench built, and the build takes about 3 minutes more,
-so the target is not part of ``make test``. ``ACCURACY_RTL_GAINS=1.25`` runs the operating gain
+failed``, the failure being the correlated set at the reset gain (see the known issues). With the
+testbench built, the run took 2 minutes 49 seconds on 3 cores. From an empty build folder on a
+heavily loaded machine, the whole target took 11.5 minutes, of which 4.4 were the build. The target
+is therefore not part of ``make test``. ``ACCURACY_RTL_GAINS=1.25`` runs the operating gain
 only, and ``ACCURACY_RTL_JOBS`` sets the number of parallel jobs (default 3).
 
 Coverage
