@@ -84,6 +84,10 @@ module czf_givens_pe
 
   // ANGLE SELECT
   // Index 0 is cos 1, sin 0, so an absent angle passes its rows through unchanged and exact.
+  // The op on the stage's own row turns by a quarter instead (cos +0, sin 1): its rotated row is
+  // then exactly the held row whatever comes in, so no multiplexer sits before the multipliers.
+  localparam logic [ANGLE_INDEX_W-1:0] QUARTER_TURN = ANGLE_INDEX_W'(2 ** (ANGLE_INDEX_W - 2));
+
   logic [     SELECT_W-1:0] phi_select;
   logic [     SELECT_W-1:0] psi_select;
   logic [ANGLE_INDEX_W-1:0] psi_index;
@@ -103,26 +107,29 @@ module czf_givens_pe
         psi_index <= bank_rdata[(ANGLES+j)*ANGLE_INDEX_W+:ANGLE_INDEX_W];
       end
     end
+    if (read_own) psi_index <= QUARTER_TURN;
   end
 
   logic select_first;
-  logic select_own;
   logic select_one;
 
   always_ff @(posedge clk) begin
     select_first <= read_first;
-    select_own   <= read_own;
     select_one   <= read_one;
   end
 
   // SINES AND COSINES
-  fp_t                      psi_cos;
-  fp_t                      psi_sin;
-  fp_t                      phi_cos;
-  fp_t                      phi_sin;
+  // One copy for each multiplier: psi copies 0 and 1 feed the x and y products of the real
+  // rotor, 2 and 3 those of the imaginary one.
+  fp_t  [              3:0] psi_cos;
+  fp_t  [              3:0] psi_sin;
+  fp_t  [              1:0] phi_cos;
+  fp_t  [              1:0] phi_sin;
   logic [ANGLE_INDEX_W-1:0] phi_index_late;
 
-  czf_givens_sincos u_psi_sincos (
+  czf_givens_sincos #(
+      .COPIES(4)
+  ) u_psi_sincos (
       .clk   (clk),
       .index (psi_index),
       .cosine(psi_cos),
@@ -138,50 +145,55 @@ module czf_givens_pe
       .q  (phi_index_late)
   );
 
-  czf_givens_sincos u_phi_sincos (
+  czf_givens_sincos #(
+      .COPIES(2)
+  ) u_phi_sincos (
       .clk   (clk),
       .index (phi_index_late),
       .cosine(phi_cos),
       .sine  (phi_sin)
   );
 
-  logic [2:0] op_flags;
-  logic       op_first;
-  logic       op_own;
-  logic       op_one;
+  logic [1:0] load_flags;
+  logic       load_first;
+  logic       load_one;
 
   czf_arith_delay #(
-      .WIDTH(3),
-      .DEPTH(SINCOS_LAT)
-  ) u_op_flags (
+      .WIDTH(2),
+      .DEPTH(SINCOS_LAT - 1)
+  ) u_load_flags (
       .clk(clk),
-      .d  ({select_first, select_own, select_one}),
-      .q  (op_flags)
+      .d  ({select_first, select_one}),
+      .q  (load_flags)
   );
 
-  assign {op_first, op_own, op_one} = op_flags;
+  assign {load_first, load_one} = load_flags;
 
   // PSI ROTATION
   // The held row i comes back through two registers, so an op of one column every
-  // STEP_SPACING cycles sees the row that its previous op left.
-  cfp_t held_loop;
+  // STEP_SPACING cycles sees the row that its previous op left. The second register loads the
+  // identity value instead for op 0, one cycle ahead of the op.
   cfp_t held;
-  cfp_t incoming;
   cfp_t held_next;
   cfp_t rotated;
   cfp_t held_delay;
   logic re_overflow;
   logic im_overflow;
 
-  assign held = op_first ? (op_one ? '{im: FP_ZERO, re: FP_ONE} : '0) : held_loop;
-  assign incoming = op_own ? held : row_in;
+  always_ff @(posedge clk) begin
+    held_delay <= held_next;
+    if (load_first) held <= load_one ? '{im: FP_ZERO, re: FP_ONE} : '0;
+    else held <= held_delay;
+  end
 
   czf_givens_rotor u_psi_re (
       .clk     (clk),
       .x       (held.re),
-      .y       (incoming.re),
-      .cosine  (psi_cos),
-      .sine    (psi_sin),
+      .y       (row_in.re),
+      .x_cosine(psi_cos[0]),
+      .x_sine  (psi_sin[0]),
+      .y_cosine(psi_cos[1]),
+      .y_sine  (psi_sin[1]),
       .x_out   (held_next.re),
       .y_out   (rotated.re),
       .overflow(re_overflow)
@@ -190,18 +202,15 @@ module czf_givens_pe
   czf_givens_rotor u_psi_im (
       .clk     (clk),
       .x       (held.im),
-      .y       (incoming.im),
-      .cosine  (psi_cos),
-      .sine    (psi_sin),
+      .y       (row_in.im),
+      .x_cosine(psi_cos[2]),
+      .x_sine  (psi_sin[2]),
+      .y_cosine(psi_cos[3]),
+      .y_sine  (psi_sin[3]),
       .x_out   (held_next.im),
       .y_out   (rotated.im),
       .overflow(im_overflow)
   );
-
-  always_ff @(posedge clk) begin
-    held_delay <= held_next;
-    held_loop  <= held_delay;
-  end
 
   // PHI PHASE
   // A phase on (re, im) has the same operation order as a rotation of the pair.
@@ -211,8 +220,10 @@ module czf_givens_pe
       .clk     (clk),
       .x       (rotated.re),
       .y       (rotated.im),
-      .cosine  (phi_cos),
-      .sine    (phi_sin),
+      .x_cosine(phi_cos[0]),
+      .x_sine  (phi_sin[0]),
+      .y_cosine(phi_cos[1]),
+      .y_sine  (phi_sin[1]),
       .x_out   (row_out.re),
       .y_out   (row_out.im),
       .overflow(phase_overflow)

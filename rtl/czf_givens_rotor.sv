@@ -6,11 +6,13 @@ module czf_givens_rotor
     input  logic clk,
     input  fp_t  x,
     input  fp_t  y,
-    input  fp_t  cosine,
-    input  fp_t  sine,
+    input  fp_t  x_cosine,  // c for c*x
+    input  fp_t  x_sine,    // s for s*x
+    input  fp_t  y_cosine,  // c for c*y
+    input  fp_t  y_sine,    // s for s*y
     output fp_t  x_out,
     output fp_t  y_out,
-    output logic overflow  // with x_out and y_out
+    output logic overflow   // with x_out and y_out
 );
 
   // PRODUCTS
@@ -22,7 +24,7 @@ module czf_givens_rotor
 
   czf_fmul u_cos_x (
       .clk     (clk),
-      .a       (cosine),
+      .a       (x_cosine),
       .b       (x),
       .y       (cos_x),
       .overflow(product_overflow[0])
@@ -30,7 +32,7 @@ module czf_givens_rotor
 
   czf_fmul u_sin_y (
       .clk     (clk),
-      .a       (sine),
+      .a       (y_sine),
       .b       (y),
       .y       (sin_y),
       .overflow(product_overflow[1])
@@ -38,7 +40,7 @@ module czf_givens_rotor
 
   czf_fmul u_sin_x (
       .clk     (clk),
-      .a       (sine),
+      .a       (x_sine),
       .b       (x),
       .y       (sin_x),
       .overflow(product_overflow[2])
@@ -46,7 +48,7 @@ module czf_givens_rotor
 
   czf_fmul u_cos_y (
       .clk     (clk),
-      .a       (cosine),
+      .a       (y_cosine),
       .b       (y),
       .y       (cos_y),
       .overflow(product_overflow[3])

@@ -27,10 +27,16 @@ and two adds:
 * two rotors for ψ, on the real parts and on the imaginary parts of the two rows;
 * one rotor for φ, on the real and imaginary part of the outgoing row.
 
-A stage at or above ``min(Nc, Nt-1)``, and an angle that does not exist (ψ with ``l = i``, φ with
-``l = Nt-1``), uses angle index 0. Its cosine is exactly 1 and its sine +0, so the rows pass
-through unchanged and bit-exact, and no stage needs a bypass path. Rows 4 to 7 of the starting
-identity are zero, so stage 3 takes +0 as its incoming row.
+A stage at or above ``min(Nc, Nt-1)``, and an angle that does not exist (φ with ``l = Nt-1``),
+uses angle index 0. Its cosine is exactly 1 and its sine +0, so the rows pass through unchanged
+and bit-exact, and no stage needs a bypass path. Rows 4 to 7 of the starting identity are zero, so
+stage 3 takes +0 as its incoming row.
+
+In every stage, the op on the stage's own row (ψ with ``l = i``) turns by a quarter instead, angle
+index 256 with cosine +0 and sine exactly 1, and takes the held row as ``x``. Its rotated row
+``s·x + c·y`` is then the held row bit for bit, whatever arrives as ``y``, so the incoming row
+goes to the multipliers straight from the stage above with no multiplexer. The other result of
+that op is never read.
 
 Schedule
 --------
@@ -44,8 +50,9 @@ above through the streamed row (two rotors, 10 cycles), so stage ``i-1`` runs th
 stage ``i`` delayed by 10 cycles and no buffer sits between stages. Ops ``n > Nt-1-i`` are empty.
 
 The held row is not addressed at all. It leaves the ψ rotors five cycles after the op and comes
-back through two registers exactly at the column's next op, seven cycles later. Op 0 takes the
-starting identity value instead (1 where ``i`` is the column index within the user, else 0).
+back through two registers exactly at the column's next op, seven cycles later. For op 0 the
+second register loads the starting identity value instead (1 where ``i`` is the column index
+within the user, else 0).
 
 Each op travels as a token four cycles ahead of its data, so the stage can read the angle pair
 and look up sine and cosine in time. The token carries the column (valid, op index, Nt, number of
@@ -63,13 +70,16 @@ same 10-cycle delay as the rows.
    * - t - 3
      - ψ and φ index of row ``l`` selected from the bank word
    * - t - 2, t - 1
-     - ψ sine and cosine from the quarter-wave table and the quadrant
+     - ψ sine and cosine from the quarter-wave table and the quadrant, into one register for
+       each of the four multipliers that read it
+   * - t - 1
+     - held register loaded with the looped row, or with the identity value for op 0
    * - t
-     - held row (or identity value) and incoming row into the ψ rotors
+     - held row and incoming row into the ψ rotors
    * - t + 5
      - ψ results; held row into its two loop registers; outgoing row into the φ rotor
    * - t + 3, t + 4
-     - φ sine and cosine (the φ index waits five cycles)
+     - φ sine and cosine (the φ index waits five cycles), one register for each multiplier
    * - t + 10
      - outgoing row at the next stage, or at the collector after stage 0
 
