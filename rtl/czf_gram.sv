@@ -200,17 +200,27 @@ module czf_gram
 
   // OPERANDS
   // Row r is kept in a register from its diagonal entry on, since its slot may be rewritten.
+  // Row c is conjugated before its register rather than inside czf_cdot8, which keeps the
+  // negation off the multiplier inputs and gives the same bits.
   logic       diagonal;
   hrow_t      pivot_row;
   hrow_t      left_row;
   cfp_t       left       [NANT];
   cfp_t       right      [NANT];
+  cfp_t       column     [NANT];
   logic       dot_valid;
   entry_tag_t dot_tag;
   fp_t        dot_addend;
 
   assign diagonal = read_tag.row == read_tag.col;
   assign left_row = diagonal ? local_rdata : pivot_row;
+
+  always_comb begin
+    for (int a = 0; a < NANT; a++) begin
+      column[a] = local_rdata[a];
+      column[a].im = fp_neg(column[a].im);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (read_valid && diagonal) pivot_row <= local_rdata;
@@ -224,7 +234,7 @@ module czf_gram
   always_ff @(posedge clk) begin
     for (int a = 0; a < NANT; a++) begin
       left[a]  <= left_row[a];
-      right[a] <= local_rdata[a];
+      right[a] <= column[a];
     end
     dot_tag    <= read_tag;
     dot_addend <= diagonal ? cfg.job.lambda : FP_ZERO;
@@ -245,7 +255,7 @@ module czf_gram
       .clk     (clk),
       .a       (left),
       .b       (right),
-      .conj_b  (1'b1),
+      .conj_b  (1'b0),
       .y       (dot),
       .overflow(dot_overflow)
   );

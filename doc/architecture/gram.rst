@@ -49,9 +49,13 @@ Entries
 When the group's last column is in, the entries are issued one a cycle in row-major order. Each
 issue reads row ``c`` from the current-group RAM. On a diagonal entry the same read also loads row
 ``r`` into a register, which serves the rest of row ``r`` of G, so one read a cycle is enough. The
-dot product is ``H[r] · conj(H[c])`` with ``conj_b`` set on czf_cdot8, and λ is then added to the
-real part by one adder. Off the diagonal the adder adds +0, which returns the dot product
-unchanged, so every entry has the same path.
+dot product is ``H[r] · conj(H[c])``, and λ is then added to the real part by one adder. Off the
+diagonal the adder adds +0, which returns the dot product unchanged, so every entry has the same
+path.
+
+Row ``c`` is conjugated before the operand register and czf_cdot8 runs with ``conj_b`` clear. The
+negation is the same ``fp_neg`` that czf_cmul would apply, so the bits are those of ``conj_b`` set,
+but the multipliers see both operands straight from registers.
 
 The next group's row ``c`` can only arrive eight cycles after its stream ``c-1``, which is after
 the last read of the current group's row ``c`` in every K, so the current-group RAM needs only
@@ -77,7 +81,7 @@ rewritten.
    * - t + 2 + e
      - row ``c`` read, row ``r`` register loaded on the diagonal
    * - t + 4 + e
-     - operands into czf_cdot8
+     - operands into czf_cdot8 (row ``c`` conjugated)
    * - t + 18 + e
      - dot product into the λ adder
    * - t + 21 + e
