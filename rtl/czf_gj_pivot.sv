@@ -37,7 +37,8 @@ module czf_gj_pivot
 
   localparam int ARRAY_LAT = 2 + CMUL_LAT + FADD_LAT;  // issue to updated row
   localparam int LOAD_LAT = 3;  // read, two alignment registers
-  localparam int PATH_LAT = 1 + FRECIP_LAT + FMUL_LAT;  // capture to scaled row
+  localparam int COPY_LAT = 1;  // reciprocal into one register a lane
+  localparam int PATH_LAT = 1 + FRECIP_LAT + COPY_LAT + FMUL_LAT;  // capture to scaled row
 
   typedef struct packed {
     logic [SLOT_INDEX_W-1:0] slot;
@@ -136,17 +137,26 @@ module czf_gj_pivot
   );
 
   // SCALING
-  // The candidate row register holds until the scale input, seven cycles after capture; the next
-  // slot captures eight cycles after this one.
+  // Every lane reads the reciprocal from a register of its own, because the reciprocal output
+  // cannot drive the sixteen multipliers in one cycle. The copies are kept, or synthesis joins
+  // them again. The candidate row register holds until the scale input, eight cycles after
+  // capture, which is the cycle in which the next slot captures.
   cfp_t [NSTREAM-1:0] scaled_row;
   logic [NSTREAM-1:0] scale_overflow;
   fp_t                recip_aligned;
 
   for (genvar j = 0; j < NSTREAM; j++) begin : g_scale
+    (* keep *)
+    fp_t lane_recip;
+
+    always_ff @(posedge clk) begin
+      lane_recip <= recip;
+    end
+
     czf_cscale u_scale (
         .clk     (clk),
         .a       (candidate_row[j]),
-        .r       (recip),
+        .r       (lane_recip),
         .y       (scaled_row[j]),
         .overflow(scale_overflow[j])
     );
@@ -154,7 +164,7 @@ module czf_gj_pivot
 
   czf_arith_delay #(
       .WIDTH(FP_W),
-      .DEPTH(FMUL_LAT)
+      .DEPTH(COPY_LAT + FMUL_LAT)
   ) u_recip_delay (
       .clk(clk),
       .d  (recip),
@@ -169,14 +179,21 @@ module czf_gj_pivot
     scale_lanes[path_ctl[PATH_LAT-1].index] = 1'b0;
   end
 
+  // PIVOT STORE
+  logic                    store_valid;
+  logic [SLOT_INDEX_W-1:0] store_slot;
+
+  assign store_valid = path_valid[PATH_LAT-1];
+  assign store_slot  = path_ctl[PATH_LAT-1].slot;
+
   always_ff @(posedge clk) begin
-    if (path_valid[PATH_LAT-1]) begin
-      pivot_row[path_ctl[PATH_LAT-1].slot]   <= scaled_row;
-      pivot_recip[path_ctl[PATH_LAT-1].slot] <= recip_aligned;
+    if (store_valid) begin
+      pivot_row[store_slot]   <= scaled_row;
+      pivot_recip[store_slot] <= recip_aligned;
     end
   end
 
   assign overflow = (path_valid[RECIP_DONE] && recip_overflow)
-      || (path_valid[PATH_LAT-1] && |(scale_overflow & scale_lanes));
+      || (store_valid && |(scale_overflow & scale_lanes));
 
 endmodule

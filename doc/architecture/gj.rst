@@ -51,12 +51,17 @@ because it needs no read: its final values are the scaled pivot row computed in 
      - pivot test, reciprocal starts
    * - 17
      -
+     - ``r`` copied into one register for each lane
+   * - 18
+     -
      - scale the row by ``r``
-   * - 19
+   * - 20
      -
      - scaled pivot row and ``r`` stored for the slot
 
-The next step of the slot uses the scaled row from cycle 33, which leaves 13 cycles of margin.
+The next step of the slot uses the scaled row from cycle 33, which leaves 12 cycles of margin. The
+lane copies of ``r`` cost one of those cycles, and they are needed because one reciprocal register
+cannot drive the sixteen multipliers of the scaling in a cycle.
 
 Every PE computes ``y = a - b c``. An eliminated row uses ``a = A[i][j]``, ``b = A[i][p]`` and
 ``c = A'[p][j]``. Lane ``p`` of an eliminated row uses ``a = 0``, ``c = r + 0j``, which gives
@@ -117,8 +122,8 @@ Latency and release
        slice wait (at most 24), last step ``32(K-1)`` later, its last row written 10 later; the
        release reads each row one cycle after its write at the largest wait
    * - pivot step dependency
-     - 20 cycles of 32
-     - PE 10, capture 1, reciprocal 6, scaling 2, register 1
+     - 21 cycles of 32
+     - PE 10, capture 1, reciprocal 6, lane copies 1, scaling 2, register 1
    * - rows of a group on czf_ginv_if
      - K consecutive cycles
      -
@@ -151,6 +156,8 @@ czf_gj_check asserts:
   cycle as a step-0 row read;
 * the run store and the drain buffer never read and write one address in one cycle, every drained
   row is written once before it is read, and the load ring never holds more than 32 rows;
+* every step finds the scaled pivot row of its slot stored in an earlier cycle, after the slot's
+  previous step began;
 * the release queue neither overflows nor underflows;
 * X rows of a group are consecutive, in order, start at row 0 and end at row K-1, and the singular
   pulse comes only with a first row;

@@ -48,6 +48,9 @@ module czf_gj_check
     input logic                                           release_start,
     input logic                                           pivot_from_array,
     input logic                                           pivot_from_load,
+    input logic                                           pivot_store,
+    input logic [        $clog2(SLOTS)-1:0]               pivot_store_slot,
+    input logic                                           step_start,
     // Output
     input logic                                           ginv_valid,
     input logic [             STREAM_W-1:0]               ginv_row,
@@ -103,6 +106,22 @@ module czf_gj_check
 
   a_pivot_capture_single :
   assert property (!(pivot_from_array && pivot_from_load));
+
+  // Every step finds the scaled pivot row of its slot stored in an earlier cycle, after the
+  // slot's previous step began.
+  logic [SLOTS-1:0] pivot_stored;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      pivot_stored <= '0;
+    end else begin
+      if (step_start) pivot_stored[slice_slot] <= 1'b0;
+      if (pivot_store) pivot_stored[pivot_store_slot] <= 1'b1;
+    end
+  end
+
+  a_pivot_stored_before_step :
+  assert property (step_start |-> pivot_stored[slice_slot]);
 
   // Every drained row is written once before it is read.
   logic [DRAIN_DEPTH-1:0] drain_full;
@@ -214,6 +233,9 @@ bind czf_gj czf_gj_check #(
     .release_start   (u_drain.release_start),
     .pivot_from_array(u_pivot.capture_from_array),
     .pivot_from_load (u_pivot.capture_from_load),
+    .pivot_store     (u_pivot.store_valid),
+    .pivot_store_slot(u_pivot.store_slot),
+    .step_start      (issue_valid && slice_cycle == '0),
     .ginv_valid      (ginv.valid),
     .ginv_row        (ginv.row),
     .ginv_last       (ginv.last),
