@@ -84,7 +84,7 @@ module czf_givens_pe
 
   // ANGLE SELECT
   // Index 0 is cos 1, sin 0, so an absent angle passes its rows through unchanged and exact.
-  // The op on the stage's own row turns by a quarter instead (cos +0, sin 1): its rotated row is
+  // The op on the stage's own row turns by a quarter instead (cos +0, sin 1). Its rotated row is
   // then exactly the held row whatever comes in, so no multiplexer sits before the multipliers.
   localparam logic [ANGLE_INDEX_W-1:0] QUARTER_TURN = ANGLE_INDEX_W'(2 ** (ANGLE_INDEX_W - 2));
 
@@ -119,7 +119,7 @@ module czf_givens_pe
   end
 
   // SINES AND COSINES
-  // One copy for each multiplier: psi copies 0 and 1 feed the x and y products of the real
+  // One copy for each multiplier. Psi copies 0 and 1 feed the x and y products of the real
   // rotor, 2 and 3 those of the imaginary one.
   fp_t  [              3:0] psi_cos;
   fp_t  [              3:0] psi_sin;
