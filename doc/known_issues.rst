@@ -25,7 +25,7 @@ review. Each has its reason and its best figure where there is one.
    * - Timing with ideal clocks
      - Synthesis meets 3,125 ps on every unit with its layout estimate, but ``report_checks``
        with ideal clocks and no buffering shows negative slack on czf_wprod (-366 ps), czf_cdot8
-       (-316 ps), czf_tone (-146 ps), czf_cmul (-102 ps), czf_gj (-47 ps) and czf_seq (-22 ps).
+       (-316 ps), czf_tone (-146 ps), czf_cmul (-102 ps) and czf_seq (-22 ps).
        czf_cdot8 met with +379 ps after layout. The others are unconfirmed until they are laid
        out. The full ``czf_top`` synthesizes to about 905,000 cells with 6 ps of estimated slack.
    * - Accuracy margin
