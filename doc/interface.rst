@@ -284,8 +284,8 @@ seen at the tone or TX-vector ports one cycle after the event.
    * - 0x1C0
      - ``RESULT_INFO``
      - RO
-     - head of the result FIFO: job tag (7:0), status (11:8), bank (12), valid (13), float
-       overflow (14), singular groups (26:16)
+     - head of the result FIFO: job tag (7:0), status (11:8), bank (12, 0 for a job that never
+       got a grant), valid (13), float overflow (14), singular groups (26:16)
    * - 0x1C4
      - ``RESULT_WEIGHT_SAT``
      - RO
@@ -327,6 +327,13 @@ Every register without a stated reset value resets to 0. The staging registers (
 can be written at any time. The doorbell copies them, with
 the TSF of the doorbell's access cycle, into the job queue. Reading ``RESULT_*`` with the FIFO
 empty returns zeros.
+
+``STATUS`` engine busy (bit 3) is high in every cycle in which a job is in the engine, from the
+cycle after its take through the cycle of its result push, and in every cycle in which reads owed
+(bit 16) is high. A job is therefore counted in bits 2:0 or in bit 3 in every cycle from the
+cycle after its doorbell access through its push, and bit 3 stays high after an error or an abort
+until the last owed beat has been taken. Bits 2:0, 3 and 6:4 all zero mean that no job is queued
+or in the engine, no result is held and no read is outstanding.
 
 Fault bits, each set by its event and cleared by writing 1:
 
@@ -416,19 +423,23 @@ A descriptor entry is 16 bits:
 
 An entry is valid when its type is not 3 and, for φ, ``col <= row <= 6`` and the width is at most
 9, and for ψ, ``col < row`` and the width is at most 7. Skip entries are valid at any width. A
-layout's entries beyond its field count are not read.
+layout's entries beyond its field count are not read. The fields of a group must fit in it: the
+widths of entries 0 to ``FIELDS - 1`` may add up to at most ``GROUP_BITS``, and a job whose layout
+does not meet this is refused at dispatch (``BAD_LAYOUT``).
 
-A layout is locked, for its entries and both layout registers, while a queued or running job
-names it.
+A layout is locked, for its entries and both layout registers, while a job names it: from the
+cycle after the job's doorbell access through the cycle in which its result is pushed. This covers
+the time in the queue, the dispatch checks, the wait for the grant and the run, and it holds for
+flushed and failing jobs alike.
 
 Tone maps
 ---------
 
 Four slots each hold 4,096 entries, one per tone index. Entry bit 11 is *occupied* and bits 9:0
-are the group. A slot is locked while a queued or running job names it, while a ``READY`` or
-``USED`` bank names it, while a pending TX vector or the current PPDU uses it, and during the ``L``
-cycles after a commit for the configuration that the commit replaced. A locked slot refuses APB
-writes and reads.
+are the group. A slot is locked while a job names it (over the same span as a layout), while a
+``READY`` or ``USED`` bank names it, while a pending TX vector or the current PPDU uses it, and
+during the ``L`` cycles after a commit for the configuration that the commit replaced. A locked
+slot refuses APB writes and reads.
 
 Sounding jobs
 -------------
@@ -443,12 +454,15 @@ and no read beat is owed. It is then checked, in this order of priority:
 1. ``BAD_MODE``: the antenna mask is zero, a user has more streams than Nt, the total K is above 8
    or above Nt, Ngroups is 0 or above 1,024, a code is out of range, or SU is set with more than
    one user.
-2. ``BAD_LAYOUT``: for some user, the layout's field count is 0, or its group bits are 0, or the
-   fields of all users do not fit the group period, that is
-   ``sum over u of ceil(FIELDS(u) / 2) > P``.
+2. ``BAD_LAYOUT``: for some user, the layout's field count is 0, or its group bits are 0, or
+   the widths of its entries 0 to ``FIELDS(u) - 1`` add up to more than ``GROUP_BITS(u)``
+   (an entry's width is its ``width − 1`` field plus one, whatever its type), or the fields of
+   all users do not fit the group period, that is ``sum over u of ceil(FIELDS(u) / 2) > P``.
 3. ``SHORT_REPORT``: ``USER_LEN(u) < ceil((HEADER_BITS(u) + Ngroups * GROUP_BITS(u)) / 8)`` for
    some user.
 4. ``STALE``: ``tsf - job TSF > CSI_MAX_AGE`` (unsigned 64-bit difference).
+
+Checks 1 to 3 look only at the job's users, 0 to the user count minus one, and their layouts.
 
 A doorbell that finds the engine idle has its job taken in the next cycle. A job that fails ends
 there, with its result pushed ``CHECK_LAT`` = 6 cycles after it was taken, so ``irq`` rises 9
@@ -494,7 +508,7 @@ Results
      - CSI older than ``CSI_MAX_AGE`` at dispatch
    * - 4
      - ``BAD_LAYOUT``
-     - layout empty or does not fit the group period
+     - layout empty, out of range, longer than its group, or does not fit the group period
    * - 5
      - ``BAD_MODE``
      - mode out of range
@@ -544,8 +558,13 @@ At 8 antennas, eight users with one stream each and 1,024 groups, the job must f
 The formula holds for every AXI read latency within the contract below, provided the layouts
 satisfy ``sum over u of GROUP_BITS(u) <= 24 * P`` and ``HEADER_BITS + 3 * GROUP_BITS <= 2,048``
 for each user, so that every user's first three groups need at most two bursts. Layouts of the
-802.11 compressed beamforming report meet both. A layout outside these conditions still gives exact
-weights, but a slot may be skipped.
+802.11 compressed beamforming report meet both.
+
+A job with layouts outside these conditions runs like any other. It ends ``OK`` and writes the
+weights of every group exactly as section Weights defines them, but group slots may be skipped at
+any point of the job, also with every read inside the memory contract. Each skipped slot is counted in ``RESULT_SLOT_DELAY`` and
+``COUNT_SLOT_DELAY`` and adds exactly ``P``, so both cycle counts of such a job are those of the
+formula plus ``P * RESULT_SLOT_DELAY``.
 
 AXI reads
 ~~~~~~~~~
@@ -556,6 +575,16 @@ Ngroups groups need. The reader reads every 16-byte beat that contains such a by
 order for each user, with INCR bursts of at most 16 beats that never cross a 4 KB boundary. All
 reads use ``ARID`` 0, and at most eight are outstanding. A burst is issued only when buffer space
 for all its beats is reserved, so ``RREADY`` is high whenever a read is outstanding.
+
+The report buffer holds 512 beats, and every user of a job has a share of it for the whole job.
+The share of user ``u`` is ``32 + 2 * ceil(Q * GROUP_BITS(u) / 256)`` beats, with
+``Q = ceil((600 + P) / P)`` (76 at ``P = 8`` down to 11 at ``P = 64``). When the shares of the
+job's users add up to more than 512 beats, every user gets an equal share instead: 512, 256, 128
+or 64 beats for 1, 2, 3 to 4 and 5 to 8 users. This happens only outside the job-time conditions,
+for example with one single-stream user and ``GROUP_BITS`` of 809 or more, or with eight
+single-stream users whose ``GROUP_BITS`` are all 373 or more. The smaller shares hold fewer groups
+ahead of their slots, so such a job skips slots whenever the memory does not keep up, as described
+in Job time.
 
 The memory must meet this contract: ``ARREADY`` is high within 4 cycles of ``ARVALID``, beats of
 one ID return in order, and the last beat of every burst arrives within 256 cycles of its address
