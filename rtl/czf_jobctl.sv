@@ -95,10 +95,10 @@ module czf_jobctl
     {age_borrow, age_low} <= {1'b0, tsf_taken[31:0]} - {1'b0, job.tsf[31:0]};
   end
 
-  // Stage 2, length product, field pairs, layout limits and the high half of the age
+  // Stage 2, length product, field pairs, layout limits and field bits, high half of the age
   logic [NUSER-1:0][  2*NGROUPS_W-1:0] group_product;
   logic [NUSER-1:0][FIELD_COUNT_W-1:0] field_pairs;
-  logic [NUSER-1:0]                    layout_empty;
+  logic [NUSER-1:0]                    layout_invalid;
   logic [     31:0]                    age_high;
 
   always_ff @(posedge clk) begin
@@ -106,11 +106,12 @@ module czf_jobctl
       group_product[u] <= job.ngroups * user_layout[u].group_bits;
       field_pairs[u] <= user_active[u] ?
           FIELD_COUNT_W'(({1'b0, user_layout[u].num_fields} + 1'b1) >> 1) : '0;
-      layout_empty[u] <= user_active[u] && ((user_layout[u].num_fields == '0) ||
-                                            (user_layout[u].num_fields > FIELDS_MAX) ||
-                                            (user_layout[u].group_bits == '0) ||
-                                            (user_layout[u].group_bits > BITS_MAX) ||
-                                            (user_layout[u].header_bits > BITS_MAX));
+      layout_invalid[u] <= user_active[u] && ((user_layout[u].num_fields == '0) ||
+                                              (user_layout[u].num_fields > FIELDS_MAX) ||
+                                              (user_layout[u].group_bits == '0) ||
+                                              (user_layout[u].group_bits > BITS_MAX) ||
+                                              (user_layout[u].header_bits > BITS_MAX) ||
+                                              jobq.layout_overlong[job.layout[u]]);
     end
     age_high <= tsf_taken[63:32] - job.tsf[63:32] - 32'(age_borrow);
   end
@@ -142,7 +143,7 @@ module czf_jobctl
       user_short[u] <= user_active[u] && ({job.len[u], 3'b000} < report_bits[u]);
     end
     pair_total <= (pair_partial[0] + pair_partial[1]) + (pair_partial[2] + pair_partial[3]);
-    layout_bad <= |layout_empty;
+    layout_bad <= |layout_invalid;
   end
 
   // Stage 5, status in priority order

@@ -100,22 +100,23 @@ module czf_regs
   logic                  flush;
 
   czf_regs_tables u_tables (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .sel_layout (access && layout_area),
-      .sel_desc   (access && desc_area),
-      .sel_tmap   (access && tmap_area),
-      .write      (pwrite),
-      .addr       (addr[TABLE_ADDR_W-1:2]),
-      .wdata      (pwdata),
-      .layout_lock(queue_layouts | jobq.run_layouts),
-      .slot_lock  (queue_slots | jobq.run_slots | tmap.slot_ref),
-      .locked     (locked),
-      .bad_entry  (bad_entry),
-      .wait_state (wait_state),
-      .rdata      (table_rdata),
-      .desc       (desc),
-      .tmap       (tmap)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sel_layout     (access && layout_area),
+      .sel_desc       (access && desc_area),
+      .sel_tmap       (access && tmap_area),
+      .write          (pwrite),
+      .addr           (addr[TABLE_ADDR_W-1:2]),
+      .wdata          (pwdata),
+      .layout_lock    (queue_layouts | jobq.run_layouts),
+      .slot_lock      (queue_slots | jobq.run_slots | tmap.slot_ref),
+      .locked         (locked),
+      .bad_entry      (bad_entry),
+      .wait_state     (wait_state),
+      .rdata          (table_rdata),
+      .layout_overlong(jobq.layout_overlong),
+      .desc           (desc),
+      .tmap           (tmap)
   );
 
   czf_regs_jobs u_jobs (
@@ -275,7 +276,7 @@ module czf_regs
   always_comb begin
     status        = '0;
     status[2:0]   = queue_count;
-    status[3]     = jobq.busy;
+    status[3]     = jobq.busy || jobq.reads_owed;
     status[6:4]   = result_count;
     status[9:8]   = seqctl.bank_state[0];
     status[11:10] = seqctl.bank_state[1];

@@ -18,6 +18,7 @@ module czf_regs_tables
     output logic                  bad_entry,
     output logic                  wait_state,
     output logic [APB_DATA_W-1:0] rdata,
+    output logic [   NLAYOUT-1:0] layout_overlong, // field widths add up to more than a group
 
     czf_desc_if.regs desc,
     czf_tmap_if.regs tmap
@@ -28,6 +29,11 @@ module czf_regs_tables
   localparam int DESC_ADDR_W = $clog2(DESC_WORDS);
   localparam int TMAP_ENTRY_W = $bits(tmap_entry_t);
   localparam logic [ANT_W-1:0] PHI_ROW_MAX = ANT_W'(NANT - 2);
+  localparam int WIDTH_CODE_W = 4;  // width - 1 of an entry
+  localparam int LAYOUT_BITS_W = 11;  // field bits of a layout, 64 fields of up to 16 bits
+  localparam int PARTS = 8;  // partial sums of the first stage
+  localparam int PART_FIELDS = NFIELD / PARTS;
+  localparam int PART_W = 8;
 
   // ADDRESS FIELDS
   logic [   LAYOUT_W-1:0] reg_layout;
@@ -168,6 +174,103 @@ module czf_regs_tables
       .waddr(desc_waddr),
       .wdata(desc_wdata)
   );
+
+  // FIELD BITS OF EACH LAYOUT
+  // The entry widths are also kept in registers, so a layout's field bits can be summed over all
+  // its entries at once. A write sets off a sum of its layout, which is stored four cycles after
+  // the access. A doorbell comes two cycles after the access at the earliest and the dispatch check
+  // reads the flag at least three cycles later, and the layout stays locked from the doorbell, so
+  // the check always sees the settled sum.
+  desc_entry_t [1:0] write_entry;
+  logic [NLAYOUT-1:0][NFIELD-1:0][WIDTH_CODE_W-1:0] field_width_m1;
+
+  assign write_entry[0] = desc_entry_t'(desc_wdata[ENTRY_W-1:0]);
+  assign write_entry[1] = desc_entry_t'(desc_wdata[2*ENTRY_W-1:ENTRY_W]);
+
+  logic [LAYOUT_W-1:0] write_layout;
+  logic [ FIELD_W-2:0] write_pair;
+
+  assign write_layout = desc_waddr[DESC_ADDR_W-1-:LAYOUT_W];
+  assign write_pair   = desc_waddr[FIELD_W-2:0];
+
+  always_ff @(posedge clk) begin
+    if (desc_write) begin
+      field_width_m1[write_layout][{write_pair, 1'b0}] <= write_entry[0].width_m1;
+      field_width_m1[write_layout][{write_pair, 1'b1}] <= write_entry[1].width_m1;
+    end
+  end
+
+  logic                                   changed;
+  logic [LAYOUT_W-1:0]                    changed_layout;
+  logic                                   sum_valid;
+  logic [LAYOUT_W-1:0]                    sum_layout;
+  logic                                   part_valid;
+  logic [LAYOUT_W-1:0]                    part_layout;
+  logic [   PARTS-1:0][       PART_W-1:0] part_next;
+  logic [   PARTS-1:0][       PART_W-1:0] part_sum;
+  logic [ NLAYOUT-1:0][LAYOUT_BITS_W-1:0] field_bits;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      changed    <= 1'b0;
+      sum_valid  <= 1'b0;
+      part_valid <= 1'b0;
+    end else begin
+      changed <= (sel_desc && write && !locked && !bad_entry) ||
+          (sel_layout && write && !locked && !reg_group_bits);
+      sum_valid <= changed;
+      part_valid <= sum_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    changed_layout <= sel_desc ? desc_layout : reg_layout;
+    sum_layout     <= changed_layout;
+    part_layout    <= sum_layout;
+  end
+
+  if (PART_FIELDS != 8) begin : g_part_size
+    $error("the partial sums are built for eight fields each");
+  end
+
+  // Stage 1, widths of the fields below the count, in eight partial sums
+  logic [NFIELD-1:0][PART_W-1:0] field_term;
+
+  always_comb begin
+    for (int e = 0; e < NFIELD; e++) begin
+      field_term[e] = ((FIELD_W + 1)'(e) < layout_cfg[sum_layout].num_fields) ?
+          PART_W'(field_width_m1[sum_layout][e]) + 1'b1 : '0;
+    end
+    for (int p = 0; p < PARTS; p++) begin
+      part_next[p] = ((field_term[PART_FIELDS*p] + field_term[PART_FIELDS*p+1]) +
+                      (field_term[PART_FIELDS*p+2] + field_term[PART_FIELDS*p+3])) +
+          ((field_term[PART_FIELDS*p+4] + field_term[PART_FIELDS*p+5]) +
+           (field_term[PART_FIELDS*p+6] + field_term[PART_FIELDS*p+7]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_valid) part_sum <= part_next;
+  end
+
+  // Stage 2, total of the layout
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      field_bits <= '0;
+    end else if (part_valid) begin
+      field_bits[part_layout] <=
+          ((LAYOUT_BITS_W'(part_sum[0]) + LAYOUT_BITS_W'(part_sum[1])) +
+           (LAYOUT_BITS_W'(part_sum[2]) + LAYOUT_BITS_W'(part_sum[3]))) +
+          ((LAYOUT_BITS_W'(part_sum[4]) + LAYOUT_BITS_W'(part_sum[5])) +
+           (LAYOUT_BITS_W'(part_sum[6]) + LAYOUT_BITS_W'(part_sum[7])));
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < NLAYOUT; l++) begin
+      layout_overlong[l] = field_bits[l] > layout_cfg[l].group_bits;
+    end
+  end
 
   // The request register and the RAM make the two cycles of the read latency.
   if (desc.DESC_LAT != 2) begin : g_desc_latency

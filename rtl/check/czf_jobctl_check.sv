@@ -21,6 +21,12 @@ module czf_jobctl_check
     input logic        [       31:0] result_cycles_dispatch,
     input logic                      busy,
     input logic        [NLAYOUT-1:0] run_layouts,
+    input logic        [  NSLOT-1:0] run_slots,
+    input logic        [NLAYOUT-1:0] layout_overlong,
+    input logic                      result_bank,
+    input logic                      check_done,
+    input logic                      mode_bad,
+    input job_status_e               check_status,
     input logic                      ending,                  // result waiting for the push
 
     // Sounding units
@@ -152,8 +158,30 @@ module czf_jobctl_check
   a_no_grant_no_dispatch_count :
   assert property (result_push && !granted_job |-> result_cycles_dispatch == '0);
 
+  a_no_grant_bank_zero :
+  assert property (result_push && !granted_job |-> !result_bank);
+
+  // The job in the engine locks what it names from the take to the push, also before its grant.
+  logic [NLAYOUT-1:0] job_layouts;
+  logic [NLAYOUT-1:0] job_overlong;
+
+  always_comb begin
+    job_layouts  = '0;
+    job_overlong = '0;
+    for (int u = 0; u < NUSER; u++) begin
+      if (COUNT8_W'(u) < job.users) begin
+        job_layouts[job.layout[u]]  = 1'b1;
+        job_overlong[job.layout[u]] = layout_overlong[job.layout[u]];
+      end
+    end
+  end
+
   a_layouts_locked_in_engine :
-  assert property (in_engine |-> (run_layouts != '0));
+  assert property (in_engine |-> ((run_layouts & job_layouts) == job_layouts) &&
+                   (job_layouts != '0));
+
+  a_slot_locked_in_engine :
+  assert property (in_engine |-> run_slots[job.tmap_slot]);
 
   // DISPATCH CHECKS
   a_check_no_early_request :
@@ -165,6 +193,10 @@ module czf_jobctl_check
   a_check_latency :
   assert property (pop && !head_flushed ##1 (!abort_job) [* CHECK_LAT - 1] |=>
                    (disp_req || result_push || !result_space) && !(disp_req && result_push));
+
+  a_check_overlong :
+  assert property (check_done && !mode_bad && (job_overlong != '0) |->
+                   check_status == JOB_BAD_LAYOUT);
 
   // GRANT AND START
   a_grant_needs_request :
@@ -253,6 +285,12 @@ bind czf_jobctl czf_jobctl_check #(
     .result_cycles_dispatch(jobq.result_cycles_dispatch),
     .busy                  (jobq.busy),
     .run_layouts           (jobq.run_layouts),
+    .run_slots             (jobq.run_slots),
+    .layout_overlong       (jobq.layout_overlong),
+    .result_bank           (jobq.result_bank),
+    .check_done            (check_done),
+    .mode_bad              (mode_bad),
+    .check_status          (check_status),
     .ending                (state == ST_END),
     .job                   (cfg.job),
     .start                 (cfg.start),

@@ -59,6 +59,17 @@ module czf_regs_check
     input logic        [  SLOT_W-1:0]             tmap_rd_slot,
     input logic        [  TONE_W-1:0]             tmap_rd_tone,
 
+    // Field bits of the layouts
+    input logic [ NLAYOUT-1:0][NFIELD-1:0][3:0] field_width_m1,
+    input logic [ NLAYOUT-1:0][      10:0]      field_bits,
+    input logic [ NLAYOUT-1:0]                  layout_overlong,
+    input logic                                 sum_changed,
+    input logic [LAYOUT_W-1:0]                  sum_changed_layout,
+    input logic                                 sum_valid,
+    input logic [LAYOUT_W-1:0]                  sum_layout,
+    input logic                                 part_valid,
+    input logic [LAYOUT_W-1:0]                  part_layout,
+
     // Faults and interrupt
     input logic [FAULT_W-1:0] fault_event,
     input logic [FAULT_W-1:0] fault,
@@ -220,6 +231,42 @@ module czf_regs_check
       access
   ) |-> pready && pslverr);
 
+  // FIELD BITS
+  // The reference sum is taken straight from the register copy of the widths, in 32-bit
+  // arithmetic. Entries never written since power-up are unknown in a four-state simulator, so
+  // the comparison waits until the sum is known.
+  logic [NLAYOUT-1:0][31:0] expected_field_bits;
+  logic [NLAYOUT-1:0]       sum_pending;
+
+  always_comb begin
+    for (int l = 0; l < NLAYOUT; l++) begin
+      expected_field_bits[l] = 0;
+      for (int e = 0; e < NFIELD; e++) begin
+        if (e < int'(layout_cfg[l].num_fields)) begin
+          expected_field_bits[l] = expected_field_bits[l] + 32'(field_width_m1[l][e]) + 1;
+        end
+      end
+      sum_pending[l] = (sum_changed && (sum_changed_layout == LAYOUT_W'(l))) ||
+          (sum_valid && (sum_layout == LAYOUT_W'(l))) ||
+          (part_valid && (part_layout == LAYOUT_W'(l)));
+    end
+  end
+
+  for (genvar l = 0; l < NLAYOUT; l++) begin : g_field_bits
+    a_field_bits_settled :
+    assert property (!sum_pending[l] && !$isunknown(
+        expected_field_bits[l]
+    ) |-> 32'(field_bits[l]) == expected_field_bits[l]);
+
+    a_field_bits_before_check :
+    assert property (layout_lock[l] && $past(layout_lock[l]) |-> !sum_pending[l]);
+
+    a_overlong_flag :
+    assert property (!$isunknown(
+        field_bits[l]
+    ) |-> layout_overlong[l] == (field_bits[l] > layout_cfg[l].group_bits));
+  end
+
   // TABLE READ PORTS
   logic [SLOT_W-1:0] seq_slot;
   logic [TONE_W-1:0] seq_tone;
@@ -255,57 +302,66 @@ module czf_regs_check
 endmodule
 
 bind czf_regs czf_regs_check u_regs_check (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .paddr         (paddr),
-    .psel          (psel),
-    .penable       (penable),
-    .pwrite        (pwrite),
-    .pwdata        (pwdata),
-    .pready        (pready),
-    .pslverr       (pslverr),
-    .prdata        (prdata),
-    .addr          (addr),
-    .access        (access),
-    .desc_area     (desc_area),
-    .tmap_area     (tmap_area),
-    .queue_count   (u_jobs.queue_count),
-    .queue_stamp   (u_jobs.queue_stamp),
-    .queue_valid   (u_jobs.queue_valid),
-    .queue_flushed (u_jobs.queue_flushed),
-    .read_ptr      (u_jobs.read_ptr),
-    .write_ptr     (u_jobs.write_ptr),
-    .head          (jobq.head),
-    .head_stamp    (jobq.head_stamp),
-    .doorbell      (u_jobs.doorbell),
-    .flush         (u_jobs.flush),
-    .pop           (jobq.pop),
-    .head_valid    (jobq.head_valid),
-    .result_count  (u_jobs.result_count),
-    .result_space  (jobq.result_space),
-    .result_push   (jobq.result_push),
-    .result_pop    (u_jobs.result_pop),
-    .layout_lock   (u_tables.layout_lock),
-    .slot_lock     (u_tables.slot_lock),
-    .layout_cfg    (u_tables.layout_cfg),
-    .desc_write    (u_tables.desc_write),
-    .desc_wlayout  (u_tables.desc_waddr[7:5]),
-    .desc_read     (u_tables.desc_read),
-    .desc_raddr    (u_tables.desc_raddr),
-    .desc_rd_en    (desc.rd_en),
-    .desc_rd_layout(desc.rd_layout),
-    .desc_rd_pair  (desc.rd_pair),
-    .slot_en       (u_tables.slot_en),
-    .slot_we       (u_tables.slot_we),
-    .slot_addr     (u_tables.slot_addr),
-    .tmap_apb      (u_tables.tmap_apb),
-    .tmap_slot     (u_tables.tmap_slot),
-    .tmap_rd_en    (tmap.rd_en),
-    .tmap_rd_slot  (tmap.rd_slot),
-    .tmap_rd_tone  (tmap.rd_tone),
-    .fault_event   (fault_event),
-    .fault         (fault),
-    .irq_status    (irq_status),
-    .irq_enable    (irq_enable),
-    .irq           (irq)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .paddr             (paddr),
+    .psel              (psel),
+    .penable           (penable),
+    .pwrite            (pwrite),
+    .pwdata            (pwdata),
+    .pready            (pready),
+    .pslverr           (pslverr),
+    .prdata            (prdata),
+    .addr              (addr),
+    .access            (access),
+    .desc_area         (desc_area),
+    .tmap_area         (tmap_area),
+    .queue_count       (u_jobs.queue_count),
+    .queue_stamp       (u_jobs.queue_stamp),
+    .queue_valid       (u_jobs.queue_valid),
+    .queue_flushed     (u_jobs.queue_flushed),
+    .read_ptr          (u_jobs.read_ptr),
+    .write_ptr         (u_jobs.write_ptr),
+    .head              (jobq.head),
+    .head_stamp        (jobq.head_stamp),
+    .doorbell          (u_jobs.doorbell),
+    .flush             (u_jobs.flush),
+    .pop               (jobq.pop),
+    .head_valid        (jobq.head_valid),
+    .result_count      (u_jobs.result_count),
+    .result_space      (jobq.result_space),
+    .result_push       (jobq.result_push),
+    .result_pop        (u_jobs.result_pop),
+    .layout_lock       (u_tables.layout_lock),
+    .slot_lock         (u_tables.slot_lock),
+    .layout_cfg        (u_tables.layout_cfg),
+    .desc_write        (u_tables.desc_write),
+    .desc_wlayout      (u_tables.desc_waddr[7:5]),
+    .desc_read         (u_tables.desc_read),
+    .desc_raddr        (u_tables.desc_raddr),
+    .desc_rd_en        (desc.rd_en),
+    .desc_rd_layout    (desc.rd_layout),
+    .desc_rd_pair      (desc.rd_pair),
+    .slot_en           (u_tables.slot_en),
+    .slot_we           (u_tables.slot_we),
+    .slot_addr         (u_tables.slot_addr),
+    .tmap_apb          (u_tables.tmap_apb),
+    .tmap_slot         (u_tables.tmap_slot),
+    .tmap_rd_en        (tmap.rd_en),
+    .tmap_rd_slot      (tmap.rd_slot),
+    .tmap_rd_tone      (tmap.rd_tone),
+    .field_width_m1    (u_tables.field_width_m1),
+    .field_bits        (u_tables.field_bits),
+    .layout_overlong   (jobq.layout_overlong),
+    .sum_changed       (u_tables.changed),
+    .sum_changed_layout(u_tables.changed_layout),
+    .sum_valid         (u_tables.sum_valid),
+    .sum_layout        (u_tables.sum_layout),
+    .part_valid        (u_tables.part_valid),
+    .part_layout       (u_tables.part_layout),
+    .fault_event       (fault_event),
+    .fault             (fault),
+    .irq_status        (irq_status),
+    .irq_enable        (irq_enable),
+    .irq               (irq)
 );

@@ -38,6 +38,9 @@ interface czf_jobq_if;
   logic        [   NLAYOUT-1:0] run_layouts;  // layouts named by the job in the engine
   logic        [     NSLOT-1:0] run_slots;  // tone-map slot named by the job in the engine
 
+  // Layouts whose field widths add up to more than their group bits
+  logic        [   NLAYOUT-1:0] layout_overlong;
+
   // Events, one-cycle pulses
   logic                         slot_skipped;
   logic                         weight_saturated;
@@ -68,6 +71,7 @@ interface czf_jobq_if;
       input reads_owed,
       input run_layouts,
       input run_slots,
+      output layout_overlong,
       input slot_skipped,
       input weight_saturated,
       input group_singular,
@@ -98,6 +102,7 @@ interface czf_jobq_if;
       output reads_owed,
       output run_layouts,
       output run_slots,
+      input layout_overlong,
       output slot_skipped,
       output weight_saturated,
       output group_singular,

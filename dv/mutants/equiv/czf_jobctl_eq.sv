@@ -30,6 +30,7 @@ module czf_jobctl_eq
     output logic                        jobq_reads_owed,
     output logic        [  NLAYOUT-1:0] jobq_run_layouts,
     output logic        [    NSLOT-1:0] jobq_run_slots,
+    input  logic        [  NLAYOUT-1:0] jobq_layout_overlong,
     output logic                        jobq_slot_skipped,
     output logic                        jobq_weight_saturated,
     output logic                        jobq_group_singular,
@@ -89,6 +90,7 @@ module czf_jobctl_eq
   assign jobq.csi_max_age         = jobq_csi_max_age;
   assign jobq.abort_job           = jobq_abort_job;
   assign jobq.result_space        = jobq_result_space;
+  assign jobq.layout_overlong     = jobq_layout_overlong;
   assign cfg.grp_data_ready       = cfg_grp_data_ready;
   assign cfg.singular             = cfg_singular;
   assign cfg.weight_sat_valid     = cfg_weight_sat_valid;

@@ -44,6 +44,7 @@ module czf_regs_eq
     input  logic                        jobq_reads_owed,
     input  logic        [  NLAYOUT-1:0] jobq_run_layouts,
     input  logic        [    NSLOT-1:0] jobq_run_slots,
+    output logic        [  NLAYOUT-1:0] jobq_layout_overlong,
     input  logic                        jobq_slot_skipped,
     input  logic                        jobq_weight_saturated,
     input  logic                        jobq_group_singular,
@@ -129,6 +130,7 @@ module czf_regs_eq
   assign jobq_csi_max_age     = jobq.csi_max_age;
   assign jobq_abort_job       = jobq.abort_job;
   assign jobq_result_space    = jobq.result_space;
+  assign jobq_layout_overlong = jobq.layout_overlong;
   assign desc_rd_data         = desc.rd_data;
   assign desc_layout_cfg      = desc.layout_cfg;
   assign tmap_rd_data         = tmap.rd_data;
