@@ -39,17 +39,16 @@ review. Each has its reason and its best figure where there is one.
        and 1,024-bit groups, with every report just below a 4 KB boundary and every read at the
        contract limit) can make group slots 1 and 2 skip, so the job time exceeds the formula by
        ``P`` for each. Weights stay exact. The specification states the condition.
-   * - Fields beyond ``GROUP_BITS``
-     - A layout whose field widths add up to more than its group bits is not refused at dispatch.
-       Its angles are undefined, but the job ends on time.
    * - Open cover points
      - ``c_doorbell_at_take`` and ``c_abort_with_error`` are not reached. The specification fixes
        neither the cycle in which a job queued behind a running one is taken nor the cycles of the
        report reads, so no case can place the stimulus. ``make coverage`` lists them from
        ``dv/cov/open_points.txt``.
    * - Equal report slices
-     - The fallback of czf_rdma that gives every user an equal slice, for layouts outside the
-       job-time condition, is run by no test (``czf_rdma_plan``, three lines).
+     - The fallback of czf_rdma that gives every user an equal slice is reached by legal jobs
+       outside the job-time conditions (for example one single-stream user with ``GROUP_BITS`` of
+       809 or more), and the specification states what such a job does. No test runs it yet
+       (``czf_rdma_plan``, three lines).
    * - Surviving mutants
      - m009 (a reset value of czf_jobctl that no port can see) and m025 (an overflow flag of
        czf_wprod that no buildable job can raise) are neither killed nor proved equivalent. The
@@ -59,7 +58,11 @@ review. Each has its reason and its best figure where there is one.
    * - Gate-level checks
      - The synthesized netlist has not run a top-level test, and the check that it leaves reset
        with every control output known, starting from X, has not been run.
-   * - Unspecified status details
-     - The ``RESULT_INFO`` bank bit of a job that never got a grant, whether a job waiting for its
-       grant locks its tone-map slot and layouts, and the engine-busy bit while beats are owed
-       are not specified, and the tests mask them.
+   * - Status details still masked
+     - The specification now fixes the ``RESULT_INFO`` bank bit of a job that never got a grant
+       (0), the locks of a job waiting for its grant (held from the doorbell to the push) and
+       ``STATUS`` engine busy while beats are owed (high). The top-level cases do not check these
+       values yet.
+   * - Over-long layouts
+     - Dispatch refuses a layout whose field widths add up to more than its group bits with
+       ``BAD_LAYOUT``. No top-level case runs such a layout yet.

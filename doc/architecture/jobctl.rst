@@ -55,8 +55,8 @@ a fixed count.
    * - t + 1
      - layout lookup for every user, mode checks, low half of ``tsf - job TSF``
    * - t + 2
-     - ``Ngroups * GROUP_BITS`` for every user (11 x 11 bits), field pairs, layout limits, high half
-       of the age
+     - ``Ngroups * GROUP_BITS`` for every user (11 x 11 bits), field pairs, layout limits and the
+       field-bit flag of czf_regs, high half of the age
    * - t + 3
      - ``HEADER_BITS + product``, partial pair sums, age against ``CSI_MAX_AGE``
    * - t + 4
@@ -67,7 +67,8 @@ a fixed count.
      - result push of a failing job, or first cycle of ``disp_req``
 
 ``SHORT_REPORT`` uses ``USER_LEN < ceil(bits / 8)``, which equals ``8 * USER_LEN < bits`` and needs
-no rounding. ``STALE`` takes the TSF of the take cycle. Only the job's users are checked.
+no rounding. The sum of the field widths of each layout is kept by czf_regs, which shows on
+``jobq.layout_overlong`` the layouts whose fields add up to more than their group bits. ``STALE`` takes the TSF of the take cycle. Only the job's users are checked.
 
 Where the specification is silent we chose the following.
 
@@ -161,7 +162,10 @@ czf_jobctl_check is bound into czf_jobctl. It asserts:
 * a pop only with a valid head, ``rd.idle`` and no job in the engine, one push for every take, a
   push only with space, busy until the push and idle after it;
 * a flushed job pushes ``ABORTED`` in the next cycle and never requests a grant, and a job without
-  a grant reports a dispatch count of zero;
+  a grant reports a dispatch count of zero and bank 0;
+* the job in the engine locks every layout of its users and its tone-map slot;
+* a job one of whose users names a layout with ``layout_overlong`` ends ``BAD_LAYOUT`` unless it
+  fails ``BAD_MODE``;
 * no ``disp_req`` and no push before ``CHECK_LAT``, and at ``CHECK_LAT`` exactly one of them (or a
   full FIFO);
 * a grant only with a request, the request held until grant or abort and dropped after the grant,

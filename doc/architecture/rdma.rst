@@ -93,6 +93,15 @@ Layouts outside those conditions may need more. The plan then falls back to equa
 256, 128 or 64 words for 1, 2, 3 to 4 and 5 to 8 users, which still hold group 0 and a burst. Such
 a job stays exact and may skip group slots.
 
+The fallback is reached by jobs that pass every dispatch check. Group 0 never needs more than 17
+words and the plan halves ``group 0 words + 16`` into rows rounding down, so the head part is
+always 16 rows (32 words), and the fallback is taken exactly when the sum over users
+of ``32 + 2 * ceil(Q(P) * GROUP_BITS(u) / 256)`` is above 512. One single-stream user with
+``GROUP_BITS`` of 809 or more reaches it (a group of mostly skipped bits is a legal layout), and
+so do eight single-stream users with ``GROUP_BITS`` of 373 or more each. The specification gives
+this rule, and that such a job ends ``OK`` with a job time of the formula plus ``P`` for each
+skipped slot.
+
 Plan
 ----
 

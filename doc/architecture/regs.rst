@@ -138,6 +138,37 @@ Reserved bits are stored as written. A write with an invalid entry leaves the wo
 raises ``BAD_ENTRY``. A write to a locked layout is refused with ``LOCKED_WRITE`` before the
 entries are looked at.
 
+Field bits
+----------
+
+czf_jobctl refuses a layout whose field widths add up to more than ``GROUP_BITS``. Reading 64
+entries at dispatch would hold the descriptor port for 32 cycles, so we keep the sum ready
+instead. Every accepted descriptor write also stores the two width codes in a register copy of
+the widths (8 x 64 x 4 bits), and every accepted descriptor write or ``LAYOUT_CFG`` write starts a
+sum of its layout:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - a
+     - APB access, write accepted
+   * - a + 1
+     - request registered, descriptor RAM and width copy written
+   * - a + 2
+     - widths of the entries below the field count in eight partial sums
+   * - a + 3
+     - total stored in the layout's field-bit register
+   * - a + 4
+     - ``layout_overlong`` shows ``field bits > GROUP_BITS``
+
+The compare with ``GROUP_BITS`` is made on the stored sum, so a ``LAYOUT_GROUP_BITS`` write needs no
+new sum. The field-bit registers reset to zero, which matches the reset field count of zero. The
+width copy is not reset, like the RAM it shadows. A doorbell comes two cycles after the last
+table write at the earliest, czf_jobctl samples the flag at take plus 2, and the layout is locked
+from the doorbell on, so the check always sees the settled sum (take plus 2 is at least ``a + 5``).
+
 Tone-map slots
 --------------
 
@@ -180,7 +211,8 @@ Faults, interrupt and counters
 * ``CTRL.ABORT`` reaches czf_jobctl in the write cycle, and ``FLUSH`` marks the queue at the
   write. ``CANCEL_COMMIT`` and ``RELEASEb`` leave as one-cycle pulses in the cycle after the write.
 * ``STATUS`` results held (6:4) is the result FIFO count, and reads owed (16) is the inverse of
-  ``rd.idle``.
+  ``rd.idle``. Engine busy (3) is ``jobq.busy`` (a job between its take and its push) or reads
+  owed, so it stays high while an aborted job's beats drain.
 
 Checker
 -------
@@ -198,6 +230,9 @@ czf_regs_check is bound into czf_regs. It asserts:
 * result FIFO: count bound and update, push only with space;
 * locks: no RAM write to a slot locked in the cycle before, no descriptor or layout-register change
   under a lock, a locked tone-map access refused in its first cycle;
+* field bits: the stored sum of a layout with no sum in flight equals the sum of its width copy
+  below the field count, no sum is in flight for a layout locked for two cycles, and
+  ``layout_overlong`` is the compare of the stored sum with ``GROUP_BITS``;
 * read ports: a czf_unpack request reaches the RAM in the next cycle, and a czf_seq request reaches
   its slot unless APB takes that slot;
 * faults and interrupt: each event sets its sticky bit and ``IRQ_STATUS.FAULT``, a push sets
