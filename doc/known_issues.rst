@@ -50,11 +50,11 @@ review. Each has its reason and its best figure where there is one.
        809 or more), and the specification states what such a job does. No test runs it yet
        (``czf_rdma_plan``, three lines).
    * - Surviving mutants
-     - m009 (a reset value of czf_jobctl that no port can see) and m025 (an overflow flag of
-       czf_wprod that no buildable job can raise) are neither killed nor proved equivalent. The
-       miter proof of m009 was undecided after 12 minutes. Both are listed in
-       ``dv/mutants/open.txt``. The two waivers are used by m004 and m018. m017 left the table
-       because its line is gone, and m031 was drawn in its place.
+     - m025 (an overflow flag of czf_wprod that no buildable job can raise) is neither killed
+       nor proved equivalent and is listed in ``dv/mutants/open.txt``. m009 (a reset value of
+       czf_jobctl that no port can see) is proved equivalent by k-induction with a strengthening
+       invariant and recorded in ``dv/mutants/equivalent.tsv``. The two waivers are used by m004
+       and m018. m017 left the table because its line is gone, and m031 was drawn in its place.
    * - Gate-level checks
      - The synthesized netlist has not run a top-level test, and the check that it leaves reset
        with every control output known, starting from X, has not been run.

@@ -74,6 +74,31 @@ QUALIFIERS = {
 
 RAM_PORT = re.compile(r"^(.*)\.equiv_(read|raddr|write|waddr|wdata|value)$")
 
+# STRENGTHENING INVARIANTS
+# A mutant whose register differs for a while needs more than the port comparison to be proved by
+# induction. Its row in invariants.tsv names the register and the condition, over registers of the
+# RTL written in braces, under which the two copies may differ. Every other register is then
+# asserted equal in every cycle, and the named one whenever the condition is false. These are
+# assertions like the others, so they make the proof inductive without assuming anything. They
+# hold in the first cycle through the equal start, so they carry no guard and the induction
+# hypothesis is a plain equality, which the word-level solver substitutes before it bit-blasts.
+INVARIANTS = HERE / "invariants.tsv"
+REGISTER_REF = re.compile(r"\{([^}]+)\}")
+
+
+def read_invariant(mutant_id):
+    if not INVARIANTS.exists():
+        return None
+    for line in INVARIANTS.read_text(encoding="utf-8").splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != 3:
+            raise SystemExit(f"{INVARIANTS}: expected three tab-separated fields: {line}")
+        if fields[0] == mutant_id:
+            return fields[1].strip(), fields[2].strip()
+    return None
+
 
 def log(message):
     print(message, flush=True)
@@ -131,7 +156,7 @@ def escaped(name):
     return "\\" + name + " "
 
 
-def miter(unit, top, ports, work, qualified):
+def miter(unit, top, ports, work, qualified, invariant):
     """Both designs on shared inputs, started in one state with reset low in the first cycle."""
     inputs = [p for p, (d, _) in ports.items() if d == "input"]
     outputs = [p for p, (d, _) in ports.items() if d == "output"]
@@ -179,6 +204,19 @@ def miter(unit, top, ports, work, qualified):
         text.append(f"  always @* if ({gold_read} && {gate_read}) assert ({gold} == {gate});"
                     f"  // {ram} raddr")
 
+    if invariant:
+        register, condition = invariant
+        if register not in state:
+            raise SystemExit(f"the invariant names {register}, which is not a register of {top}")
+        for name in REGISTER_REF.findall(condition):
+            if name not in state:
+                raise SystemExit(f"the invariant condition names {name}, which is not a register")
+        allowed = REGISTER_REF.sub(lambda match: escaped("gold." + match.group(1)), condition)
+        for port in state:
+            guard = f"if (!({allowed})) " if port == register else ""
+            text.append(f"  always @* {guard}assert ({escaped('gold.' + port)} == "
+                        f"{escaped('gate.' + port)});  // register {port}")
+
     helpers, conditions = QUALIFIERS[unit] if qualified else ([], {})
     text += [line.replace("APB_ADDR_W", str(ports.get("paddr", ("", 1))[1])) for line in helpers]
     for port in unit_outputs:
@@ -190,9 +228,14 @@ def miter(unit, top, ports, work, qualified):
     return len(unit_outputs), len(state), len(rams)
 
 
-def sby_file(work):
-    text = "\n".join([
-        "[options]", "mode prove", "", "[engines]", "abc pdr", "smtbmc yices", "", "[script]",
+def sby_file(work, depth):
+    """Without an invariant, abc pdr and smtbmc yices race. With one, the invariant is inductive
+    at the given depth, and smtbmc bitwuzla proves it by k-induction."""
+    if depth:
+        options = ["[options]", "mode prove", f"depth {depth}", "", "[engines]", "smtbmc bitwuzla"]
+    else:
+        options = ["[options]", "mode prove", "", "[engines]", "abc pdr", "smtbmc yices"]
+    text = "\n".join(options + ["", "[script]",
         "read_rtlil gold.il", "read_rtlil gate.il", "read_verilog -formal miter.v",
         "prep -top czf_equiv_miter", "", "[files]",
         str(work / "gold.il"), str(work / "gate.il"), str(work / "miter.v"), ""])
@@ -207,6 +250,10 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--strict", action="store_true",
                         help="compare every output in every cycle, valid or not")
+    parser.add_argument("--invariant", action="store_true",
+                        help="add the strengthening invariant of the mutant from invariants.tsv")
+    parser.add_argument("--depth", type=int, default=2,
+                        help="induction depth of a proof with an invariant")
     args = parser.parse_args()
 
     rows = [r for r in draw.read_table(Path(args.table)) if r["id"] == args.id]
@@ -230,9 +277,14 @@ def main():
     if gold_ports != gate_ports:
         missing = sorted(set(gold_ports) ^ set(gate_ports))
         raise SystemExit(f"the designs expose different ports: {' '.join(missing[:8])}")
-    outputs, state, rams = miter(row["unit"], top, gold_ports, work, not args.strict)
+    invariant = read_invariant(row["id"]) if args.invariant else None
+    if args.invariant and invariant is None:
+        raise SystemExit(f"{row['id']} has no row in {INVARIANTS}")
+    outputs, state, rams = miter(row["unit"], top, gold_ports, work, not args.strict, invariant)
     log(f"  {outputs} unit outputs compared, {state} registers started alike, {rams} RAMs")
-    sby_file(work)
+    if invariant:
+        log(f"  invariant: registers equal, {invariant[0]} except while {invariant[1]}")
+    sby_file(work, args.depth if invariant else 0)
 
     # The solvers run in their own process group, so a time-out ends all of them.
     process = subprocess.Popen(["sby", "-f", "-d", str(work / "proof"), str(work / "equiv.sby")],
