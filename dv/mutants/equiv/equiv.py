@@ -14,6 +14,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent))
 sys.dont_write_bytecode = True
 import draw  # noqa: E402
+from run import locate  # noqa: E402
 
 # UNITS
 # Harness and sources of each unit, in read order. RAM wrappers are the abstract ones here.
@@ -112,12 +113,9 @@ def apply_mutant(row, directory):
     shutil.copytree(ROOT / "rtl", directory / "rtl")
     path = directory / row["file"]
     lines = path.read_text(encoding="utf-8").splitlines(keepends=True)
-    number = int(row["line"])
-    if not (0 < number <= len(lines) and lines[number - 1].strip() == row["old"]):
-        places = [n for n, text in enumerate(lines, start=1) if text.strip() == row["old"]]
-        if len(places) != 1:
-            raise SystemExit(f"{row['id']}: old line not found in {row['file']}")
-        number = places[0]
+    number = locate(lines, row)
+    if number is None:
+        raise SystemExit(f"{row['id']}: old line not found in {row['file']}")
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
