@@ -79,13 +79,17 @@ def squeeze(text):
 
 
 def locate(lines, row):
-    """The recorded line if it still holds the old text, else its one new place."""
+    """The recorded line if it still holds the old text, else its one new place. The text is
+    compared as written first, then with white space folded."""
     number = int(row["line"])
-    old = squeeze(row["old"])
-    if 0 < number <= len(lines) and squeeze(lines[number - 1]) == old:
-        return number
-    places = [n for n, text in enumerate(lines, start=1) if squeeze(text) == old]
-    return places[0] if len(places) == 1 else None
+    for form in (str.strip, squeeze):
+        old = form(row["old"])
+        if 0 < number <= len(lines) and form(lines[number - 1]) == old:
+            return number
+        places = [n for n, text in enumerate(lines, start=1) if form(text) == old]
+        if len(places) == 1:
+            return places[0]
+    return None
 
 
 # A make above this script must not pass its own variables and job server into the copies.
