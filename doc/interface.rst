@@ -620,7 +620,10 @@ Rules for requests that meet
   and returns the bank to ``EMPTY``.
 * A counter cleared in the same cycle as an event reads 1 afterwards. A fault or interrupt bit set
   and cleared in the same cycle stays set.
-* An error beat and an abort in the same cycle: the status is ``AXI_ERROR``.
+* An error beat and an abort: the earlier of the beat and the access cycle of the APB write
+  decides the status, and the result is pushed ``ERR_LAT`` cycles after it. In the same cycle, the
+  status is ``AXI_ERROR``. A beat after the abort's access cycle is discarded, and an abort after
+  the error beat does nothing.
 * A doorbell in the same cycle as a pop frees no entry for it: the queue count is taken at the
   start of the cycle.
 

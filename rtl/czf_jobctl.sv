@@ -213,18 +213,26 @@ module czf_jobctl
 
   logic        [1:0] push_hold;
 
+  // An error beat reaches rd.error two cycles after the abort write of the same cycle, so an
+  // aborted run still takes an error that arrives while its push is held, and ends AXI_ERROR.
+  logic              run_aborted;
+  logic              late_error;
+
+  assign late_error = (state == ST_END) && run_aborted && (push_hold != '0) && rd.error;
+
   assign push = (state == ST_END) && jobq.result_space && (push_hold == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state      <= ST_IDLE;
-      status     <= JOB_OK;
-      push_hold  <= '0;
-      granted    <= 1'b0;
-      check_step <= '0;
-      job_end    <= 1'b0;
-      flush      <= 1'b0;
-      start      <= 1'b0;
+      state       <= ST_IDLE;
+      status      <= JOB_OK;
+      push_hold   <= '0;
+      run_aborted <= 1'b0;
+      granted     <= 1'b0;
+      check_step  <= '0;
+      job_end     <= 1'b0;
+      flush       <= 1'b0;
+      start       <= 1'b0;
     end else begin
       job_end <= 1'b0;
       flush   <= 1'b0;
@@ -232,9 +240,10 @@ module czf_jobctl
 
       unique case (state)
         ST_IDLE: begin
-          granted    <= 1'b0;
-          check_step <= '0;
-          push_hold  <= '0;
+          granted     <= 1'b0;
+          check_step  <= '0;
+          push_hold   <= '0;
+          run_aborted <= 1'b0;
           if (flushed_take) begin
             state  <= ST_END;
             status <= JOB_ABORTED;
@@ -273,16 +282,22 @@ module czf_jobctl
 
         ST_RUN: begin
           if (finish) begin
-            state     <= ST_END;
-            status    <= finish_status;
-            push_hold <= (finish_status == JOB_ABORTED) ? 2'(ABORT_HOLD) : '0;
-            job_end   <= 1'b1;
-            flush     <= (finish_status != JOB_OK);
+            state       <= ST_END;
+            status      <= finish_status;
+            push_hold   <= (finish_status == JOB_ABORTED) ? 2'(ABORT_HOLD) : '0;
+            run_aborted <= (finish_status == JOB_ABORTED);
+            job_end     <= 1'b1;
+            flush       <= (finish_status != JOB_OK);
           end
         end
 
         ST_END: begin
-          if (push_hold != '0) push_hold <= push_hold - 1'b1;
+          if (late_error) begin
+            status    <= JOB_AXI_ERROR;
+            push_hold <= '0;
+          end else if (push_hold != '0) begin
+            push_hold <= push_hold - 1'b1;
+          end
           if (push) state <= ST_IDLE;
         end
 
@@ -377,7 +392,7 @@ module czf_jobctl
       slot_skipped     <= skip;
       weight_saturated <= (state == ST_RUN) && cfg.weight_sat_valid && (cfg.weight_sat != '0);
       group_singular   <= (state == ST_RUN) && cfg.singular;
-      axi_error        <= run_error;
+      axi_error        <= run_error || late_error;
     end
   end
 

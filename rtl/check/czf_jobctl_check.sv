@@ -266,7 +266,17 @@ module czf_jobctl_check
 
   a_abort_latency :
   assert property (in_engine && !ending && abort_job && !(own_bank && rd_error) |->
-                   ##1 (!result_push [* ABORT_LAT - 1]) ##1 (result_space -> result_push));
+                   ##1 !result_push ##1 (!result_push || (result_status == JOB_AXI_ERROR)));
+
+  a_abort_push :
+  assert property (in_engine && !ending && abort_job && !(own_bank && rd_error) ##1 !rd_error
+                   |-> ##(ABORT_LAT - 1) (result_space -> result_push));
+
+  // An error beat in or before the cycle of the abort write reaches rd_error while the push is
+  // held, and turns the result into AXI_ERROR one cycle before its push.
+  a_late_error :
+  assert property (ending && !result_push && (result_status == JOB_ABORTED) && rd_error |->
+                   ##1 (result_status == JOB_AXI_ERROR) && (result_space -> result_push));
 
 endmodule
 
