@@ -113,10 +113,21 @@ needs no bypass.
 Multiplier
 ----------
 
-czf_fmul forms the 34-bit product of the two 17-bit significands and the exponent sum
-``ea + eb - 127`` in its first stage. The second stage picks the product's top 17 bits according
-to its leading bit, rounds with ties to even, and applies the flush and saturation rules. A zero
-operand forces +0.
+czf_fmul cuts the significand of ``b`` into slices of 6, 6 and 5 bits. Its first stage forms the
+three partial products with the 17-bit significand of ``a``, the exponent sum ``ea + eb - 127``,
+and the flush and saturation flags of the three exponents that rounding can reach (the sum plus 0,
+1 or 2). We cut the product because the first stage sits behind the caller's wires, and short
+partial products keep long carry chains out of it.
+
+The second stage adds the partial products into the 34-bit product. While the sum settles, both
+candidate significands (the top 17 bits for a leading one at bit 33, else the 17 bits below) are
+incremented and the three exponents are formed. The leading bit and the round decision (ties to
+even) then only select. A zero operand forces +0.
+
+czf_cmul feeds ``b.im`` to its multipliers unchanged. The conjugate flips the sign bits of the two
+products of ``b.im`` on their way to the adders, together with the negation of ``ai * bi``. This
+gives the same result bit for bit, because rounding is symmetric about zero and the adder ignores
+the sign of a zero.
 
 Reciprocal
 ----------
@@ -296,44 +307,53 @@ Each stage holds about one 17-bit multiply or one wide add, against 3,125 ps at 
    * - czf_fadd
      - compare and align, add and count leading zeros, normalize and round
    * - czf_fmul
-     - multiply and exponent sum, normalize and round
+     - partial products and exponent cases, add, round both ways and select
    * - czf_frecip
      - seed and ``P``, ``E``, ``E2``, ``D``, ``Y``, round and pack
    * - czf_frsqrt
      - seed and ``S``, ``P``, ``E``, ``E2``, ``D``, ``Y``, ``Z``, pack
 
-We synthesized each unit alone against the slow-corner RVT libraries with a 3,125 ps clock and
-625 ps of input delay, and took the worst slack from the synthesis estimate of the layout. These
-figures come before placement and routing.
+We synthesized each unit alone (``make synth-UNIT``) against the slow-corner RVT libraries with a
+3,125 ps clock and 625 ps of input delay. The table gives the worst slack by the synthesis
+estimate of the layout and with ideal clocks and unbuffered nets. These figures come before
+placement and routing.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - cells
-     - worst slack (ps)
+     - estimate (ps)
+     - ideal clocks (ps)
    * - czf_fadd
      - 658
      - 541
+     - 443
    * - czf_fmul
-     - 732
-     - 212
+     - 936
+     - 611
+     - 590
    * - czf_frecip
      - 1,339
      - 510
+     - 544
    * - czf_frsqrt
      - 2,489
      - 303
+     - 291
    * - czf_cmul
-     - 4,050
-     - 33
+     - 5,020
+     - 325
+     - 134
    * - czf_cdot8
-     - 42,094
-     - 16
+     - 49,647
+     - 559
+     - 255
 
-The tightest path in every unit that multiplies is the first multiplier stage, fed straight from
-the inputs. The input delay stands for a register in the calling unit and some logic behind it,
-so a caller should feed these inputs from registers.
+The tightest path in czf_cmul and czf_cdot8 is a partial product of the first multiplier stage,
+fed straight from the inputs, where each input drives two multipliers. The input delay stands for
+a register in the calling unit and some logic behind it, so a caller should feed these inputs from
+registers.
 
 Testbench
 ---------

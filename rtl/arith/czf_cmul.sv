@@ -12,7 +12,6 @@ module czf_cmul
 );
 
   // PRODUCTS
-  fp_t  b_im;
   fp_t  real_real;
   fp_t  imag_imag;
   fp_t  real_imag;
@@ -21,8 +20,6 @@ module czf_cmul
   logic imag_imag_overflow;
   logic real_imag_overflow;
   logic imag_real_overflow;
-
-  assign b_im = conj_b ? fp_neg(b.im) : b.im;
 
   czf_fmul u_real_real (
       .clk     (clk),
@@ -35,7 +32,7 @@ module czf_cmul
   czf_fmul u_imag_imag (
       .clk     (clk),
       .a       (a.im),
-      .b       (b_im),
+      .b       (b.im),
       .y       (imag_imag),
       .overflow(imag_imag_overflow)
   );
@@ -43,7 +40,7 @@ module czf_cmul
   czf_fmul u_real_imag (
       .clk     (clk),
       .a       (a.re),
-      .b       (b_im),
+      .b       (b.im),
       .y       (real_imag),
       .overflow(real_imag_overflow)
   );
@@ -56,25 +53,42 @@ module czf_cmul
       .overflow(imag_real_overflow)
   );
 
+  // SIGNS
+  // The conjugate flips the sign of the two products of b.im. It is applied to the products
+  // rather than to b, to keep it out of the multiplier inputs. The adders ignore the sign of a
+  // zero, so a zero product may carry either sign.
+  logic conj_product;
+  fp_t  imag_imag_term;
+  fp_t  real_imag_term;
+
+  czf_arith_delay #(
+      .WIDTH(1),
+      .DEPTH(FMUL_LAT)
+  ) u_conj (
+      .clk(clk),
+      .d  (conj_b),
+      .q  (conj_product)
+  );
+
+  assign imag_imag_term = {imag_imag[FP_W-1] ^ ~conj_product, imag_imag[FP_W-2:0]};
+  assign real_imag_term = {real_imag[FP_W-1] ^ conj_product, real_imag[FP_W-2:0]};
+
   // SUMS
-  fp_t  imag_imag_negated;
   logic sum_re_overflow;
   logic sum_im_overflow;
   logic product_overflow;
 
-  assign imag_imag_negated = fp_neg(imag_imag);
-
   czf_fadd u_sum_re (
       .clk     (clk),
       .a       (real_real),
-      .b       (imag_imag_negated),
+      .b       (imag_imag_term),
       .y       (y.re),
       .overflow(sum_re_overflow)
   );
 
   czf_fadd u_sum_im (
       .clk     (clk),
-      .a       (real_imag),
+      .a       (real_imag_term),
       .b       (imag_real),
       .y       (y.im),
       .overflow(sum_im_overflow)
