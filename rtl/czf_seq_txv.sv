@@ -40,6 +40,8 @@ module czf_seq_txv
 );
 
   localparam int SUM_W = 6;  // sum of up to eight 3-bit counts
+  localparam int AGE_W = $bits(csi_max_age);
+  localparam int UPPER_W = TSF_W - AGE_W;
 
   typedef logic [NUSER-1:0][USER_W-1:0] user_map_t;
   typedef logic [NUSER-1:0][2:0] nss_map_t;
@@ -110,8 +112,16 @@ module czf_seq_txv
     end
   end
 
-  // A bank TSF is fresh when it lies in the circular window [tsf - max_age, tsf].
-  assign in_window = {1'b0, in_tsf} - {(TSF_W - 31)'(0), in_max_age};
+  // A bank TSF is fresh when it lies in the circular window [tsf - max_age, tsf]. The upper
+  // half is formed for both borrows beside the lower half, so no carry crosses 64 bits.
+  logic [  AGE_W:0] window_lower;
+  logic [UPPER_W:0] window_upper_less;
+
+  assign window_lower = {1'b0, in_tsf[AGE_W-1:0]} - {1'b0, in_max_age};
+  assign window_upper_less = {1'b0, in_tsf[TSF_W-1:AGE_W]} - 1'b1;
+  assign in_window = window_lower[AGE_W] ?
+      {window_upper_less, window_lower[AGE_W-1:0]} :
+      {1'b0, in_tsf[TSF_W-1:AGE_W], window_lower[AGE_W-1:0]};
 
   logic                             fmt_valid;
   logic                             fmt_bank;
@@ -169,45 +179,7 @@ module czf_seq_txv
     end
   end
 
-  logic                                  lane_valid;
-  logic                                  lane_bank;
-  logic      [        2:0]               lane_nfft;
-  logic      [   NANT-1:0]               lane_mask;
-  logic                                  lane_malformed;
-  logic                                  lane_duplicate;
-  logic      [  NUSER-1:0]               lane_named;
-  nss_map_t                              lane_nss_for;
-  logic      [  TSF_W-1:0]               lane_newest;
-  logic      [  TSF_W-1:0]               lane_oldest;
-  logic                                  lane_wrap;
-  logic      [NSTREAM-1:0]               lane_enable;
-  user_map_t                             lane_user;
-  logic      [NSTREAM-1:0][STREAM_W-1:0] lane_offset;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) lane_valid <= 1'b0;
-    else lane_valid <= fmt_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    lane_bank      <= fmt_bank;
-    lane_nfft      <= fmt_nfft;
-    lane_mask      <= fmt_mask;
-    lane_malformed <= fmt_malformed;
-    lane_duplicate <= fmt_duplicate;
-    lane_named     <= fmt_named;
-    lane_nss_for   <= fmt_nss_for;
-    lane_newest    <= fmt_newest;
-    lane_oldest    <= fmt_oldest;
-    lane_wrap      <= fmt_wrap;
-    lane_enable    <= fmt_lane_enable;
-    lane_user      <= fmt_lane_user;
-    lane_offset    <= fmt_lane_offset;
-  end
-
-  // STAGE 4: BANK CHECKS AND RESPONSE
-  // The bank is judged as it will stand in the response cycle. A job that ends in this cycle
-  // changes the record only at the clock edge, so its record is checked straight from job_meta.
+  // BANK CHECKS
   function automatic logic is_stale(input logic [TSF_W-1:0] bank_tsf,
                                     input logic [TSF_W-1:0] oldest, input logic [TSF_W-1:0] newest,
                                     input logic wrap);
@@ -230,53 +202,138 @@ module czf_seq_txv
     return mismatch;
   endfunction
 
+  // The record is checked here, a cycle ahead of the response, both as it stands and as a job
+  // that ends in this cycle writes it. The response cycle then checks only a job that ends there.
+  logic fmt_ending;
+  logic fmt_record_stale;
+  logic fmt_record_mismatch;
+  logic fmt_job_stale;
+  logic fmt_job_mismatch;
+
+  assign fmt_ending = job_end & job_ok & (job_bank == fmt_bank);
+  assign fmt_record_stale = is_stale(record[fmt_bank].tsf, fmt_oldest, fmt_newest, fmt_wrap);
+  assign fmt_job_stale = is_stale(job_meta.tsf, fmt_oldest, fmt_newest, fmt_wrap);
+
+  assign fmt_record_mismatch = is_mode_mismatch(
+      record[fmt_bank].nfft,
+      record[fmt_bank].ant_mask,
+      record[fmt_bank].users,
+      record[fmt_bank].nc,
+      fmt_nfft,
+      fmt_mask,
+      fmt_named,
+      fmt_nss_for
+  );
+
+  assign fmt_job_mismatch = is_mode_mismatch(
+      job_meta.nfft,
+      job_meta.ant_mask,
+      job_meta.users,
+      job_meta.nc,
+      fmt_nfft,
+      fmt_mask,
+      fmt_named,
+      fmt_nss_for
+  );
+
+  logic                                  lane_valid;
+  logic                                  lane_bank;
+  logic      [        2:0]               lane_nfft;
+  logic      [   NANT-1:0]               lane_mask;
+  logic                                  lane_malformed;
+  logic                                  lane_duplicate;
+  logic      [  NUSER-1:0]               lane_named;
+  nss_map_t                              lane_nss_for;
+  logic      [  TSF_W-1:0]               lane_newest;
+  logic      [  TSF_W-1:0]               lane_oldest;
+  logic                                  lane_wrap;
+  logic      [NSTREAM-1:0]               lane_enable;
+  user_map_t                             lane_user;
+  logic      [NSTREAM-1:0][STREAM_W-1:0] lane_offset;
+  logic                                  lane_ended;  // record written by a job since the check
+  logic                                  lane_record_stale;
+  logic                                  lane_record_mismatch;
+  logic                                  lane_ended_stale;
+  logic                                  lane_ended_mismatch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) lane_valid <= 1'b0;
+    else lane_valid <= fmt_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    lane_bank            <= fmt_bank;
+    lane_nfft            <= fmt_nfft;
+    lane_mask            <= fmt_mask;
+    lane_malformed       <= fmt_malformed;
+    lane_duplicate       <= fmt_duplicate;
+    lane_named           <= fmt_named;
+    lane_nss_for         <= fmt_nss_for;
+    lane_newest          <= fmt_newest;
+    lane_oldest          <= fmt_oldest;
+    lane_wrap            <= fmt_wrap;
+    lane_enable          <= fmt_lane_enable;
+    lane_user            <= fmt_lane_user;
+    lane_offset          <= fmt_lane_offset;
+    lane_ended           <= fmt_ending;
+    lane_record_stale    <= fmt_record_stale;
+    lane_record_mismatch <= fmt_record_mismatch;
+    lane_ended_stale     <= fmt_job_stale;
+    lane_ended_mismatch  <= fmt_job_mismatch;
+  end
+
+  // STAGE 4: BANK CHECKS AND RESPONSE
+  // The bank is judged as it will stand in the response cycle. A job that ends in this cycle
+  // changes the record only at the clock edge, so its record is checked straight from job_meta.
+  function automatic txv_code_e response_code(input logic malformed, input bank_state_e named,
+                                              input logic stale, input logic mismatch,
+                                              input logic full);
+    if (malformed) return TXV_MALFORMED;
+    if (named == BANK_WRITING) return TXV_BUSY;
+    if (named == BANK_EMPTY) return TXV_EMPTY;
+    if (stale) return TXV_STALE;
+    if (mismatch) return TXV_MODE;
+    if (full) return TXV_FULL;
+    return TXV_OK;
+  endfunction
+
   logic        bypass;
-  logic        stale;
-  logic        mode_mismatch;
+  logic        full;
+  logic        record_stale;
+  logic        record_mismatch;
+  logic        job_stale;
+  logic        job_mismatch;
   bank_state_e named_state;
+  txv_code_e   record_code;
+  txv_code_e   job_code;
   txv_code_e   code;
 
   assign bypass = job_end & job_ok & (job_bank == lane_bank);
   assign named_state = state_next[lane_bank];
+  assign full = pending_count_next >= 2'(TXV_QUEUE_DEPTH);
 
-  always_comb begin
-    if (bypass) begin
-      stale = is_stale(job_meta.tsf, lane_oldest, lane_newest, lane_wrap);
-      mode_mismatch = is_mode_mismatch(
-        job_meta.nfft,
-        job_meta.ant_mask,
-        job_meta.users,
-        job_meta.nc,
-        lane_nfft,
-        lane_mask,
-        lane_named,
-        lane_nss_for
-      );
-    end else begin
-      stale = is_stale(record[lane_bank].tsf, lane_oldest, lane_newest, lane_wrap);
-      mode_mismatch = is_mode_mismatch(
-        record[lane_bank].nfft,
-        record[lane_bank].ant_mask,
-        record[lane_bank].users,
-        record[lane_bank].nc,
-        lane_nfft,
-        lane_mask,
-        lane_named,
-        lane_nss_for
-      );
-    end
-    mode_mismatch = mode_mismatch | lane_duplicate;
-  end
+  assign record_stale = lane_ended ? lane_ended_stale : lane_record_stale;
+  assign record_mismatch = lane_ended ? lane_ended_mismatch : lane_record_mismatch;
+  assign job_stale = is_stale(job_meta.tsf, lane_oldest, lane_newest, lane_wrap);
 
-  always_comb begin
-    if (lane_malformed) code = TXV_MALFORMED;
-    else if (named_state == BANK_WRITING) code = TXV_BUSY;
-    else if (named_state == BANK_EMPTY) code = TXV_EMPTY;
-    else if (stale) code = TXV_STALE;
-    else if (mode_mismatch) code = TXV_MODE;
-    else if (pending_count_next >= 2'(TXV_QUEUE_DEPTH)) code = TXV_FULL;
-    else code = TXV_OK;
-  end
+  assign job_mismatch = is_mode_mismatch(
+      job_meta.nfft,
+      job_meta.ant_mask,
+      job_meta.users,
+      job_meta.nc,
+      lane_nfft,
+      lane_mask,
+      lane_named,
+      lane_nss_for
+  );
+
+  assign record_code = response_code(
+      lane_malformed, named_state, record_stale, record_mismatch | lane_duplicate, full
+  );
+  assign job_code = response_code(
+      lane_malformed, named_state, job_stale, job_mismatch | lane_duplicate, full
+  );
+  assign code = bypass ? job_code : record_code;
 
   logic                                  resp_bank;
   logic      [        2:0]               resp_nfft;

@@ -42,21 +42,28 @@ be presented every cycle. The pipeline has four register stages and no stall.
        and the oldest fresh TSF ``tsf - CSI_MAX_AGE`` with its borrow
    * - t + 3
      - ``lane_*``
-     - input lane to PPDU user, job user and stream offset
+     - input lane to PPDU user, job user and stream offset, and the STALE and MODE checks of the
+       bank record, both as it stands and as a job that ends in t + 2 writes it
    * - t + 4
      - response
-     - bank checks against the state of the response cycle, code priority, response registered at
-       the end of t + 3; an accepted vector enters the queue at the end of t + 4
+     - checks of a job that ends in t + 3, bank state of the response cycle, code priority,
+       response registered at the end of t + 3; an accepted vector enters the queue at the end of
+       t + 4
 
 The response is decided in cycle ``t + 3`` from the bank state and pending count that will hold
-in the response cycle, so the outputs are registered and still follow the specification. A job
-that ends in cycle ``t + 3`` has its record written only at the clock edge, so for that case the
-check compares against ``job_meta`` directly. The check is built twice (record and finishing job)
-and the result is selected, to keep the 64-bit TSF compare off the ``job_end`` path.
+in the response cycle, so the outputs are registered and still follow the specification. The
+record checks are made a cycle earlier, in ``t + 2``, and registered. A job can write the record
+at the end of ``t + 2``, so the checks are also made against ``job_meta`` in that cycle, and the
+registered ``job_end`` selects. A job that ends in cycle ``t + 3`` has its record written only at
+the clock edge, so for that case the response cycle checks ``job_meta`` directly. Both codes are
+formed in full and ``job_end`` selects the code. This keeps the 64-bit TSF compares off the
+``job_end`` path, because synthesis would otherwise share one compare between the record and
+``job_meta`` and put the select in front of it.
 
 The STALE check needs no subtraction after the record is known. We form the circular window
-``[tsf - CSI_MAX_AGE, tsf]`` in cycle ``t + 1`` and test the bank TSF against both ends in cycle
-``t + 3``. When the subtraction borrows, the window wraps and either compare suffices.
+``[tsf - CSI_MAX_AGE, tsf]`` in cycle ``t + 1`` and test the bank TSF against both ends. When the
+subtraction borrows, the window wraps and either compare suffices. The upper 32 bits of the window
+start are formed for both borrows beside the lower 32 bits, so no carry crosses all 64 bits.
 
 The lane map of an accepted vector is finished in the response cycle from the bank record (first
 stream of each job user), because the record is then the one that the check used. Stream ``q`` of
