@@ -30,21 +30,20 @@ module czf_seq_tone
     output logic [GROUP_W-1:0] wread_rd_addr,
 
     // To czf_tone
-    output logic                                  out_valid,
-    output logic [ AXIS_DATA_W-1:0]               out_data,
-    output logic [ AXIS_USER_W-1:0]               out_user,
-    output logic                                  out_last,
-    output logic                                  out_zero,
-    output logic [        NANT-1:0]               out_ant_mask,
-    output logic [     NSTREAM-1:0]               out_lane_enable,
-    output logic [     NSTREAM-1:0][STREAM_W-1:0] out_lane_column,
-    output logic [TONE_SHIFT_W-1:0]               out_shift,
+    output logic                    out_valid,
+    output logic [ AXIS_DATA_W-1:0] out_columns,
+    output logic [ AXIS_USER_W-1:0] out_user,
+    output logic                    out_last,
+    output logic                    out_zero,
+    output logic [        NANT-1:0] out_ant_mask,
+    output logic [TONE_SHIFT_W-1:0] out_shift,
 
     output logic range_event
 );
 
   localparam int RANGE_STAGE = LOOKUP_STAGE - 1;
   localparam int ENTRY_STAGE = LOOKUP_STAGE + LOOKUP_LAT + 1;
+  localparam int LANE_W = 2 * IQ_W;  // one complex sample
 
   if (ENTRY_STAGE >= REQUEST_STAGE) begin : g_stage_error
     $error("tone-map entry arrives after the weight request stage");
@@ -61,12 +60,15 @@ module czf_seq_tone
     logic                   need;     // weight word read
   } tone_ctl_t;
 
-  // Stage k holds the tone that entered k cycles earlier.
+  // Stage k holds the tone that entered k cycles earlier. The data is in lane order up to
+  // stage STAGES - 1 and in column order in stage STAGES.
   logic      [       STAGES:1] valid;
-  tone_ctl_t                   ctl     [STAGES:1];
-  logic      [AXIS_DATA_W-1:0] data    [STAGES:1];
+  tone_ctl_t                   ctl          [  STAGES:1];
+  logic      [AXIS_DATA_W-1:0] data         [STAGES-1:1];
+  logic      [AXIS_DATA_W-1:0] columns;
+  logic      [AXIS_DATA_W-1:0] columns_next;
   tone_ctl_t                   ctl_in;
-  tone_ctl_t                   ctl_next[STAGES:2];
+  tone_ctl_t                   ctl_next     [  STAGES:2];
 
   // INPUT REGISTER
   always_comb begin
@@ -100,13 +102,33 @@ module czf_seq_tone
     else valid <= {valid[STAGES-1:1], s_axis_tvalid};
   end
 
+  // LANE SELECT
+  // Each column takes the one lane mapped to it. The map is one-to-one, so the OR is a mux. It is
+  // made here rather than in czf_tone, so that the products there start from a register.
+  logic [NSTREAM-1:0]               lane_enable;
+  logic [NSTREAM-1:0][STREAM_W-1:0] lane_column;
+
+  assign lane_enable = ctl[STAGES-1].cfg.lane_enable;
+  assign lane_column = ctl[STAGES-1].cfg.lane_column;
+
+  always_comb begin
+    columns_next = '0;
+    for (int c = 0; c < NSTREAM; c++) begin
+      for (int s = 0; s < NSTREAM; s++) begin
+        if (lane_enable[s] && lane_column[s] == STREAM_W'(c)) begin
+          columns_next[LANE_W*c+:LANE_W] = columns_next[LANE_W*c+:LANE_W]
+              | data[STAGES-1][LANE_W*s+:LANE_W];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     ctl[1]  <= ctl_in;
     data[1] <= s_axis_tdata;
-    for (int k = 2; k <= STAGES; k++) begin
-      ctl[k]  <= ctl_next[k];
-      data[k] <= data[k-1];
-    end
+    for (int k = 2; k <= STAGES; k++) ctl[k] <= ctl_next[k];
+    for (int k = 2; k < STAGES; k++) data[k] <= data[k-1];
+    columns <= columns_next;
   end
 
   // TONE-MAP LOOKUP
@@ -123,13 +145,11 @@ module czf_seq_tone
 
   // TO CZF_TONE
   assign out_valid = valid[STAGES];
-  assign out_data = data[STAGES];
+  assign out_columns = columns;
   assign out_user = ctl[STAGES].user;
   assign out_last = ctl[STAGES].last;
   assign out_zero = ~ctl[STAGES].need;
   assign out_ant_mask = ctl[STAGES].cfg.ant_mask;
-  assign out_lane_enable = ctl[STAGES].cfg.lane_enable;
-  assign out_lane_column = ctl[STAGES].cfg.lane_column;
   assign out_shift = ctl[STAGES].cfg.shift;
 
 endmodule

@@ -1,4 +1,4 @@
-// Tone product: lane select, 8x8 complex matrix-vector product, rounding, saturation and masks.
+// Tone product: 8x8 complex matrix-vector product, rounding, saturation and masks.
 module czf_tone
   import czf_pkg::*;
 (
@@ -61,8 +61,8 @@ module czf_tone
     for (int k = 2; k <= STAGES; k++) ctl[k] <= ctl[k-1];
   end
 
-  // STAGE 1: LANE SELECT AND PRODUCTS
-  // Each column takes the one lane mapped to it. The map is one-to-one, so the OR is a mux.
+  // STAGE 1: PRODUCTS
+  // czf_seq has already moved each lane to the column that it feeds.
   iq_t   [NSTREAM-1:0] column_re;
   iq_t   [NSTREAM-1:0] column_im;
   coef_t [   NANT-1:0][NSTREAM-1:0] weight_re;
@@ -70,14 +70,8 @@ module czf_tone
 
   always_comb begin
     for (int c = 0; c < NSTREAM; c++) begin
-      column_re[c] = '0;
-      column_im[c] = '0;
-      for (int s = 0; s < NSTREAM; s++) begin
-        if (tone.lane_enable[s] && tone.lane_column[s] == STREAM_W'(c)) begin
-          column_re[c] = column_re[c] | tone.data[2*IQ_W*s+:IQ_W];
-          column_im[c] = column_im[c] | tone.data[2*IQ_W*s+IQ_W+:IQ_W];
-        end
-      end
+      column_re[c] = tone.columns[2*IQ_W*c+:IQ_W];
+      column_im[c] = tone.columns[2*IQ_W*c+IQ_W+:IQ_W];
     end
   end
 
@@ -90,6 +84,21 @@ module czf_tone
     end
   end
 
+  // Each product is written out as the sum of one row of the column for every weight bit, the
+  // sign bit's row subtracted. Synthesis then builds AND gates and a tree of adders. Its own
+  // multiplier recodes the weight through a chain of wide nets, which does not fit behind the
+  // input delay.
+  function automatic product_t signed_product(input iq_t x, input coef_t w);
+    product_t row;
+    product_t sum;
+    sum = '0;
+    for (int j = 0; j < WQ_W; j++) begin
+      row = w[j] ? PRODUCT_W'(x) <<< j : '0;
+      sum = (j == WQ_W - 1) ? sum - row : sum + row;
+    end
+    return sum;
+  endfunction
+
   product_t product_rr[NANT][NSTREAM];
   product_t product_ii[NANT][NSTREAM];
   product_t product_ri[NANT][NSTREAM];
@@ -98,10 +107,10 @@ module czf_tone
   always_ff @(posedge clk) begin
     for (int p = 0; p < NANT; p++) begin
       for (int c = 0; c < NSTREAM; c++) begin
-        product_rr[p][c] <= PRODUCT_W'(column_re[c]) * PRODUCT_W'(weight_re[p][c]);
-        product_ii[p][c] <= PRODUCT_W'(column_im[c]) * PRODUCT_W'(weight_im[p][c]);
-        product_ri[p][c] <= PRODUCT_W'(column_re[c]) * PRODUCT_W'(weight_im[p][c]);
-        product_ir[p][c] <= PRODUCT_W'(column_im[c]) * PRODUCT_W'(weight_re[p][c]);
+        product_rr[p][c] <= signed_product(column_re[c], weight_re[p][c]);
+        product_ii[p][c] <= signed_product(column_im[c], weight_im[p][c]);
+        product_ri[p][c] <= signed_product(column_re[c], weight_im[p][c]);
+        product_ir[p][c] <= signed_product(column_im[c], weight_re[p][c]);
       end
     end
   end

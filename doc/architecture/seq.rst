@@ -165,18 +165,25 @@ valid or not. Nothing stalls, and the stage of every step is fixed.
      - tone-map entry registered
    * - 7
      - occupancy and group below Ngroups decide the weight read, request on czf_wread_if
-   * - 8 to 10
-     - data waits for the weight word (``WREAD_LAT`` = 3), then czf_tone_if
+   * - 8, 9
+     - data waits for the weight word (``WREAD_LAT`` = 3)
+   * - 10
+     - lane select, then czf_tone_if
 
 A tone whose weight word is not read is sent with ``zero`` set, and czf_tone outputs zero data for
 it. Stage 10 is fixed by ``SEQ_STAGES = TONE_LAT - PRODUCT_LAT`` and stage 7 by
 ``SEQ_STAGES - WREAD_LAT``.
 
+The lane select moves each input lane to the W column that it feeds, so that the products in
+czf_tone start from a register. The lane map of a PPDU is one-to-one from used lanes to columns,
+so each column takes the OR of the lanes mapped to it, which is a plain mux. A column that no lane
+feeds gets zero.
+
 The data delay line is sized by ``Q = (t2 - t1 + τ) / α`` (System-on-Chip Architectures, chapter
 11, section 11.3.5 Queues). A tone is put on the line when the input register completes
 (``t1 = 1``) and czf_tone takes it in cycle ``t2 = 10``. With ``τ = 1`` for a one-cycle stage and
 one tone a cycle (``α = 1``), ``Q = (10 - 1 + 1) / 1 = 10`` registers of 256 data bits, which are
-stages 1 to 10.
+stages 1 to 10. The last of them holds the data in column order.
 
 Checker
 -------
@@ -192,7 +199,8 @@ czf_seq_check is bound into czf_seq and asserts:
 * a grant comes with a request, names the shadow in ``EMPTY`` or ``USED``, is not named by a
   pending vector and is not given within ``L`` cycles of a swap;
 * ``job_end`` names a ``WRITING`` bank;
-* every valid tone of a PPDU carries the configuration of its PPDU start;
+* every valid tone of a PPDU carries the configuration of its PPDU start, and a multiplied tone
+  has a one-to-one lane map;
 * tones reach czf_tone_if exactly ``SEQ_STAGES`` cycles after the port, tone-map reads and weight
   requests happen only at their stages, every tone-map read is from a locked slot, and a tone is
   multiplied exactly when a weight word was read for it.

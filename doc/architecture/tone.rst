@@ -1,11 +1,12 @@
 czf_tone
 ========
 
-czf_tone multiplies each tone by the weight word of its group. It selects the input lane that
-feeds each W column, forms the 8x8 complex matrix-vector product with exact integer sums,
-rounds and shifts each part by the PPDU's ``TONE_SHIFT``, saturates to 16 bits, and zeroes
-antennas outside the mask and tones that czf_seq marked ``zero`` (muted PPDU, index out of range,
-unoccupied tone, group at or above Ngroups). It takes one tone every cycle and never stalls.
+czf_tone multiplies each tone by the weight word of its group. It takes the tone with its lanes
+already moved to the W columns that they feed (czf_seq does this), forms the 8x8 complex
+matrix-vector product with exact integer sums, rounds and shifts each part by the PPDU's
+``TONE_SHIFT``, saturates to 16 bits, and zeroes antennas outside the mask and tones that czf_seq
+marked ``zero`` (muted PPDU, index out of range, unoccupied tone, group at or above Ngroups). It
+takes one tone every cycle and never stalls.
 
 Tone path
 ---------
@@ -47,11 +48,12 @@ the input's delayed by ``L``.
      - czf_wmem
      - weight RAM read
    * - 10
-     - czf_wmem
-     - bank select, weight register, czf_tone_if
+     - czf_seq, czf_wmem
+     - lane select into columns (czf_seq), bank select and weight register (czf_wmem),
+       czf_tone_if
    * - 11
      - czf_tone
-     - lane select, 256 products of 16 by 12 bits
+     - 256 products of 16 by 12 bits
    * - 12
      - czf_tone
      - complex terms (``rr - ii``, ``ri + ir``) and first adder level
@@ -96,16 +98,22 @@ Arithmetic
      - the rounding term is at most ``2^14``, so no overflow
 
 Each part is ``(y + 2^(shift-1)) >>> shift`` (no rounding term at shift 0) and is then saturated
-to -32,768..32,767. The lane map of a PPDU is one-to-one from used lanes to columns, so each column
-takes the OR of the lanes mapped to it, which is a plain mux. A column that no lane feeds gets
-zero.
+to -32,768..32,767.
+
+Each product is written out as twelve rows of the sign-extended column, one for each weight bit,
+with the row of the weight's sign bit subtracted. Synthesis builds these as AND gates and a tree
+of adders. Its own multiplier recodes the weight through a chain of nets that each drive a whole
+row, and that chain does not fit behind the 625 ps input delay of the unit when fan-out is not
+buffered.
 
 The ``sat`` pulse goes back to czf_seq on czf_tone_if, in the cycle the tone leaves, when any part
 of an antenna in the mask saturated on a tone that was not zeroed. It counts the tone once.
 
-A synthesis of czf_tone alone with the slow-corner ASAP7 library at 3,125 ps met the clock by
-the synthesis estimate, with about 109,000 cells of which 11,500 are registers. The latest path
-is the lane select into a product.
+A synthesis of czf_tone alone (``make synth-czf_tone``) with the slow-corner ASAP7 library at
+3,125 ps gives about 143,000 cells, of which 11,534 are registers, and meets the clock with
+280 ps to spare by the synthesis estimate and 396 ps with ideal clocks. The latest path runs from
+a column input through its rows into a product. The rows take more area than the multiplier
+that synthesis builds, but that multiplier misses the clock with ideal clocks.
 
 czf_tone_if
 -----------
@@ -117,13 +125,13 @@ czf_tone_if
    * - signal
      - from
      - meaning
-   * - ``valid``, ``data``, ``user``, ``last``
+   * - ``valid``, ``columns``, ``user``, ``last``
      - czf_seq
-     - the input beat, 10 cycles after the port
+     - the input beat, 10 cycles after the port, with column ``c`` in bits ``32c`` to ``32c + 31``
    * - ``zero``
      - czf_seq
      - no weight word was read, the output is zero
-   * - ``ant_mask``, ``lane_enable``, ``lane_column``, ``shift``
+   * - ``ant_mask``, ``shift``
      - czf_seq
      - the PPDU's configuration
    * - ``weights``
@@ -140,5 +148,5 @@ Checker
 
 czf_tone_check is bound into czf_tone and asserts that every tone leaves exactly
 ``PRODUCT_LAT`` cycles after it arrives and no tone leaves otherwise, that ``tuser`` and ``tlast``
-pass unchanged, that a zeroed tone and every antenna outside the mask leave as zero, that ``sat``
-comes only with a multiplied tone, and that no two enabled lanes feed one column.
+pass unchanged, that a zeroed tone and every antenna outside the mask leave as zero, and that
+``sat`` comes only with a multiplied tone.

@@ -225,6 +225,23 @@ module czf_seq_check
   assert property (tone_valid && !tone_zero |-> $past(wread_rd_en, WREAD_LAT))
   else $error("tone multiplied without a weight read");
 
+  // The lane map must be one-to-one, because the lane select ORs the lanes of a column.
+  function automatic logic columns_distinct(input logic [NSTREAM-1:0] enable,
+                                            input logic [NSTREAM-1:0][STREAM_W-1:0] column);
+    for (int s = 0; s < NSTREAM; s++) begin
+      for (int t = s + 1; t < NSTREAM; t++) begin
+        if (enable[s] && enable[t] && column[s] == column[t]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_lane_map :
+  assert property (tone_valid && !tone_zero |-> columns_distinct(
+      $past(tone_cfg.lane_enable, SEQ_STAGES), $past(tone_cfg.lane_column, SEQ_STAGES)
+  ))
+  else $error("two lanes feed one column");
+
 endmodule
 
 bind czf_seq czf_seq_check #(

@@ -7,35 +7,23 @@ module czf_tone_check
     input logic clk,
     input logic rst_n,
 
-    input logic                                 tone_valid,
-    input logic [AXIS_USER_W-1:0]               tone_user,
-    input logic                                 tone_last,
-    input logic                                 tone_zero,
-    input logic [       NANT-1:0]               tone_ant_mask,
-    input logic [    NSTREAM-1:0]               tone_lane_enable,
-    input logic [    NSTREAM-1:0][STREAM_W-1:0] tone_lane_column,
-    input logic                                 tone_sat,
-    input logic                                 m_axis_tvalid,
-    input logic [AXIS_DATA_W-1:0]               m_axis_tdata,
-    input logic [AXIS_USER_W-1:0]               m_axis_tuser,
-    input logic                                 m_axis_tlast
+    input logic                   tone_valid,
+    input logic [AXIS_USER_W-1:0] tone_user,
+    input logic                   tone_last,
+    input logic                   tone_zero,
+    input logic [       NANT-1:0] tone_ant_mask,
+    input logic                   tone_sat,
+    input logic                   m_axis_tvalid,
+    input logic [AXIS_DATA_W-1:0] m_axis_tdata,
+    input logic [AXIS_USER_W-1:0] m_axis_tuser,
+    input logic                   m_axis_tlast
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (rst_n !== 1'b1);
 
-  // The lane map must be one-to-one, because the lane select ORs the lanes of a column.
-  function automatic logic columns_distinct(input logic [NSTREAM-1:0] enable,
-                                            input logic [NSTREAM-1:0][STREAM_W-1:0] column);
-    for (int s = 0; s < NSTREAM; s++) begin
-      for (int t = s + 1; t < NSTREAM; t++) begin
-        if (enable[s] && enable[t] && column[s] == column[t]) return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
+  // LATENCY AND PASS-THROUGH
   a_latency :
   assert property (tone_valid |-> ##STAGES m_axis_tvalid)
   else $error("tone lost in czf_tone");
@@ -60,12 +48,6 @@ module czf_tone_check
   assert property (tone_sat |-> m_axis_tvalid && !$past(tone_zero, STAGES))
   else $error("saturation flag on a tone that was not multiplied");
 
-  a_lane_map :
-  assert property (tone_valid && !tone_zero |-> columns_distinct(
-      tone_lane_enable, tone_lane_column
-  ))
-  else $error("two lanes feed one column");
-
   for (genvar p = 0; p < NANT; p++) begin : g_antenna
     a_masked :
     assert property (m_axis_tvalid && !$past(
@@ -79,18 +61,16 @@ endmodule
 bind czf_tone czf_tone_check #(
     .STAGES(STAGES)
 ) u_tone_check (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .tone_valid      (tone.valid),
-    .tone_user       (tone.user),
-    .tone_last       (tone.last),
-    .tone_zero       (tone.zero),
-    .tone_ant_mask   (tone.ant_mask),
-    .tone_lane_enable(tone.lane_enable),
-    .tone_lane_column(tone.lane_column),
-    .tone_sat        (tone.sat),
-    .m_axis_tvalid   (m_axis_tvalid),
-    .m_axis_tdata    (m_axis_tdata),
-    .m_axis_tuser    (m_axis_tuser),
-    .m_axis_tlast    (m_axis_tlast)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .tone_valid   (tone.valid),
+    .tone_user    (tone.user),
+    .tone_last    (tone.last),
+    .tone_zero    (tone.zero),
+    .tone_ant_mask(tone.ant_mask),
+    .tone_sat     (tone.sat),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tdata (m_axis_tdata),
+    .m_axis_tuser (m_axis_tuser),
+    .m_axis_tlast (m_axis_tlast)
 );

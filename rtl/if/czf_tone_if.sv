@@ -5,31 +5,27 @@ interface czf_tone_if;
   localparam int PRODUCT_LAT = 6;  // valid to m_axis_tvalid
 
   // From czf_seq
-  logic                                    valid;
-  logic   [ AXIS_DATA_W-1:0]               data;
-  logic   [ AXIS_USER_W-1:0]               user;
-  logic                                    last;
-  logic                                    zero;  // muted, out of range, unoccupied or no group
-  logic   [        NANT-1:0]               ant_mask;
-  logic   [     NSTREAM-1:0]               lane_enable;
-  logic   [     NSTREAM-1:0][STREAM_W-1:0] lane_column;
-  logic   [TONE_SHIFT_W-1:0]               shift;
+  logic                      valid;
+  logic   [ AXIS_DATA_W-1:0] columns;  // the beat's lanes moved to the W columns they feed
+  logic   [ AXIS_USER_W-1:0] user;
+  logic                      last;
+  logic                      zero;  // muted, out of range, unoccupied or no group
+  logic   [        NANT-1:0] ant_mask;
+  logic   [TONE_SHIFT_W-1:0] shift;
 
   // From czf_wmem
-  wword_t                                  weights;
+  wword_t                    weights;
 
   // From czf_tone
-  logic                                    sat;  // pulse, an output tone saturated
+  logic                      sat;  // pulse, an output tone saturated
 
   modport seq(
       output valid,
-      output data,
+      output columns,
       output user,
       output last,
       output zero,
       output ant_mask,
-      output lane_enable,
-      output lane_column,
       output shift,
       input sat
   );
@@ -38,13 +34,11 @@ interface czf_tone_if;
 
   modport tone(
       input valid,
-      input data,
+      input columns,
       input user,
       input last,
       input zero,
       input ant_mask,
-      input lane_enable,
-      input lane_column,
       input shift,
       input weights,
       output sat
