@@ -24,10 +24,15 @@ review. Each has its reason and its best figure where there is one.
        configured or run.
    * - Timing with ideal clocks
      - Synthesis meets 3,125 ps on every unit with its layout estimate, but ``report_checks``
-       with ideal clocks and no buffering shows negative slack on czf_wprod (-366 ps), czf_cdot8
-       (-316 ps), czf_tone (-146 ps), czf_cmul (-102 ps), czf_gj (-47 ps) and czf_seq (-22 ps).
-       czf_cdot8 met with +379 ps after layout. The others are unconfirmed until they are laid
-       out. The full ``czf_top`` synthesizes to about 905,000 cells with 6 ps of estimated slack.
+       with ideal clocks and no buffering showed negative slack on czf_wprod (-366 ps) and czf_gj
+       (-47 ps), both measured before czf_fmul was split into partial products and not measured
+       since. czf_tone, czf_seq, czf_cmul and czf_cdot8 synthesized alone now meet with ideal
+       clocks, with at least 134 ps to spare (``make synth-UNIT``). czf_cdot8 met with +379 ps
+       after layout before that change, and none of these four has been laid out since. In the
+       full ``czf_top`` (``make synth TOP=czf_top``, about 979,000 cells, 12 ps of estimated
+       slack) the worst paths with ideal clocks are the second czf_fmul stage inside czf_wprod
+       (-164 ps), czf_givens (-143 ps) and czf_gram (-119 ps), where synthesis trades the
+       prepared roundings back for area because the estimate meets the clock.
    * - Accuracy margin
      - ``make accuracy`` meets -40 dB at the 99th percentile with ``JOB_GAIN`` = 1.25 (-42.1 dB
        i.i.d., -40.6 dB correlated), but misses it at the reset gain of 1.0 (-40.4 dB and
@@ -51,11 +56,13 @@ review. Each has its reason and its best figure where there is one.
      - The fallback of czf_rdma that gives every user an equal slice, for layouts outside the
        job-time condition, is run by no test (``czf_rdma_plan``, three lines).
    * - Surviving mutants
-     - m009 (a reset value of czf_jobctl that no port can see) and m025 (an overflow flag of
-       czf_wprod that no buildable job can raise) are neither killed nor proved equivalent. The
-       miter proof of m009 was undecided after 12 minutes. Both are listed in
-       ``dv/mutants/open.txt``. The two waivers are used by m004 and m018. m017 left the table
-       because its line is gone, and m031 was drawn in its place.
+     - m009 (a reset value of czf_jobctl that no port can see), m025 (an overflow flag of
+       czf_wprod that no buildable job can raise) and m032 (the column index of a czf_wprod store
+       whose column read is tied off, so the index is never read) are neither killed nor proved
+       equivalent. The miter proof of m009 was undecided after 12 minutes, and no equivalence
+       harness covers czf_wprod. All three are listed in ``dv/mutants/open.txt``. The two waivers
+       are used by m004 and m018. m017 and m022 left the table because their lines are gone, and
+       m031 and m032 were drawn in their places.
    * - Gate-level checks
      - The synthesized netlist has not run a top-level test, and the check that it leaves reset
        with every control output known, starting from X, has not been run.

@@ -83,9 +83,9 @@ Figures from this revision, each with the target that measured it.
 | inter-stream leakage, 99th percentile, 10,000 groups, `JOB_GAIN` 1.25 | `make accuracy` (bit-true model) | -42.1 dB i.i.d., -40.6 dB correlated |
 | line and branch coverage of `rtl/` | `make coverage` | 99.9% and 99.6% (Verilator's block points); 83 of the plan's 85 cover points, two open (see known issues) |
 | formal proofs | `make formal` | 14 of 14 (12 unbounded) |
-| mutants | `make mutants` | 26 of 30 killed, 2 waived, 2 open (see known issues) |
+| mutants | `make mutants` | 25 of 30 killed, 2 waived, 3 open (see known issues); after m032 was drawn only m020, m021, m030 and m032 were run again |
 | whole CI run (`.ci/run`, 8 cores) | | about 17 minutes |
-| synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | about 905,000 cells, +6 ps with the layout estimate |
+| synthesis of `czf_top`, slow corner, 3,125 ps | `make synth TOP=czf_top` | about 979,000 cells, +12 ps with the layout estimate |
 | layout | `make pnr-UNIT` | czf_fmul, czf_cdot8, czf_unpack and czf_jobctl routed clean with positive slack at both corners and proved equal to the RTL; units with RAM macros do not route clean (see known issues) |
 
 See `doc/known_issues.rst` for what is missing or failing.
