@@ -42,21 +42,28 @@ be presented every cycle. The pipeline has four register stages and no stall.
        and the oldest fresh TSF ``tsf - CSI_MAX_AGE`` with its borrow
    * - t + 3
      - ``lane_*``
-     - input lane to PPDU user, job user and stream offset
+     - input lane to PPDU user, job user and stream offset, and the STALE and MODE checks of the
+       bank record, both as it stands and as a job that ends in t + 2 writes it
    * - t + 4
      - response
-     - bank checks against the state of the response cycle, code priority, response registered at
-       the end of t + 3; an accepted vector enters the queue at the end of t + 4
+     - checks of a job that ends in t + 3, bank state of the response cycle, code priority,
+       response registered at the end of t + 3; an accepted vector enters the queue at the end of
+       t + 4
 
 The response is decided in cycle ``t + 3`` from the bank state and pending count that will hold
-in the response cycle, so the outputs are registered and still follow the specification. A job
-that ends in cycle ``t + 3`` has its record written only at the clock edge, so for that case the
-check compares against ``job_meta`` directly. The check is built twice (record and finishing job)
-and the result is selected, to keep the 64-bit TSF compare off the ``job_end`` path.
+in the response cycle, so the outputs are registered and still follow the specification. The
+record checks are made a cycle earlier, in ``t + 2``, and registered. A job can write the record
+at the end of ``t + 2``, so the checks are also made against ``job_meta`` in that cycle, and the
+registered ``job_end`` selects. A job that ends in cycle ``t + 3`` has its record written only at
+the clock edge, so for that case the response cycle checks ``job_meta`` directly. Both codes are
+formed in full and ``job_end`` selects the code. This keeps the 64-bit TSF compares off the
+``job_end`` path, because synthesis would otherwise share one compare between the record and
+``job_meta`` and put the select in front of it.
 
 The STALE check needs no subtraction after the record is known. We form the circular window
-``[tsf - CSI_MAX_AGE, tsf]`` in cycle ``t + 1`` and test the bank TSF against both ends in cycle
-``t + 3``. When the subtraction borrows, the window wraps and either compare suffices.
+``[tsf - CSI_MAX_AGE, tsf]`` in cycle ``t + 1`` and test the bank TSF against both ends. When the
+subtraction borrows, the window wraps and either compare suffices. The upper 32 bits of the window
+start are formed for both borrows beside the lower 32 bits, so no carry crosses all 64 bits.
 
 The lane map of an accepted vector is finished in the response cycle from the bank record (first
 stream of each job user), because the record is then the one that the check used. Stream ``q`` of
@@ -158,18 +165,25 @@ valid or not. Nothing stalls, and the stage of every step is fixed.
      - tone-map entry registered
    * - 7
      - occupancy and group below Ngroups decide the weight read, request on czf_wread_if
-   * - 8 to 10
-     - data waits for the weight word (``WREAD_LAT`` = 3), then czf_tone_if
+   * - 8, 9
+     - data waits for the weight word (``WREAD_LAT`` = 3)
+   * - 10
+     - lane select, then czf_tone_if
 
 A tone whose weight word is not read is sent with ``zero`` set, and czf_tone outputs zero data for
 it. Stage 10 is fixed by ``SEQ_STAGES = TONE_LAT - PRODUCT_LAT`` and stage 7 by
 ``SEQ_STAGES - WREAD_LAT``.
 
+The lane select moves each input lane to the W column that it feeds, so that the products in
+czf_tone start from a register. The lane map of a PPDU is one-to-one from used lanes to columns,
+so each column takes the OR of the lanes mapped to it, which is a plain mux. A column that no lane
+feeds gets zero.
+
 The data delay line is sized by ``Q = (t2 - t1 + τ) / α`` (System-on-Chip Architectures, chapter
 11, section 11.3.5 Queues). A tone is put on the line when the input register completes
 (``t1 = 1``) and czf_tone takes it in cycle ``t2 = 10``. With ``τ = 1`` for a one-cycle stage and
 one tone a cycle (``α = 1``), ``Q = (10 - 1 + 1) / 1 = 10`` registers of 256 data bits, which are
-stages 1 to 10.
+stages 1 to 10. The last of them holds the data in column order.
 
 Checker
 -------
@@ -185,7 +199,8 @@ czf_seq_check is bound into czf_seq and asserts:
 * a grant comes with a request, names the shadow in ``EMPTY`` or ``USED``, is not named by a
   pending vector and is not given within ``L`` cycles of a swap;
 * ``job_end`` names a ``WRITING`` bank;
-* every valid tone of a PPDU carries the configuration of its PPDU start;
+* every valid tone of a PPDU carries the configuration of its PPDU start, and a multiplied tone
+  has a one-to-one lane map;
 * tones reach czf_tone_if exactly ``SEQ_STAGES`` cycles after the port, tone-map reads and weight
   requests happen only at their stages, every tone-map read is from a locked slot, and a tone is
   multiplied exactly when a weight word was read for it.
