@@ -197,7 +197,6 @@ def bad_layout_case(seed):
         user = job.users[0]
         entries = case.layouts[user.layout].entries
         spare = [index for index in range(model.NLAYOUT) if case.layouts[index] is None]
-        empty, no_bits, crowded = spare[:3]
 
         def program(index, regs):
             def step():
@@ -217,15 +216,26 @@ def bad_layout_case(seed):
         wide_bits = case.layouts[user.layout].group_bits + 4 * len(skips)
         regs = [model.LayoutRegs([], 16, 100), model.LayoutRegs(list(entries), 16, 0),
                 model.LayoutRegs(list(entries) + skips, 16, wide_bits)]
+
+        # header and group bits past the range, then the user's own fields one bit longer than its group
+        for n in range(3, 6):
+            own = case.layouts[job.users[n % len(job.users)].layout]
+            bits = model.layout_bits(own)
+            regs.append([model.LayoutRegs(list(own.entries), model.MAX_LAYOUT_BITS + 1, own.group_bits),
+                         model.LayoutRegs(list(own.entries), own.header_bits, model.MAX_LAYOUT_BITS + 1),
+                         model.LayoutRegs(list(own.entries), own.header_bits, bits - 1)][n - 3])
         plans = []
-        for n, (index, layout) in enumerate(zip((empty, no_bits, crowded), regs)):
+        for n, layout in enumerate(regs):
+            index = spare[n % len(spare)]
             users = [model.UserCfg(u.address, u.length, u.layout, u.nc) for u in job.users]
             users[n % len(users)].layout = index
             plans.append((variant(base, 0xC1 + n, users=users), model.JOB_BAD_LAYOUT, program(index, layout)))
         return plans
     return check_case("err_bad_layout", seed, "use case 5: jobs naming a layout with no fields, one with "
-                      "no group bits and one whose fields do not fit the group period end BAD_LAYOUT; the "
-                      "active bank and the next job are exact", [], failing)
+                      "no group bits, one whose fields do not fit the group period, one of 1,025 header "
+                      "bits, one of 1,025 group bits and one whose field widths add up to one bit more than "
+                      "its group bits end BAD_LAYOUT; the active bank and the next job are exact", [],
+                      failing)
 
 
 # STALE CSI
@@ -363,7 +373,7 @@ def stale_burst_case(seed):
     case.write(REG_JOB_ID, stale[4].job.tag)
     case.fw("doorbell")
     case.fw("idle 400")
-    case.status_fields(queue=1, results=4)
+    case.status_fields(queue=1, busy=1, results=4)
     for plan in stale:
         case.job_error(plan, model.JOB_STALE)
     case.plan_result(running, cycles_doorbell=model.job_time(running.job.k, running.job.ngroups))
@@ -422,7 +432,7 @@ def abort_case(seed):
     span = 1 + 200 + APB_CYCLES + APB_SETUP_CYCLES + model.ERR_LAT + model.PUSH_TO_IRQ
     case.fw("expect_job_cycles %d" % span)
     case.job_error(aborted, model.JOB_ABORTED)
-    case.status_fields(queue=0, results=1, owed=1)
+    case.status_fields(queue=0, busy=1, results=1, owed=1)
     case.result_read(aborted.job.tag, model.JOB_ABORTED, aborted.bank, singular=None, overflow=None,
                      weight_sat=None, cycles_doorbell=span, slot_delay=None)
     case.clear_irq()
@@ -430,7 +440,7 @@ def abort_case(seed):
     # the next job is queued at once but dispatched only when no beat is owed
     case.stage(following)
     case.fw("doorbell")
-    case.status_fields(queue=1, owed=1)
+    case.status_fields(queue=1, busy=1, owed=1)
     case.grant(following)
     case.signal("aborted", "fw")
     slow_job(case, following, latency, formula=False)
@@ -531,10 +541,10 @@ def flush_case(seed):
     late = model.job_time_bound(running.job.k, running.job.ngroups) + 200
     case.fw("idle %d" % late)
     case.finish(running)
-    case.status_fields(queue=0, results=4)
+    case.status_fields(queue=0, busy=1, results=4)
     case.read(REG_IRQ_STATUS, 1, 1)
     case.fw("doorbell")
-    case.status_fields(queue=1, results=4)
+    case.status_fields(queue=1, busy=1, results=4)
     case.plan_result(running, cycles_doorbell=model.job_time(running.job.k, running.job.ngroups))
     for plan in flushed:
         case.job_error(plan, model.JOB_ABORTED)
@@ -543,7 +553,7 @@ def flush_case(seed):
     case.clear_irq()
     case.read(REG_RESULT_INFO, 0)
     # the next job is taken but waits for the running job's READY bank to be committed
-    case.status_fields(queue=0, results=0)
+    case.status_fields(queue=0, busy=1, results=0, owed=0)
     case.signal("flushed", "fw")
 
     active_ppdu(case, first, "flushed", "after_done")

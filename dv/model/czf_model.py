@@ -11,6 +11,8 @@ NANT = 8
 NSTREAM = 8
 NUSER = 8
 MAX_GROUPS = 1024
+MAX_FIELDS = 64
+MAX_LAYOUT_BITS = 1024
 NTONE = 4096
 NSLOT = 4
 NLAYOUT = 8
@@ -492,6 +494,11 @@ class JobResult:
     complete: bool = True
 
 
+def layout_bits(layout):
+    """Bits that the fields of one group take, every entry type counted."""
+    return sum(((entry >> 10) & 15) + 1 for entry in layout.entries[:layout.num_fields])
+
+
 def check_job(job, layouts, tsf=0, csi_max_age=0xFFFFFFFF):
     """Dispatch checks in order of priority. Returns a status code."""
     nt = job.nt
@@ -502,7 +509,8 @@ def check_job(job, layouts, tsf=0, csi_max_age=0xFFFFFFFF):
     fields = 0
     for u in job.users:
         layout = layouts[u.layout]
-        if layout.num_fields == 0 or layout.group_bits == 0:
+        if (not 1 <= layout.num_fields <= MAX_FIELDS or not 1 <= layout.group_bits <= MAX_LAYOUT_BITS
+                or layout.header_bits > MAX_LAYOUT_BITS or layout_bits(layout) > layout.group_bits):
             return JOB_BAD_LAYOUT
         fields += -(-layout.num_fields // 2)
     if fields > job.period:

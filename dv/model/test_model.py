@@ -473,6 +473,15 @@ def test_dispatch_checks():
     assert model.check_job(model.Job(1, 0x0F, [user] * 8, 60), layouts) == model.JOB_BAD_MODE
     wide = [model.LayoutRegs([0] * 17, 16, 120)] * 8
     assert model.check_job(job, wide) == model.JOB_BAD_LAYOUT
+    # fourteen one-bit fields fill 14 group bits exactly, and 13 are too few
+    assert model.check_job(job, [model.LayoutRegs([0] * 14, 16, 14)] * 8) == model.JOB_OK
+    assert model.check_job(job, [model.LayoutRegs([0] * 14, 16, 13)] * 8) == model.JOB_BAD_LAYOUT
+    skip16 = (2 << 14) | (15 << 10)
+    assert model.check_job(job, [model.LayoutRegs([skip16] * 2, 16, 31)] * 8) == model.JOB_BAD_LAYOUT
+    assert model.check_job(job, [model.LayoutRegs([0] * 14, 1025, 120)] * 8) == model.JOB_BAD_LAYOUT
+    assert model.check_job(job, [model.LayoutRegs([0] * 14, 16, 1025)] * 8) == model.JOB_BAD_LAYOUT
+    # a layout that no user names is not checked
+    assert model.check_job(job, layouts[:1] + [model.LayoutRegs([], 16, 0)] * 7) == model.JOB_OK
     assert model.check_job(model.Job(1, 0xFF, [user] * 8, 67), layouts) == model.JOB_SHORT_REPORT
     assert model.check_job(job, layouts, tsf=101, csi_max_age=100) == model.JOB_STALE
 
