@@ -127,7 +127,7 @@ def abort_case(seed):
     case.fw("wait_irq %d" % (span + 20))
     case.fw("expect_job_cycles %d" % span)
     case.job_error(in_check, model.JOB_ABORTED)
-    case.result_read(in_check.job.tag, model.JOB_ABORTED, bank=None, singular=None, overflow=None,
+    case.result_read(in_check.job.tag, model.JOB_ABORTED, bank=0, singular=None, overflow=None,
                      weight_sat=None, cycles_doorbell=span, cycles_dispatch=0, slot_delay=None)
     case.clear_irq()
     case.status_fields(queue=0, busy=0, results=0, owed=0)

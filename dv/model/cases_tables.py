@@ -34,9 +34,10 @@ def layout_write(case, index, locked):
 
 def slots_case(seed):
     case = Case("lock_slots", seed, "APB writes and reads of tone-map slots referenced by a queued job, a "
-                "running job, a READY bank, a USED bank, a pending TX vector, the current PPDU and the "
-                "configuration a commit replaced within L cycles get PSLVERR, as do writes to layouts named "
-                "by a queued or running job; free slots and layouts take them, and every PPDU is exact", [4])
+                "running job, a job waiting for its grant, a READY bank, a USED bank, a pending TX vector, "
+                "the current PPDU and the configuration a commit replaced within L cycles get PSLVERR, as "
+                "do writes to layouts named by a queued, waiting or running job; free slots and layouts "
+                "take them, and every PPDU is exact", [4])
     first = case.add_job(0x31, [2, 2], 6, 256, 16, 0, "iid")
     second = case.add_job(0x32, [1, 1, 1], 5, 512, 16, 1, "correlated", ant_mask=0x0F)
     first_layouts = sorted({u.layout for u in first.job.users})
@@ -68,11 +69,16 @@ def slots_case(seed):
     case.faults |= 1 << FAULT_APB_DECODE
     case.status_fields(queue=1, busy=1, results=0)
 
-    # READY: the second job is taken and waits for the shadow, which it cannot have yet
+    # READY: the second job is taken and waits for the shadow, holding its slot and layouts
     case.wait_job(first, last_doorbell=False)
-    expect_locks(case, [0], [])
+    expect_locks(case, [0, 1], [1])
     case.map_write(0, 3, GARBAGE, locked=True)
     case.map_read(0, 3, locked=True)
+    case.map_write(1, 8, GARBAGE, locked=True)
+    case.map_read(1, 8, locked=True)
+    for index in second_layouts:
+        layout_write(case, index, locked=True)
+    case.status_fields(queue=0, busy=1, results=0, owed=0)
     case.signal("first_done", "fw")
 
     # pending: a TX vector names the READY bank
@@ -81,9 +87,10 @@ def slots_case(seed):
     case.idle(8)
     case.signal("pending", "tones")
     case.wait("pending", "fw")
-    expect_locks(case, [0], [])
+    expect_locks(case, [0, 1], [1])
     case.map_write(0, 4, GARBAGE, locked=True)
     case.map_read(0, 4, locked=True)
+    case.map_write(1, 4, GARBAGE, locked=True)
     case.signal("pending_checked", "fw")
 
     # current PPDU and USED bank: the commit lets the second job start on the other bank

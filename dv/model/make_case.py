@@ -340,7 +340,7 @@ class Case:
 
     # RESULTS AND ERRORS
 
-    def result_read(self, tag, status, bank=None, singular=0, overflow=False, weight_sat=0,
+    def result_read(self, tag, status, bank=0, singular=0, overflow=False, weight_sat=0,
                     cycles_doorbell=None, cycles_dispatch=None, slot_delay=0, pop=True):
         """Check the head of the result FIFO. None leaves a field unchecked."""
         info = (tag | (status << 8) | ((bank or 0) << 12) | (1 << 13) | (int(bool(overflow)) << 14)
