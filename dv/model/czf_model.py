@@ -19,6 +19,8 @@ NLAYOUT = 8
 TONE_LAT = 16
 TXV_LAT = 4
 TXV_QUEUE_DEPTH = 2
+JOB_QUEUE_DEPTH = 4
+RESULT_FIFO_DEPTH = 4
 TONE_SHIFT_RESET = 11
 RESET_LAG = 2  # rst_n is registered twice before it reaches the units
 
@@ -44,6 +46,9 @@ JOB_OVERHEAD_MAX = JOB_TIME_MAX - T0 - (MAX_GROUPS - 1) * 64
 # after the push cycle.
 TAKE_LAT = 1
 CHECK_LAT = 6
+# A job queued behind another is taken in the first cycle in which the engine is idle, the cycle after
+# the other job's result push.
+PUSH_TO_TAKE = 1
 ERR_LAT = 3
 PUSH_TO_IRQ = 2
 

@@ -1108,6 +1108,7 @@ def registry():
     # the further cases build on this module, so they are imported here
     import cases_mutants
     import cases_cover
+    import cases_edges
     import cases_ppdu
     import cases_recovery
     import cases_reset
@@ -1117,6 +1118,7 @@ def registry():
     cases.update(cases_tables.cases())
     cases.update(cases_reset.cases())
     cases.update(cases_cover.cases())
+    cases.update(cases_edges.cases())
     cases.update(cases_mutants.cases())
     return cases
 
