@@ -32,7 +32,8 @@ module czf_tb_apb_fw
     CMD_WAIT,
     CMD_RESET,
     CMD_EXPECT_JOB_CYCLES_SLOTS,
-    CMD_READ_SLOTS
+    CMD_READ_SLOTS,
+    CMD_READ_SLOT_FLAG
   } command_kind_e;
 
   typedef struct packed {
@@ -162,14 +163,24 @@ module czf_tb_apb_fw
           end
           "expect_job_cycles_slots": begin
             command.kind = CMD_EXPECT_JOB_CYCLES_SLOTS;
-            ok = words.size() == 3 && parse_decimal(words[1], count) &&
+            ok = words.size() inside {3, 4} && parse_decimal(words[1], count) &&
                 parse_decimal(words[2], value_count);
             value[1] = 256'(value_count);
+            value[2] = 256'd1;  // fewest slots skipped
+            if (ok && words.size() == 4) begin
+              ok = parse_decimal(words[3], value_count);
+              value[2] = 256'(value_count);
+            end
           end
           "read_slots": begin
             command.kind = CMD_READ_SLOTS;
             ok = words.size() == 4 && parse_hex(words[1], APB_ADDR_W, value[0]) &&
                 parse_hex(words[2], APB_DATA_W, value[1]) && parse_decimal(words[3], count);
+          end
+          "read_slot_flag": begin
+            command.kind = CMD_READ_SLOT_FLAG;
+            ok = words.size() == 3 && parse_hex(words[1], APB_ADDR_W, value[0]) &&
+                parse_hex(words[2], APB_DATA_W, value[2]);
           end
           "signal", "wait": begin
             command.kind = (words[0] == "signal") ? CMD_SIGNAL : CMD_WAIT;
@@ -252,6 +263,23 @@ module czf_tb_apb_fw
               ));
         end
       end
+      CMD_READ_SLOT_FLAG: begin
+        if (slot_delay < 0) begin
+          fail($sformatf("%s: no RESULT_SLOT_DELAY read since the doorbell", what));
+        end else begin
+          check(
+              pslverr === 1'b0 && (prdata & current.mask) === ((slot_delay > 0) ? current.mask : '0),
+              $sformatf(
+              "%s: PRDATA %h PSLVERR %b, expected the bits %h %s with %0d slots skipped",
+              what,
+              prdata,
+              pslverr,
+              current.mask,
+              (slot_delay > 0) ? "set" : "clear",
+              slot_delay
+              ));
+        end
+      end
       CMD_READ: begin
         if ((current.addr & ~APB_ADDR_W'(3)) == REG_RESULT_SLOT_DELAY && pslverr === 1'b0) begin
           slot_delay = longint'(prdata);
@@ -284,7 +312,7 @@ module czf_tb_apb_fw
 
   task automatic start_transfer(command_t command);
     bit is_write;
-    is_write = !(command.kind inside {CMD_READ, CMD_READ_ERR, CMD_READ_SLOTS});
+    is_write = !(command.kind inside {CMD_READ, CMD_READ_ERR, CMD_READ_SLOTS, CMD_READ_SLOT_FLAG});
     current  = command;
     psel <= 1'b1;
     penable <= 1'b0;
@@ -309,7 +337,8 @@ module czf_tb_apb_fw
       program_counter++;
       name = (command.name >= 0) ? signal_names[command.name] : "";
       case (command.kind)
-        CMD_WRITE, CMD_WRITE_ERR, CMD_READ, CMD_READ_ERR, CMD_READ_SLOTS, CMD_DOORBELL, CMD_DOORBELL_ERR: begin
+        CMD_WRITE, CMD_WRITE_ERR, CMD_READ, CMD_READ_ERR, CMD_READ_SLOTS, CMD_READ_SLOT_FLAG, CMD_DOORBELL,
+            CMD_DOORBELL_ERR: begin
           start_transfer(command);
         end
         CMD_IDLE: begin
@@ -352,8 +381,8 @@ module czf_tb_apb_fw
                  ));
           end else begin
             check(
-                slot_delay > 0 && irq_cycle - doorbell_cycle == command.count + longint'(command.data) *
-                  slot_delay,
+                slot_delay >= longint'(command.mask) &&
+                  irq_cycle - doorbell_cycle == command.count + longint'(command.data) * slot_delay,
                 $sformatf(
                 "firmware line %0d expect_job_cycles_slots %0d %0d: %0d cycles with %0d slots skipped",
                 command.line,

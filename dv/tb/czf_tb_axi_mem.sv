@@ -36,6 +36,8 @@ module czf_tb_axi_mem
   // CONTENTS
   logic [AXI_DATA_W-1:0] beats[beat_index_t];
   logic [1:0] error_resp[beat_index_t];
+  string hold_signal[beat_index_t];  // beats given only in a set cycle after a signal
+  longint hold_delay[beat_index_t];
   int latency_min = AXI_LATENCY_MIN_DEFAULT;
   int latency_max = AXI_LATENCY_MAX_DEFAULT;
   int arready_delay_max = AXI_ARREADY_DELAY_DEFAULT;
@@ -52,6 +54,7 @@ module czf_tb_axi_mem
   longint latency_seen_min = -1;
   longint latency_seen_max = -1;
   int unsigned late_bursts;
+  int unsigned held_beats_sent;
 
   czf_tb_random random_latency;
   czf_tb_random random_idle;
@@ -96,6 +99,14 @@ module czf_tb_axi_mem
                 value[1][1:0] inside {2'b10, 2'b11};
             if (ok) error_resp[value[0][AXI_ADDR_W-1:BEAT_SHIFT]] = value[1][1:0];
           end
+          "hold": begin
+            ok = words.size() == 4 && parse_hex(words[1], AXI_ADDR_W, value[0]) &&
+                parse_decimal(words[3], high) && value[0][BEAT_SHIFT-1:0] == 0 && high >= 1;
+            if (ok) begin
+              hold_signal[value[0][AXI_ADDR_W-1:BEAT_SHIFT]] = words[2];
+              hold_delay[value[0][AXI_ADDR_W-1:BEAT_SHIFT]]  = high;
+            end
+          end
           "latency": begin
             ok = words.size() == 3 && parse_decimal(words[1], low) &&
                 parse_decimal(words[2], high) && low >= 1 && high >= low && high < 1_000_000;
@@ -129,6 +140,14 @@ module czf_tb_axi_mem
     return error_resp.exists(index) ? error_resp[index] : 2'b00;
   endfunction
 
+  // Cycle in which a held beat must be given, or -1 while its signal is not raised.
+  function automatic longint hold_cycle(beat_index_t index);
+    string name;
+    name = hold_signal[index];
+    if (!signal_stamps.exists(name) || signal_stamps[name].size() == 0) return -1;
+    return signal_stamps[name][0] + hold_delay[index];
+  endfunction
+
   function automatic longint beats_left(burst_t burst);
     return longint'(burst.len) + 64'd1 - longint'(burst.beats_done);
   endfunction
@@ -145,6 +164,7 @@ module czf_tb_axi_mem
     bit hold_allowed;
     bit wanted;
     bit send;
+    longint given_cycle;
     longint remaining;
     longint latency;
     int burst_beats;
@@ -224,6 +244,28 @@ module czf_tb_axi_mem
         wanted = drive_cycle >= bursts[0].target_cycle - remaining + 1;
         send = drive_cycle > bursts[0].handshake_cycle &&
             (!hold_allowed || (wanted && !random_idle.chance(6)));
+
+        // A held beat goes out in its own cycle, whatever the latency range says.
+        index = bursts[0].first_beat + beat_index_t'(bursts[0].beats_done);
+        if (hold_signal.exists(index)) begin
+          given_cycle = hold_cycle(index);
+          send = given_cycle >= 0 && drive_cycle >= given_cycle;
+          if (send) begin
+            if (drive_cycle > given_cycle) begin
+              fail($sformatf(
+                   "held beat %h given in cycle %0d, %0d cycles after its cycle %0d",
+                   {
+                     index, BEAT_SHIFT'(0)
+                   },
+                   drive_cycle,
+                   drive_cycle - given_cycle,
+                   given_cycle
+                   ));
+            end
+            hold_signal.delete(index);
+            held_beats_sent++;
+          end
+        end
       end
 
       if (rvalid === 1'b1 && !r_handshake) begin
@@ -264,6 +306,10 @@ module czf_tb_axi_mem
       )
     };
     $display("%s", text);
+    if (held_beats_sent > 0) $display("axi memory: %0d held beats given", held_beats_sent);
+    foreach (hold_signal[index]) begin
+      fail($sformatf("held beat %h was never given", {index, BEAT_SHIFT'(0)}));
+    end
     if (late_bursts > 0) begin
       $display("axi memory: %0d bursts ended past the latency range (RREADY was low)", late_bursts);
     end
