@@ -1,7 +1,11 @@
+import czf_channel as ch
 import czf_model as model
+from cases_cover import add_job_with_layout
 from cases_recovery import commit, finish_case, setup
 from make_case import (
-    APB_CYCLES, FAULT_DOORBELL_FULL, REG_CTRL, REG_JOB_GROUPS, REG_JOB_ID, Case, Plan)
+    APB_CYCLES, CTRL_ABORT, FAULT_DOORBELL_FULL, FAULT_SLOT_DELAY, REG_COUNT_SLOT_DELAY, REG_CTRL, REG_FAULT,
+    REG_IRQ_STATUS, REG_JOB_GROUPS, REG_JOB_ID, REG_RESULT_CYCLES_DISPATCH, REG_RESULT_CYCLES_DOORBELL,
+    REG_RESULT_INFO, REG_RESULT_SLOT_DELAY, REPORT_BASE, REPORT_REGION, RESP_SLVERR, Case, Plan)
 
 CTRL_RELEASE = (1 << 3, 1 << 4)
 RESULT_READ_COMMANDS = 6  # info, saturation, two cycle counts, slot delay, pop
@@ -113,7 +117,134 @@ def doorbell_take_case(seed):
     return case
 
 
+# ABORT AND ERROR BEAT
+
+
+def abort_error_case(seed):
+    offsets = range(-2, 3)
+    beat_after_grant = 250
+    case = Case("cover_abort_error_sweep", seed, "c_abort_with_error, c_abort_running, c_axi_error_running: "
+                "the first report beat of a job answers SLVERR %d cycles after the grant, and an abort is "
+                "swept from 2 cycles before to 2 cycles after it, one offset a job; an earlier abort ends the "
+                "job ABORTED and the beat is discarded, an abort in the cycle of the beat or later leaves it "
+                "AXI_ERROR, every result and cycle count is exact, and the next job is exact" % beat_after_grant,
+                [11], use_cases=[5])
+    jobs = [case.add_job(0x20 + n, [1], 8, 256, 16, 0, "iid", ant_mask=0x03, record=False)
+            for n in range(len(offsets))]
+    following = case.add_job(0x2F, [1, 1], 6, 256, 16, 1, "correlated", ant_mask=0x0F)
+    setup(case, [following])
+
+    # cycles are counted from each doorbell's access cycle; the beat's read follows the grant, so the
+    # beat stays within the memory contract
+    beat = model.T_GRANT + beat_after_grant
+    assert beat_after_grant < 256 and beat_after_grant + model.ERR_LAT < model.T0
+    for n, (plan, offset) in enumerate(zip(jobs, offsets)):
+        job = plan.job
+        name = "beat%d" % n
+        case.error_beat(plan, 0, 0, RESP_SLVERR)
+        address = job.users[0].address & ~15
+        case.memory_options.append("hold %x %s %d" % (address, name, beat - 1))
+        case.fw("# abort %d cycles from the error beat" % offset)
+        case.stage(plan)
+        case.fw("doorbell")
+        case.grant(plan)
+        case.signal(name, "fw")
+        abort = beat + offset
+        case.fw("idle %d" % (abort - APB_CYCLES))
+        case.write(REG_CTRL, CTRL_ABORT)
+
+        # an error beat in the cycle of the abort wins, and an abort after the beat finds the job ended
+        status = model.JOB_ABORTED if offset < 0 else model.JOB_AXI_ERROR
+        end = abort if offset < 0 else beat
+        cycles = end + model.ERR_LAT + model.PUSH_TO_IRQ
+        case.fw("wait_irq %d" % (cycles + 20))
+        case.fw("expect_job_cycles %d" % cycles)
+        case.job_error(plan, status)
+        case.read(REG_IRQ_STATUS, 1, 1)
+        case.result_read(job.tag, status, plan.bank, cycles_doorbell=cycles,
+                         cycles_dispatch=cycles - model.T_GRANT)
+        case.clear_irq()
+        case.read(REG_RESULT_INFO, 0)
+
+        # owed beats drain within the contract
+        case.fw("idle 400")
+        case.status_fields(queue=0, busy=0, results=0, owed=0)
+
+    case.run_job(following)
+    case.signal("following_done", "fw")
+    commit(case, following, "following_done", "tones_done")
+    finish_case(case, "tones_done")
+    return case
+
+
+# EQUAL REPORT SHARES
+
+
+def shares_case(seed):
+    header_bits = model.MAX_LAYOUT_BITS
+    case = Case("mem_equal_shares", seed, "layouts outside the job-time conditions, so the report buffer "
+                "is split in equal shares: one single-stream user with 1,024 header and 1,024 group bits, "
+                "then eight single-stream users with 1,024 header and 400 group bits, every report just "
+                "below a 4 KB boundary and every read at the 256-cycle limit; both jobs end OK with exact "
+                "weights and take the formula plus P for each slot that RESULT_SLOT_DELAY counts", [],
+                use_cases=[2])
+    case.memory_options.append("latency 256 256")
+
+    def padded(group_bits):
+        def layout(nt, nc, user):
+            fields = ch.make_layout(nt, nc, ch.CODEBOOKS[user % 2])
+            return ch.make_layout(nt, nc, ch.CODEBOOKS[user % 2], header_bits=header_bits,
+                                  pad_bits=group_bits - fields.group_bits)
+        return layout
+
+    def boundary(users):
+        case.regions += users
+        return [REPORT_BASE + (case.regions - u) * REPORT_REGION - (4 if u % 2 else 8) for u in range(users)]
+
+    single = add_job_with_layout(case, padded(model.MAX_LAYOUT_BITS), 0x31, [1], 40, 256, 4, 0, "iid",
+                                 ant_mask=0x0F, addresses=boundary(1))
+    eight = add_job_with_layout(case, padded(400), 0x32, [1] * 8, 24, 256, 8, 1, "correlated",
+                                addresses=boundary(8))
+    for plan in (single, eight):
+        layouts = [case.layouts[u.layout] for u in plan.job.users]
+        assert not model.meets_job_time_conditions(plan.job.period, layouts)
+        assert model.equal_shares(plan.job.period, [layout.group_bits for layout in layouts])
+    setup(case, [single, eight])
+
+    for n, plan in enumerate((single, eight)):
+        job = plan.job
+        case.stage(plan)
+        case.fw("doorbell")
+        case.grant(plan)
+        case.fw("wait_irq %d" % (model.job_time(job.k, job.ngroups, job.ngroups + 8) + 2000))
+        case.finish(plan)
+
+        # the job time and the counters follow the number of skipped slots that the block reports
+        case.read(REG_IRQ_STATUS, 1, 1)
+        case.read(REG_RESULT_SLOT_DELAY, 0, 0)
+        case.fw("expect_job_cycles_slots %d %d 0" % (model.job_time(job.k, job.ngroups), job.period))
+        case.fw("read_slots %x %x %d" % (REG_RESULT_CYCLES_DOORBELL, model.job_time(job.k, job.ngroups),
+                                         job.period))
+        case.fw("read_slots %x %x %d" % (REG_RESULT_CYCLES_DISPATCH, model.dispatch_time(job.k, job.ngroups),
+                                         job.period))
+        case.fw("read_slots %x 0 1" % REG_COUNT_SLOT_DELAY)
+        case.fw("read_slot_flag %x %x" % (REG_FAULT, 1 << FAULT_SLOT_DELAY))
+        case.plan_result(plan, cycles_dispatch=None, slot_delay=None)
+        case.clear_irq()
+        case.read(REG_RESULT_INFO, 0)
+        case.write(REG_COUNT_SLOT_DELAY, 0)
+        case.write(REG_FAULT, 1 << FAULT_SLOT_DELAY)
+        case.signal("job%d_done" % n, "fw")
+        commit(case, plan, "job%d_done" % n, "job%d_used" % n)
+        case.wait("job%d_used" % n, "fw")
+    case.counters()
+    case.status(idle=True)
+    return case
+
+
 def cases():
     return {
+        "mem_equal_shares": shares_case,
         "cover_doorbell_at_take": doorbell_take_case,
+        "cover_abort_error_sweep": abort_error_case,
     }

@@ -67,6 +67,36 @@ def dispatch_time(k, ngroups, skipped=0):
     return job_time(k, ngroups, skipped) - T_GRANT
 
 
+# REPORT BUFFER
+# Each user holds a share of the 512-beat buffer for the whole job. When the shares add up to more, the
+# users get equal shares, which only layouts outside the job-time conditions need.
+REPORT_BUFFER_BEATS = 512
+SHARE_BASE_BEATS = 32
+SHARE_LEAD_CYCLES = 600
+
+
+def own_shares(period, group_bits):
+    """Buffer beats that each user asks for, from the group period and each user's GROUP_BITS."""
+    ahead = -(-(SHARE_LEAD_CYCLES + period) // period)
+    return [SHARE_BASE_BEATS + 2 * -(-(ahead * bits) // 256) for bits in group_bits]
+
+
+def equal_shares(period, group_bits):
+    return sum(own_shares(period, group_bits)) > REPORT_BUFFER_BEATS
+
+
+def report_shares(period, group_bits):
+    if not equal_shares(period, group_bits):
+        return own_shares(period, group_bits)
+    users = len(group_bits)
+    return [REPORT_BUFFER_BEATS >> (users - 1).bit_length()] * users
+
+
+def meets_job_time_conditions(period, layouts):
+    return (sum(layout.group_bits for layout in layouts) <= 24 * period
+            and all(layout.header_bits + 3 * layout.group_bits <= 2048 for layout in layouts))
+
+
 def job_time_bound(k, ngroups):
     """Latest doorbell-to-irq count the specification allows a job with no skipped slot."""
     return T0 + (ngroups - 1) * group_period(k) + JOB_OVERHEAD_MAX

@@ -438,6 +438,16 @@ def test_release_and_cancel():
     assert table.present(txv) == (False, model.TXV_EMPTY)
 
 
+def test_report_shares():
+    # the examples of the specification: one user of 809 group bits, eight of 373
+    assert not model.equal_shares(8, [808]) and model.equal_shares(8, [809])
+    assert model.report_shares(8, [809]) == [512]
+    assert not model.equal_shares(64, [372] * 8) and model.equal_shares(64, [373] * 8)
+    assert model.report_shares(64, [373] * 8) == [64] * 8
+    assert [model.report_shares(8 * users, [1024] * users)[0] for users in (2, 3, 4)] == [256, 128, 128]
+    assert model.report_shares(64, [100] * 8) == [32 + 2 * 5] * 8
+
+
 def test_job_time_formula():
     assert model.job_time(8, 1024) - model.job_time(8, 1) == 1023 * 64
     assert model.job_time(1, 3) - model.job_time(1, 1) == 16
@@ -506,7 +516,7 @@ def test_case_files(tmp_path):
         files = read_case(tmp_path / name)
         tones = [line for line in files["tones"] if line[0] == "tone"]
         assert len(tones) == len(files["expect"])
-        for address, data in (line for line in files["memory"] if line[0] not in ("latency", "error")):
+        for address, data in (line for line in files["memory"] if line[0] not in ("latency", "error", "hold")):
             assert int(address, 16) % 16 == 0 and len(data) == 32
         for line in files["tones"]:
             assert line[0] in ("tone", "idle", "txv", "signal", "wait")
