@@ -61,6 +61,11 @@ stays unhit until one is written.
      - every case (preamble and result reads)
      - line and branch of czf_regs and czf_regs_jobs
    * - registers
+     - ``STATUS`` engine busy while a job is in the engine, waiting for its grant or holding its
+       result, and while beats are owed after an abort
+     - ``err_abort_slow``, ``err_flush_queue``, ``err_stale_burst``, ``lock_slots``
+     - ``c_take_waits_for_beats``
+   * - registers
      - ``PSLVERR`` on an unmapped address
      - ``lock_slots``
      - ``c_apb_decode_error``
@@ -78,8 +83,10 @@ stays unhit until one is written.
      - ``err_flush_queue``
      - ``c_doorbell_refused``
    * - registers
-     - A doorbell in the cycle of a take still finds the queue full
-     - none, because the specification does not fix the cycle in which a queued job is taken
+     - A doorbell in the cycle of a take still finds the queue full, and one in the next cycle is
+       queued
+     - ``cover_doorbell_at_take``, with the doorbell swept from 3 cycles before to 3 cycles after
+       the take of a queued job, one offset a round
      - ``c_doorbell_at_take``
    * - registers
      - Table-window reads take at most two wait states, also while a job runs
@@ -111,8 +118,9 @@ stays unhit until one is written.
      - ``err_stale_burst``, ``err_flush_queue``, ``err_abort_slow``
      - ``c_result_after_full``, ``c_take_waits_for_beats``
    * - jobs
-     - Dispatch checks in priority order: ``BAD_MODE``, ``BAD_LAYOUT``, ``SHORT_REPORT``,
-       ``STALE``, each pushed ``CHECK_LAT`` after the take
+     - Dispatch checks in priority order: ``BAD_MODE``, ``BAD_LAYOUT`` (including field widths
+       above ``GROUP_BITS`` and header or group bits above 1,024), ``SHORT_REPORT``, ``STALE``, each
+       pushed ``CHECK_LAT`` after the take
      - ``err_bad_mode``, ``err_bad_layout``, ``err_short_report``, ``err_stale_job``,
        ``err_stale_burst``
      - ``cg_result.status``
@@ -144,8 +152,10 @@ stays unhit until one is written.
      - ``job_u1s1_g64``
      - ``c_one_stream_eight_antennas``
    * - jobs
-     - Layouts outside the job-time conditions get equal report slices and exact weights
-     - none yet
+     - Layouts outside the job-time conditions get equal report shares, exact weights and the
+       formula plus ``P`` for each skipped slot, also at the 4 KB boundary with reads at the
+       256-cycle limit
+     - ``mem_equal_shares``
      - line and branch of czf_rdma_plan
    * - AXI
      - Bursts of at most 16 beats that never cross 4 KB, eight reads outstanding, ``RREADY``
@@ -165,8 +175,8 @@ stays unhit until one is written.
      - Abort in the check, in the grant cycle, in the cycle of the last word write, with an
        error beat in the same cycle, and with no job running
      - ``cover_abort_edges`` in the checks, in the grant cycle, in the last write and with no job
-       running; none with an error beat, because the specification does not fix the cycles of
-       the report reads, so a case cannot put a beat in the cycle of an abort
+       running; ``cover_abort_error_sweep`` with the abort swept from 2 cycles before to 2 cycles
+       after an error beat that the memory gives on a cycle the firmware knows
      - ``c_abort_checking``, ``c_abort_at_grant``, ``c_abort_at_last_write``,
        ``c_abort_with_error``, ``c_abort_ignored``
    * - abort
@@ -175,7 +185,7 @@ stays unhit until one is written.
      - ``c_flush_queued``, ``c_flushed_take``
    * - results
      - Status, tag, bank, singular count, saturation count, cycle counts and slot delay of
-       every result
+       every result, with bank 0 for a job that never got a grant
      - every job and error case
      - ``cg_result.status``
    * - results
@@ -270,7 +280,7 @@ stays unhit until one is written.
      - ``c_ppdu_muted``, ``c_tone_muted``
    * - commit
      - Tone-map slot locks, including the ``L`` cycles after a commit
-     - ``lock_slots``, ``lock_load_ppdu``, ``lock_swap_cycle``
+     - ``lock_slots`` (also a job waiting for its grant), ``lock_load_ppdu``, ``lock_swap_cycle``
      - ``c_apb_locked_map_write``, ``c_apb_locked_map_read``
    * - tones
      - Every tone leaves exactly ``L`` cycles after it enters, bit-exact, one tone a cycle
