@@ -34,14 +34,6 @@ review. Each has its reason and its best figure where there is one.
        -38.8 dB). The margin on the correlated set is under 1 dB. The figure is measured on the
        bit-true model. The RTL matches the model bit for bit in every tested case, but the
        10,000 groups have not been run through the RTL.
-   * - Report start-up corner
-     - A layout outside ``HEADER_BITS + 3 * GROUP_BITS <= 2,048`` (for example a 1,024-bit header
-       and 1,024-bit groups, with every report just below a 4 KB boundary and every read at the
-       contract limit) can make group slots 1 and 2 skip, so the job time exceeds the formula by
-       ``P`` for each. Weights stay exact. The specification states the condition.
-   * - Fields beyond ``GROUP_BITS``
-     - A layout whose field widths add up to more than its group bits is not refused at dispatch.
-       Its angles are undefined, but the job ends on time.
    * - Open cover points
      - ``c_doorbell_at_take`` and ``c_abort_with_error`` are not reached. The specification fixes
        neither the cycle in which a job queued behind a running one is taken nor the cycles of the
@@ -59,7 +51,8 @@ review. Each has its reason and its best figure where there is one.
    * - Gate-level checks
      - The synthesized netlist has not run a top-level test, and the check that it leaves reset
        with every control output known, starting from X, has not been run.
-   * - Unspecified status details
-     - The ``RESULT_INFO`` bank bit of a job that never got a grant, whether a job waiting for its
-       grant locks its tone-map slot and layouts, and the engine-busy bit while beats are owed
-       are not specified, and the tests mask them.
+   * - Error beat and abort in one cycle
+     - ``cover_abort_error_sweep`` fails. When the SLVERR beat and the ``ABORT`` write meet in one
+       cycle, the job ends ``ABORTED`` instead of ``AXI_ERROR``. An abort one cycle after the beat
+       also ends it ``ABORTED``, with its result pushed 4 cycles after the beat instead of 3. An
+       abort two cycles after the beat is ignored as specified.
