@@ -34,14 +34,10 @@ review. Each has its reason and its best figure where there is one.
        -38.8 dB). The margin on the correlated set is under 1 dB. The figure is measured on the
        bit-true model. The RTL matches the model bit for bit in every tested case, but the
        10,000 groups have not been run through the RTL.
-   * - Open cover points
-     - ``c_doorbell_at_take`` and ``c_abort_with_error`` are not reached. The specification fixes
-       neither the cycle in which a job queued behind a running one is taken nor the cycles of the
-       report reads, so no case can place the stimulus. ``make coverage`` lists them from
-       ``dv/cov/open_points.txt``.
-   * - Equal report slices
-     - The fallback of czf_rdma that gives every user an equal slice, for layouts outside the
-       job-time condition, is run by no test (``czf_rdma_plan``, three lines).
+   * - Open cover point
+     - ``c_abort_with_error`` is reached only by ``cover_abort_error_sweep``, which fails (see the
+       last item), and ``make coverage`` leaves out the data of a failed run. It is listed in
+       ``dv/cov/open_points.txt`` until the case passes.
    * - Surviving mutants
      - m009 (a reset value of czf_jobctl that no port can see) and m025 (an overflow flag of
        czf_wprod that no buildable job can raise) are neither killed nor proved equivalent. The

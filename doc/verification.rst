@@ -366,9 +366,9 @@ Code is never excluded only because no test reaches it.
 Results
 -------
 
-The figures below come from ``make coverage`` with seed 1 over the top-level cases and the three
-unit testbenches, on 8 cores. It took about 2.5 minutes with the testbenches already built, and all
-68 runs passed.
+The figures below come from ``make coverage`` with seed 1 over the 68 top-level cases and the three
+unit testbenches, with ``JOBS=2``. The data of 70 runs was merged. ``cover_abort_error_sweep``
+failed (see the known issues), so its data is left out.
 
 .. list-table::
    :header-rows: 1
@@ -378,22 +378,22 @@ unit testbenches, on 8 cores. It took about 2.5 minutes with the testbenches alr
      - result
      - limit
    * - line coverage of the RTL
-     - 99.9% (1,260 of 1,261 points)
+     - 100% (1,272 of 1,272 points)
      - 90%
    * - branch coverage of the RTL
-     - 99.6% (742 of 745 points)
+     - 100% (757 of 757 points)
      - 90%
    * - cover points of this plan
-     - 83 of 85 hit, two open (``dv/cov/open_points.txt``)
+     - 84 of 85 hit, one open (``dv/cov/open_points.txt``)
      - all
 
-Every file reaches 100% of its line and branch points except czf_rdma_plan, with 95.7% of its
-line points and 89.3% of its branch points.
+Every file reaches 100% of its line and branch points. ``mem_equal_shares`` reaches the
+equal-share lines of czf_rdma_plan.
 
 Open items
 ~~~~~~~~~~
 
-The missed cover points below are listed in ``dv/cov/open_points.txt`` with these reasons, and in
+The missed cover point below is listed in ``dv/cov/open_points.txt`` with this reason, and in
 the known issues. ``make coverage`` reports them as open instead of failing on them, and fails if
 one of them is reached, so that the list is kept current.
 
@@ -403,21 +403,8 @@ one of them is reached, so that the list is kept current.
 
    * - missed
      - reason
-   * - ``c_doorbell_at_take``
-     - The specification does not fix the cycle in which a job queued behind a running one is
-       taken, so a case cannot put a doorbell there.
    * - ``c_abort_with_error``
-     - The specification does not fix the cycles of the report reads, so a case cannot put an
-       error beat in the cycle of an abort.
+     - ``cover_abort_error_sweep`` reaches it, but the case fails because the design ends the job
+       ``ABORTED`` when an error beat and an abort meet, and the data of a failed run is left out.
 
-The line and branch points still missed, and the test that would reach them:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - missed
-     - test that would reach it
-   * - czf_rdma_plan, equal report slices
-     - a job whose layouts break ``HEADER_BITS + 3 * GROUP_BITS <= 2,048``, with exact weights and
-       the job time checked through ``RESULT_SLOT_DELAY``
+No line or branch point of the RTL is missed.
