@@ -765,5 +765,5 @@ def test_further_cases_name_what_they_cover(tmp_path):
         files = read_case(tmp_path / name)
         commands = {line[0] for line in files["firmware"]}
         assert commands <= {"write", "write_err", "read", "read_err", "doorbell", "doorbell_err", "wait_irq",
-                            "expect_job_cycles", "expect_job_cycles_slots", "read_slots", "idle", "signal",
-                            "wait", "reset"}, name
+                            "expect_job_cycles", "expect_job_cycles_slots", "read_slots", "read_slot_flag", "idle",
+                            "signal", "wait", "reset"}, name
