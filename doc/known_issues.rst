@@ -40,21 +40,6 @@ review. Each has its reason and its best figure where there is one.
        same 10,000 groups through the RTL at both gains, and the weights that came back through
        the tone path equal the model's, so its figures are the same and it fails on the correlated
        set at the reset gain.
-   * - Report start-up corner
-     - A layout outside ``HEADER_BITS + 3 * GROUP_BITS <= 2,048`` (for example a 1,024-bit header
-       and 1,024-bit groups, with every report just below a 4 KB boundary and every read at the
-       contract limit) can make group slots 1 and 2 skip, so the job time exceeds the formula by
-       ``P`` for each. Weights stay exact. The specification states the condition.
-   * - Open cover points
-     - ``c_doorbell_at_take`` and ``c_abort_with_error`` are not reached. The specification fixes
-       neither the cycle in which a job queued behind a running one is taken nor the cycles of the
-       report reads, so no case can place the stimulus. ``make coverage`` lists them from
-       ``dv/cov/open_points.txt``.
-   * - Equal report slices
-     - The fallback of czf_rdma that gives every user an equal slice is reached by legal jobs
-       outside the job-time conditions (for example one single-stream user with ``GROUP_BITS`` of
-       809 or more), and the specification states what such a job does. No test runs it yet
-       (``czf_rdma_plan``, three lines).
    * - Surviving mutants
      - m025 (an overflow flag of czf_wprod that no buildable job can raise) and m032 (the column
        index of a czf_wprod store whose column read is tied off, so the index is never read) are
@@ -66,11 +51,3 @@ review. Each has its reason and its best figure where there is one.
    * - Gate-level checks
      - The synthesized netlist has not run a top-level test, and the check that it leaves reset
        with every control output known, starting from X, has not been run.
-   * - Status details still masked
-     - The specification now fixes the ``RESULT_INFO`` bank bit of a job that never got a grant
-       (0), the locks of a job waiting for its grant (held from the doorbell to the push) and
-       ``STATUS`` engine busy while beats are owed (high). The top-level cases do not check these
-       values yet.
-   * - Over-long layouts
-     - Dispatch refuses a layout whose field widths add up to more than its group bits with
-       ``BAD_LAYOUT``. No top-level case runs such a layout yet.

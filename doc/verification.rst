@@ -62,6 +62,11 @@ stays unhit until one is written.
      - every case (preamble and result reads)
      - line and branch of czf_regs and czf_regs_jobs
    * - registers
+     - ``STATUS`` engine busy while a job is in the engine, waiting for its grant or holding its
+       result, and while beats are owed after an abort
+     - ``err_abort_slow``, ``err_flush_queue``, ``err_stale_burst``, ``lock_slots``
+     - ``c_take_waits_for_beats``
+   * - registers
      - ``PSLVERR`` on an unmapped address
      - ``lock_slots``
      - ``c_apb_decode_error``
@@ -79,8 +84,10 @@ stays unhit until one is written.
      - ``err_flush_queue``
      - ``c_doorbell_refused``
    * - registers
-     - A doorbell in the cycle of a take still finds the queue full
-     - none, because the specification does not fix the cycle in which a queued job is taken
+     - A doorbell in the cycle of a take still finds the queue full, and one in the next cycle is
+       queued
+     - ``cover_doorbell_at_take``, with the doorbell swept from 3 cycles before to 3 cycles after
+       the take of a queued job, one offset a round
      - ``c_doorbell_at_take``
    * - registers
      - Table-window reads take at most two wait states, also while a job runs
@@ -112,8 +119,9 @@ stays unhit until one is written.
      - ``err_stale_burst``, ``err_flush_queue``, ``err_abort_slow``
      - ``c_result_after_full``, ``c_take_waits_for_beats``
    * - jobs
-     - Dispatch checks in priority order: ``BAD_MODE``, ``BAD_LAYOUT``, ``SHORT_REPORT``,
-       ``STALE``, each pushed ``CHECK_LAT`` after the take
+     - Dispatch checks in priority order: ``BAD_MODE``, ``BAD_LAYOUT`` (including field widths
+       above ``GROUP_BITS`` and header or group bits above 1,024), ``SHORT_REPORT``, ``STALE``, each
+       pushed ``CHECK_LAT`` after the take
      - ``err_bad_mode``, ``err_bad_layout``, ``err_short_report``, ``err_stale_job``,
        ``err_stale_burst``
      - ``cg_result.status``
@@ -145,8 +153,10 @@ stays unhit until one is written.
      - ``job_u1s1_g64``
      - ``c_one_stream_eight_antennas``
    * - jobs
-     - Layouts outside the job-time conditions get equal report slices and exact weights
-     - none yet
+     - Layouts outside the job-time conditions get equal report shares, exact weights and the
+       formula plus ``P`` for each skipped slot, also at the 4 KB boundary with reads at the
+       256-cycle limit
+     - ``mem_equal_shares``
      - line and branch of czf_rdma_plan
    * - AXI
      - Bursts of at most 16 beats that never cross 4 KB, eight reads outstanding, ``RREADY``
@@ -166,8 +176,8 @@ stays unhit until one is written.
      - Abort in the check, in the grant cycle, in the cycle of the last word write, with an
        error beat in the same cycle, and with no job running
      - ``cover_abort_edges`` in the checks, in the grant cycle, in the last write and with no job
-       running; none with an error beat, because the specification does not fix the cycles of
-       the report reads, so a case cannot put a beat in the cycle of an abort
+       running; ``cover_abort_error_sweep`` with the abort swept from 2 cycles before to 2 cycles
+       after an error beat that the memory gives on a cycle the firmware knows
      - ``c_abort_checking``, ``c_abort_at_grant``, ``c_abort_at_last_write``,
        ``c_abort_with_error``, ``c_abort_ignored``
    * - abort
@@ -176,7 +186,7 @@ stays unhit until one is written.
      - ``c_flush_queued``, ``c_flushed_take``
    * - results
      - Status, tag, bank, singular count, saturation count, cycle counts and slot delay of
-       every result
+       every result, with bank 0 for a job that never got a grant
      - every job and error case
      - ``cg_result.status``
    * - results
@@ -272,7 +282,7 @@ stays unhit until one is written.
      - ``c_ppdu_muted``, ``c_tone_muted``
    * - commit
      - Tone-map slot locks, including the ``L`` cycles after a commit
-     - ``lock_slots``, ``lock_load_ppdu``, ``lock_swap_cycle``
+     - ``lock_slots`` (also a job waiting for its grant), ``lock_load_ppdu``, ``lock_swap_cycle``
      - ``c_apb_locked_map_write``, ``c_apb_locked_map_read``
    * - tones
      - Every tone leaves exactly ``L`` cycles after it enters, bit-exact, one tone a cycle
@@ -437,9 +447,9 @@ Code is never excluded only because no test reaches it.
 Results
 -------
 
-The figures below come from ``make coverage`` with seed 1 over the top-level cases and the three
-unit testbenches, on 8 cores. It took about 2.5 minutes with the testbenches already built, and all
-68 runs passed.
+The figures below come from ``make coverage`` with seed 1 over the 68 top-level cases and the three
+unit testbenches, with ``JOBS=2``. The data of 70 runs was merged. ``cover_abort_error_sweep``
+failed (see the known issues), so its data is left out.
 
 .. list-table::
    :header-rows: 1
@@ -449,22 +459,22 @@ unit testbenches, on 8 cores. It took about 2.5 minutes with the testbenches alr
      - result
      - limit
    * - line coverage of the RTL
-     - 99.9% (1,260 of 1,261 points)
+     - 100% (1,272 of 1,272 points)
      - 90%
    * - branch coverage of the RTL
-     - 99.6% (742 of 745 points)
+     - 100% (757 of 757 points)
      - 90%
    * - cover points of this plan
-     - 83 of 85 hit, two open (``dv/cov/open_points.txt``)
+     - 84 of 85 hit, one open (``dv/cov/open_points.txt``)
      - all
 
-Every file reaches 100% of its line and branch points except czf_rdma_plan, with 95.7% of its
-line points and 89.3% of its branch points.
+Every file reaches 100% of its line and branch points. ``mem_equal_shares`` reaches the
+equal-share lines of czf_rdma_plan.
 
 Open items
 ~~~~~~~~~~
 
-The missed cover points below are listed in ``dv/cov/open_points.txt`` with these reasons, and in
+The missed cover point below is listed in ``dv/cov/open_points.txt`` with this reason, and in
 the known issues. ``make coverage`` reports them as open instead of failing on them, and fails if
 one of them is reached, so that the list is kept current.
 
@@ -474,21 +484,8 @@ one of them is reached, so that the list is kept current.
 
    * - missed
      - reason
-   * - ``c_doorbell_at_take``
-     - The specification does not fix the cycle in which a job queued behind a running one is
-       taken, so a case cannot put a doorbell there.
    * - ``c_abort_with_error``
-     - The specification does not fix the cycles of the report reads, so a case cannot put an
-       error beat in the cycle of an abort.
+     - ``cover_abort_error_sweep`` reaches it, but the case fails because the design ends the job
+       ``ABORTED`` when an error beat and an abort meet, and the data of a failed run is left out.
 
-The line and branch points still missed, and the test that would reach them:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - missed
-     - test that would reach it
-   * - czf_rdma_plan, equal report slices
-     - a job whose layouts break ``HEADER_BITS + 3 * GROUP_BITS <= 2,048``, with exact weights and
-       the job time checked through ``RESULT_SLOT_DELAY``
+No line or branch point of the RTL is missed.

@@ -11,12 +11,16 @@ NANT = 8
 NSTREAM = 8
 NUSER = 8
 MAX_GROUPS = 1024
+MAX_FIELDS = 64
+MAX_LAYOUT_BITS = 1024
 NTONE = 4096
 NSLOT = 4
 NLAYOUT = 8
 TONE_LAT = 16
 TXV_LAT = 4
 TXV_QUEUE_DEPTH = 2
+JOB_QUEUE_DEPTH = 4
+RESULT_FIFO_DEPTH = 4
 TONE_SHIFT_RESET = 11
 RESET_LAG = 2  # rst_n is registered twice before it reaches the units
 
@@ -42,6 +46,9 @@ JOB_OVERHEAD_MAX = JOB_TIME_MAX - T0 - (MAX_GROUPS - 1) * 64
 # after the push cycle.
 TAKE_LAT = 1
 CHECK_LAT = 6
+# A job queued behind another is taken in the first cycle in which the engine is idle, the cycle after
+# the other job's result push.
+PUSH_TO_TAKE = 1
 ERR_LAT = 3
 PUSH_TO_IRQ = 2
 
@@ -58,6 +65,36 @@ def job_time(k, ngroups, skipped=0):
 
 def dispatch_time(k, ngroups, skipped=0):
     return job_time(k, ngroups, skipped) - T_GRANT
+
+
+# REPORT BUFFER
+# Each user holds a share of the 512-beat buffer for the whole job. When the shares add up to more, the
+# users get equal shares, which only layouts outside the job-time conditions need.
+REPORT_BUFFER_BEATS = 512
+SHARE_BASE_BEATS = 32
+SHARE_LEAD_CYCLES = 600
+
+
+def own_shares(period, group_bits):
+    """Buffer beats that each user asks for, from the group period and each user's GROUP_BITS."""
+    ahead = -(-(SHARE_LEAD_CYCLES + period) // period)
+    return [SHARE_BASE_BEATS + 2 * -(-(ahead * bits) // 256) for bits in group_bits]
+
+
+def equal_shares(period, group_bits):
+    return sum(own_shares(period, group_bits)) > REPORT_BUFFER_BEATS
+
+
+def report_shares(period, group_bits):
+    if not equal_shares(period, group_bits):
+        return own_shares(period, group_bits)
+    users = len(group_bits)
+    return [REPORT_BUFFER_BEATS >> (users - 1).bit_length()] * users
+
+
+def meets_job_time_conditions(period, layouts):
+    return (sum(layout.group_bits for layout in layouts) <= 24 * period
+            and all(layout.header_bits + 3 * layout.group_bits <= 2048 for layout in layouts))
 
 
 def job_time_bound(k, ngroups):
@@ -492,6 +529,11 @@ class JobResult:
     complete: bool = True
 
 
+def layout_bits(layout):
+    """Bits that the fields of one group take, every entry type counted."""
+    return sum(((entry >> 10) & 15) + 1 for entry in layout.entries[:layout.num_fields])
+
+
 def check_job(job, layouts, tsf=0, csi_max_age=0xFFFFFFFF):
     """Dispatch checks in order of priority. Returns a status code."""
     nt = job.nt
@@ -502,7 +544,8 @@ def check_job(job, layouts, tsf=0, csi_max_age=0xFFFFFFFF):
     fields = 0
     for u in job.users:
         layout = layouts[u.layout]
-        if layout.num_fields == 0 or layout.group_bits == 0:
+        if (not 1 <= layout.num_fields <= MAX_FIELDS or not 1 <= layout.group_bits <= MAX_LAYOUT_BITS
+                or layout.header_bits > MAX_LAYOUT_BITS or layout_bits(layout) > layout.group_bits):
             return JOB_BAD_LAYOUT
         fields += -(-layout.num_fields // 2)
     if fields > job.period:

@@ -340,7 +340,7 @@ class Case:
 
     # RESULTS AND ERRORS
 
-    def result_read(self, tag, status, bank=None, singular=0, overflow=False, weight_sat=0,
+    def result_read(self, tag, status, bank=0, singular=0, overflow=False, weight_sat=0,
                     cycles_doorbell=None, cycles_dispatch=None, slot_delay=0, pop=True):
         """Check the head of the result FIFO. None leaves a field unchecked."""
         info = (tag | (status << 8) | ((bank or 0) << 12) | (1 << 13) | (int(bool(overflow)) << 14)
@@ -1108,6 +1108,7 @@ def registry():
     # the further cases build on this module, so they are imported here
     import cases_mutants
     import cases_cover
+    import cases_edges
     import cases_ppdu
     import cases_recovery
     import cases_reset
@@ -1117,6 +1118,7 @@ def registry():
     cases.update(cases_tables.cases())
     cases.update(cases_reset.cases())
     cases.update(cases_cover.cases())
+    cases.update(cases_edges.cases())
     cases.update(cases_mutants.cases())
     return cases
 

@@ -438,6 +438,16 @@ def test_release_and_cancel():
     assert table.present(txv) == (False, model.TXV_EMPTY)
 
 
+def test_report_shares():
+    # the examples of the specification: one user of 809 group bits, eight of 373
+    assert not model.equal_shares(8, [808]) and model.equal_shares(8, [809])
+    assert model.report_shares(8, [809]) == [512]
+    assert not model.equal_shares(64, [372] * 8) and model.equal_shares(64, [373] * 8)
+    assert model.report_shares(64, [373] * 8) == [64] * 8
+    assert [model.report_shares(8 * users, [1024] * users)[0] for users in (2, 3, 4)] == [256, 128, 128]
+    assert model.report_shares(64, [100] * 8) == [32 + 2 * 5] * 8
+
+
 def test_job_time_formula():
     assert model.job_time(8, 1024) - model.job_time(8, 1) == 1023 * 64
     assert model.job_time(1, 3) - model.job_time(1, 1) == 16
@@ -473,6 +483,15 @@ def test_dispatch_checks():
     assert model.check_job(model.Job(1, 0x0F, [user] * 8, 60), layouts) == model.JOB_BAD_MODE
     wide = [model.LayoutRegs([0] * 17, 16, 120)] * 8
     assert model.check_job(job, wide) == model.JOB_BAD_LAYOUT
+    # fourteen one-bit fields fill 14 group bits exactly, and 13 are too few
+    assert model.check_job(job, [model.LayoutRegs([0] * 14, 16, 14)] * 8) == model.JOB_OK
+    assert model.check_job(job, [model.LayoutRegs([0] * 14, 16, 13)] * 8) == model.JOB_BAD_LAYOUT
+    skip16 = (2 << 14) | (15 << 10)
+    assert model.check_job(job, [model.LayoutRegs([skip16] * 2, 16, 31)] * 8) == model.JOB_BAD_LAYOUT
+    assert model.check_job(job, [model.LayoutRegs([0] * 14, 1025, 120)] * 8) == model.JOB_BAD_LAYOUT
+    assert model.check_job(job, [model.LayoutRegs([0] * 14, 16, 1025)] * 8) == model.JOB_BAD_LAYOUT
+    # a layout that no user names is not checked
+    assert model.check_job(job, layouts[:1] + [model.LayoutRegs([], 16, 0)] * 7) == model.JOB_OK
     assert model.check_job(model.Job(1, 0xFF, [user] * 8, 67), layouts) == model.JOB_SHORT_REPORT
     assert model.check_job(job, layouts, tsf=101, csi_max_age=100) == model.JOB_STALE
 
@@ -497,7 +516,7 @@ def test_case_files(tmp_path):
         files = read_case(tmp_path / name)
         tones = [line for line in files["tones"] if line[0] == "tone"]
         assert len(tones) == len(files["expect"])
-        for address, data in (line for line in files["memory"] if line[0] not in ("latency", "error")):
+        for address, data in (line for line in files["memory"] if line[0] not in ("latency", "error", "hold")):
             assert int(address, 16) % 16 == 0 and len(data) == 32
         for line in files["tones"]:
             assert line[0] in ("tone", "idle", "txv", "signal", "wait")
@@ -746,5 +765,5 @@ def test_further_cases_name_what_they_cover(tmp_path):
         files = read_case(tmp_path / name)
         commands = {line[0] for line in files["firmware"]}
         assert commands <= {"write", "write_err", "read", "read_err", "doorbell", "doorbell_err", "wait_irq",
-                            "expect_job_cycles", "expect_job_cycles_slots", "read_slots", "idle", "signal",
-                            "wait", "reset"}, name
+                            "expect_job_cycles", "expect_job_cycles_slots", "read_slots", "read_slot_flag", "idle",
+                            "signal", "wait", "reset"}, name
