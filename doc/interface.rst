@@ -427,10 +427,11 @@ layout's entries beyond its field count are not read. The fields of a group must
 widths of entries 0 to ``FIELDS - 1`` may add up to at most ``GROUP_BITS``, and a job whose layout
 does not meet this is refused at dispatch (``BAD_LAYOUT``).
 
-A layout is locked, for its entries and both layout registers, while a job names it: from the
-cycle after the job's doorbell access through the cycle in which its result is pushed. This covers
-the time in the queue, the dispatch checks, the wait for the grant and the run, and it holds for
-flushed and failing jobs alike.
+A job names the layouts of its users 0 to the user count minus one, and no other. A layout is
+locked, for its entries and both layout registers, while a job names it: from the cycle after the
+job's doorbell access through the cycle in which its result is pushed. This covers the time in the
+queue, the dispatch checks, the wait for the grant and the run, and it holds for flushed and
+failing jobs alike.
 
 Tone maps
 ---------
