@@ -57,6 +57,9 @@ rtl/czf_gj_drain.sv
 rtl/czf_gj_array.sv
 rtl/czf_gj.sv
 rtl/czf_wprod_store.sv
+rtl/czf_wprod_collect.sv
+rtl/czf_wprod_transpose.sv
+rtl/czf_wprod_wrows.sv
 rtl/czf_wprod_w.sv
 rtl/czf_wprod_resid.sv
 rtl/czf_wprod_fix.sv

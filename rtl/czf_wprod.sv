@@ -12,6 +12,10 @@ module czf_wprod
 
   localparam int STORE_DEPTH = 32;
   localparam int STORE_ADDR_W = $clog2(STORE_DEPTH);
+  localparam int COLUMN_SLOTS = 4;  // groups in the X and H column stores
+  localparam int COLUMN_ADDR = $clog2(COLUMN_SLOTS) + STREAM_W;
+  localparam int W_ROW_SLOTS = 8;  // groups in the W row store
+  localparam int W_ROW_ADDR = $clog2(W_ROW_SLOTS) + ANT_W;
   localparam int DELAY_DEPTH = 128;
   localparam int RECORDS = 32;
   localparam int RECORD_W = $clog2(RECORDS);
@@ -206,49 +210,44 @@ module czf_wprod
   end
 
   // STORES
-  // X and H for the first stage are read by column, so they are skewed across the banks.
-  logic [     NSTREAM-1:0] in_we;
-  cfp_t [     NSTREAM-1:0] h_data;
-  logic                    w_read;
-  logic [STORE_ADDR_W-1:0] w_read_base;
-  logic [    STREAM_W-1:0] w_x_col;
-  logic [       ANT_W-1:0] w_h_col;
-  cfp_t [     NSTREAM-1:0] w_x_column;
-  cfp_t [     NSTREAM-1:0] w_h_column;
+  // X and H are kept by row for the residual and by column for the first stage.
+  cfp_t [    NSTREAM-1:0] h_data;
+  logic                   w_read;
+  logic [COLUMN_ADDR-1:0] w_x_addr;
+  logic [COLUMN_ADDR-1:0] w_h_addr;
+  cfp_t [    NSTREAM-1:0] w_x_column;
+  cfp_t [    NSTREAM-1:0] w_h_column;
 
-  assign in_we  = {NSTREAM{x_valid[1]}};
   assign h_data = hrow.rd_data;
 
-  czf_wprod_store #(
-      .DEPTH(STORE_DEPTH),
-      .SKEW (1'b1)
+  czf_wprod_transpose #(
+      .SLOTS(COLUMN_SLOTS)
   ) u_x_columns (
-      .clk        (clk),
-      .we         (in_we),
-      .waddr      (in_addr),
-      .wdata      (x_data[1]),
-      .rows       (k),
-      .re         (w_read),
-      .column_read(1'b1),
-      .raddr      (w_read_base),
-      .rcol       (w_x_col),
-      .rdata      (w_x_column)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .valid(x_valid[1]),
+      .row  (x_row[1]),
+      .last (x_last[1]),
+      .data (x_data[1]),
+      .re   (w_read),
+      .raddr(w_x_addr),
+      .rdata(w_x_column)
   );
 
-  czf_wprod_store #(
-      .DEPTH(STORE_DEPTH),
-      .SKEW (1'b1)
+  czf_wprod_transpose #(
+      .SLOTS(COLUMN_SLOTS)
   ) u_h_columns (
-      .clk        (clk),
-      .we         (in_we),
-      .waddr      (in_addr),
-      .wdata      (h_data),
-      .rows       (k),
-      .re         (w_read),
-      .column_read(1'b1),
-      .raddr      (w_read_base),
-      .rcol       (STREAM_W'(w_h_col)),
-      .rdata      (w_h_column)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .valid(x_valid[1]),
+      .row  (x_row[1]),
+      .last (x_last[1]),
+      .data (h_data),
+      .re   (w_read),
+      .raddr(w_h_addr),
+      .rdata(w_h_column)
   );
 
   logic                    resid_read;
@@ -263,82 +262,86 @@ module czf_wprod
   czf_wprod_store #(
       .DEPTH(STORE_DEPTH)
   ) u_h_rows (
-      .clk        (clk),
-      .we         (in_we),
-      .waddr      (in_addr),
-      .wdata      (h_data),
-      .re         (resid_read),
-      .rows       (k),
-      .column_read(1'b0),
-      .raddr      (resid_h_addr),
-      .rcol       ('0),
-      .rdata      (resid_h_row)
+      .clk  (clk),
+      .we   (x_valid[1]),
+      .waddr(in_addr),
+      .wdata(h_data),
+      .re   (resid_read),
+      .raddr(resid_h_addr),
+      .rdata(resid_h_row)
   );
 
   czf_wprod_store #(
       .DEPTH(STORE_DEPTH)
   ) u_x_rows (
-      .clk        (clk),
-      .we         (in_we),
-      .waddr      (in_addr),
-      .wdata      (x_data[1]),
-      .re         (resid_x_read),
-      .rows       (k),
-      .column_read(1'b0),
-      .raddr      (resid_x_addr),
-      .rcol       ('0),
-      .rdata      (resid_x_row)
+      .clk  (clk),
+      .we   (x_valid[1]),
+      .waddr(in_addr),
+      .wdata(x_data[1]),
+      .re   (resid_x_read),
+      .raddr(resid_x_addr),
+      .rdata(resid_x_row)
   );
 
-  // W is kept twice: by column for the residual, and skewed for the rows that the correction reads.
+  // W is kept by column for the residual, and by row for the correction.
   logic                    w_valid;
   logic [       ANT_W-1:0] w_row_index;
   logic [    STREAM_W-1:0] w_col_index;
+  logic                    w_final;
   logic [STORE_ADDR_W-1:0] w_base;
   cfp_t                    w_data;
-  logic [     NSTREAM-1:0] w_we;
-  logic [STORE_ADDR_W-1:0] w_waddr;
+  logic                    w_column_we;
+  cfp_t [     NSTREAM-1:0] w_column_data;
   logic                    fix_read;
-  logic [STORE_ADDR_W-1:0] fix_w_base;
-  logic [       ANT_W-1:0] fix_w_col;
+  logic [  W_ROW_ADDR-1:0] fix_w_addr;
   logic [STORE_ADDR_W-1:0] fix_e_addr;
   cfp_t [     NSTREAM-1:0] fix_w_row;
   cfp_t [     NSTREAM-1:0] fix_e_column;
 
-  always_comb begin
-    for (int a = 0; a < NANT; a++) w_we[a] = w_valid && w_row_index == ANT_W'(a);
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      w_base <= '0;
+    end else if (w_valid && w_final) begin
+      w_base <= w_base + STORE_ADDR_W'(k);
+    end
   end
 
-  assign w_waddr = w_base + STORE_ADDR_W'(w_col_index);
+  czf_wprod_collect u_w_collect (
+      .clk    (clk),
+      .valid  (w_valid),
+      .lane   (STREAM_W'(w_row_index)),
+      .data   (w_data),
+      .row_end(COUNT8_W'(w_row_index) == nt - 1'b1),
+      .we     (w_column_we),
+      .row    (w_column_data)
+  );
 
   czf_wprod_store #(
       .DEPTH(STORE_DEPTH)
   ) u_w_columns (
-      .clk        (clk),
-      .we         (w_we),
-      .waddr      (w_waddr),
-      .wdata      ({NSTREAM{w_data}}),
-      .re         (resid_read),
-      .rows       (k),
-      .column_read(1'b0),
-      .raddr      (resid_w_addr),
-      .rcol       ('0),
-      .rdata      (resid_w_column)
+      .clk  (clk),
+      .we   (w_column_we),
+      .waddr(w_base + STORE_ADDR_W'(w_col_index)),
+      .wdata(w_column_data),
+      .re   (resid_read),
+      .raddr(resid_w_addr),
+      .rdata(resid_w_column)
   );
 
-  czf_wprod_store #(
-      .DEPTH(STORE_DEPTH),
-      .SKEW (1'b1)
+  czf_wprod_wrows #(
+      .SLOTS(W_ROW_SLOTS)
   ) u_w_rows (
       .clk        (clk),
-      .we         (w_we),
-      .waddr      (w_waddr),
-      .wdata      ({NSTREAM{w_data}}),
-      .rows       (k),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .k          (k),
+      .valid      (w_valid),
+      .row        (w_row_index),
+      .col        (w_col_index),
+      .final_entry(w_final),
+      .data       (w_data),
       .re         (fix_read),
-      .column_read(1'b1),
-      .raddr      (fix_w_base),
-      .rcol       (STREAM_W'(fix_w_col)),
+      .raddr      (fix_w_addr),
       .rdata      (fix_w_row)
   );
 
@@ -347,25 +350,29 @@ module czf_wprod
   logic [    STREAM_W-1:0] e_col_index;
   logic [STORE_ADDR_W-1:0] e_base;
   cfp_t                    e_data;
-  logic [     NSTREAM-1:0] e_we;
+  logic                    e_column_we;
+  cfp_t [     NSTREAM-1:0] e_column_data;
 
-  always_comb begin
-    for (int j = 0; j < NSTREAM; j++) e_we[j] = e_valid && e_row_index == STREAM_W'(j);
-  end
+  czf_wprod_collect u_e_collect (
+      .clk    (clk),
+      .valid  (e_valid),
+      .lane   (e_row_index),
+      .data   (e_data),
+      .row_end(COUNT8_W'(e_row_index) == k - 1'b1),
+      .we     (e_column_we),
+      .row    (e_column_data)
+  );
 
   czf_wprod_store #(
       .DEPTH(STORE_DEPTH)
   ) u_e_columns (
-      .clk        (clk),
-      .we         (e_we),
-      .waddr      (e_base + STORE_ADDR_W'(e_col_index)),
-      .wdata      ({NSTREAM{e_data}}),
-      .re         (fix_read),
-      .rows       (k),
-      .column_read(1'b0),
-      .raddr      (fix_e_addr),
-      .rcol       ('0),
-      .rdata      (fix_e_column)
+      .clk  (clk),
+      .we   (e_column_we),
+      .waddr(e_base + STORE_ADDR_W'(e_col_index)),
+      .wdata(e_column_data),
+      .re   (fix_read),
+      .raddr(fix_e_addr),
+      .rdata(fix_e_column)
   );
 
   // STAGES
@@ -376,7 +383,7 @@ module czf_wprod
   logic out_overflow;
 
   czf_wprod_w #(
-      .STORE_DEPTH(STORE_DEPTH)
+      .SLOTS(COLUMN_SLOTS)
   ) u_w (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -386,15 +393,14 @@ module czf_wprod
       .lane_used(lane_used),
       .start    (event_fire[EVENT_W]),
       .read     (w_read),
-      .read_base(w_read_base),
-      .x_col    (w_x_col),
-      .h_col    (w_h_col),
+      .x_addr   (w_x_addr),
+      .h_addr   (w_h_addr),
       .x_column (w_x_column),
       .h_column (w_h_column),
       .w_valid  (w_valid),
       .w_row    (w_row_index),
       .w_col    (w_col_index),
-      .w_base   (w_base),
+      .w_final  (w_final),
       .w_data   (w_data),
       .overflow (w_overflow)
   );
@@ -433,7 +439,8 @@ module czf_wprod
   cfp_t                v_data;
 
   czf_wprod_fix #(
-      .STORE_DEPTH(STORE_DEPTH)
+      .STORE_DEPTH(STORE_DEPTH),
+      .W_SLOTS    (W_ROW_SLOTS)
   ) u_fix (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -444,8 +451,7 @@ module czf_wprod
       .start    (event_fire[EVENT_FIX]),
       .identity (fix_identity),
       .read     (fix_read),
-      .w_base   (fix_w_base),
-      .w_col    (fix_w_col),
+      .w_addr   (fix_w_addr),
       .e_addr   (fix_e_addr),
       .w_row    (fix_w_row),
       .e_column (fix_e_column),
@@ -457,24 +463,26 @@ module czf_wprod
       .overflow (fix_overflow)
   );
 
-  fp_t [NSTREAM-1:0] scale;
+  fp_t  [NSTREAM-1:0] scales;
+  logic               scale_load;
 
   czf_wprod_norm u_norm (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .k        (k),
-      .row_used (row_used),
-      .frobenius(cfg.job.frobenius),
-      .gain     (cfg.job.gain),
-      .w_valid  (v_valid),
-      .w_row    (v_row),
-      .w_col    (v_col),
-      .w_col_end(v_col_end),
-      .w_data   (v_data),
-      .norm_take(event_fire[EVENT_NORM]),
-      .scale    (scale),
-      .overflow (norm_overflow)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .k         (k),
+      .row_used  (row_used),
+      .frobenius (cfg.job.frobenius),
+      .gain      (cfg.job.gain),
+      .w_valid   (v_valid),
+      .w_row     (v_row),
+      .w_col     (v_col),
+      .w_col_end (v_col_end),
+      .w_data    (v_data),
+      .norm_take (event_fire[EVENT_NORM]),
+      .scales    (scales),
+      .scale_load(scale_load),
+      .overflow  (norm_overflow)
   );
 
   logic   [$clog2(DELAY_DEPTH)-1:0] scale_delay;
@@ -489,20 +497,21 @@ module czf_wprod
   czf_wprod_out #(
       .DELAY_DEPTH(DELAY_DEPTH)
   ) u_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .delay    (scale_delay),
-      .antenna  (antenna),
-      .word_mask(word_mask),
-      .w_valid  (v_valid),
-      .w_row    (v_row),
-      .w_col    (v_col),
-      .w_data   (v_data),
-      .scale    (scale),
-      .word     (word),
-      .saturated(saturated),
-      .overflow (out_overflow)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .delay     (scale_delay),
+      .antenna   (antenna),
+      .word_mask (word_mask),
+      .w_valid   (v_valid),
+      .w_row     (v_row),
+      .w_col     (v_col),
+      .w_data    (v_data),
+      .scales    (scales),
+      .scale_load(scale_load),
+      .word      (word),
+      .saturated (saturated),
+      .overflow  (out_overflow)
   );
 
   // WORD WRITE

@@ -3,7 +3,9 @@ module czf_wprod_fix
   import czf_pkg::*;
 #(
     parameter  int STORE_DEPTH  = 32,
-    localparam int STORE_ADDR_W = $clog2(STORE_DEPTH)
+    parameter  int W_SLOTS      = 8,                       // groups in the W row store
+    localparam int STORE_ADDR_W = $clog2(STORE_DEPTH),
+    localparam int W_ADDR_W     = $clog2(W_SLOTS) + ANT_W
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -13,10 +15,9 @@ module czf_wprod_fix
     input  logic [     NSTREAM-1:0] lane_used,
     input  logic                    start,
     input  logic                    identity,
-    // Reads: row a of W as a column of its store, and column c of E as a row
+    // Reads of row a of W and column c of E, data in the next cycle
     output logic                    read,
-    output logic [STORE_ADDR_W-1:0] w_base,
-    output logic [       ANT_W-1:0] w_col,
+    output logic [    W_ADDR_W-1:0] w_addr,
     output logic [STORE_ADDR_W-1:0] e_addr,
     input  cfp_t [     NSTREAM-1:0] w_row,
     input  cfp_t [     NSTREAM-1:0] e_column,
@@ -35,18 +36,19 @@ module czf_wprod_fix
 
   // SEQUENCE
   // Columns c outer, antennas a inner, so each column's norm can be summed as it leaves.
-  logic                    active;
-  logic                    group_identity;
-  logic [       ANT_W-1:0] antenna;
-  logic [    STREAM_W-1:0] col;
-  logic                    column_end;
-  logic                    final_entry;
-  logic [STORE_ADDR_W-1:0] e_read_base;
+  logic                      active;
+  logic                      group_identity;
+  logic [         ANT_W-1:0] antenna;
+  logic [      STREAM_W-1:0] col;
+  logic                      column_end;
+  logic                      final_entry;
+  logic [  STORE_ADDR_W-1:0] e_read_base;
+  logic [W_ADDR_W-ANT_W-1:0] w_slot;
 
   assign read        = start || active;
   assign column_end  = COUNT8_W'(antenna) == nt - 1'b1;
   assign final_entry = column_end && COUNT8_W'(col) == k - 1'b1;
-  assign w_col       = antenna;
+  assign w_addr      = {w_slot, antenna};
   assign e_addr      = e_read_base + STORE_ADDR_W'(col);
 
   always_ff @(posedge clk) begin
@@ -55,7 +57,7 @@ module czf_wprod_fix
       group_identity <= 1'b0;
       antenna        <= '0;
       col            <= '0;
-      w_base         <= '0;
+      w_slot         <= '0;
       e_read_base    <= '0;
     end else begin
       if (start) group_identity <= identity;
@@ -64,7 +66,7 @@ module czf_wprod_fix
         if (final_entry) begin
           antenna     <= '0;
           col         <= '0;
-          w_base      <= w_base + STORE_ADDR_W'(k);
+          w_slot      <= w_slot + 1'b1;
           e_read_base <= e_read_base + STORE_ADDR_W'(k);
         end else if (column_end) begin
           antenna <= '0;
@@ -109,15 +111,17 @@ module czf_wprod_fix
   end
 
   // W E
+  // Operands are masked before their register, so the multipliers start from flops. A group with
+  // X = I gets zero operands, whose dot product is +0.
   cfp_t w_terms[NSTREAM];
   cfp_t e_terms[NSTREAM];
   cfp_t product;
   logic product_overflow;
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int m = 0; m < NSTREAM; m++) begin
-      w_terms[m] = lane_used[m] ? w_row[m] : '0;
-      e_terms[m] = lane_used[m] ? e_column[m] : '0;
+      w_terms[m] <= lane_used[m] && !stage[0].identity ? w_row[m] : '0;
+      e_terms[m] <= lane_used[m] && !stage[0].identity ? e_column[m] : '0;
     end
   end
 
@@ -134,10 +138,10 @@ module czf_wprod_fix
 
   czf_arith_delay #(
       .WIDTH($bits(cfp_t)),
-      .DEPTH(DOT8_LAT)
+      .DEPTH(DOT8_LAT + 1)
   ) u_entry_delay (
       .clk(clk),
-      .d  (w_row[stage[OPERAND_LAT-1].col]),
+      .d  (w_row[stage[0].col]),
       .q  (entry)
   );
 
@@ -150,7 +154,7 @@ module czf_wprod_fix
   czf_cadd u_sum (
       .clk     (clk),
       .a       (entry),
-      .b       (product_counts ? product : '0),
+      .b       (product),
       .subtract(1'b0),
       .y       (v_data),
       .overflow(sum_overflow)

@@ -16,9 +16,10 @@ module czf_wprod_norm
     input  logic [STREAM_W-1:0] w_col,
     input  logic                w_col_end,
     input  cfp_t                w_data,
-    // Every column norm of a group is in; the scales follow SCALE_LAT cycles later
+    // Every column norm of a group is in; its scales are loaded SCALE_LAT cycles later
     input  logic                norm_take,
-    output fp_t  [ NSTREAM-1:0] scale,
+    output fp_t  [ NSTREAM-1:0] scales,
+    output logic                scale_load,
     output logic                overflow
 );
 
@@ -189,8 +190,13 @@ module czf_wprod_norm
   logic total_overflow;
   fp_t  root;
   logic root_overflow;
+  fp_t  gain_held;
   fp_t  gained;
   logic gain_overflow;
+
+  always_ff @(posedge clk) begin
+    gain_held <= gain;
+  end
 
   czf_fsum8 u_total (
       .clk     (clk),
@@ -209,7 +215,7 @@ module czf_wprod_norm
   czf_fmul u_gain (
       .clk     (clk),
       .a       (root),
-      .b       (gain),
+      .b       (gain_held),
       .y       (gained),
       .overflow(gain_overflow)
   );
@@ -231,8 +237,7 @@ module czf_wprod_norm
   end
 
   // SCALE SNAPSHOT
-  // Scales of a group are collected and then held for its scaling window, one period long.
-  fp_t  [  NSTREAM-1:0] scales;
+  // Scales of a group are collected here, and loaded for its scaling window, one period long.
   logic [SCALE_LAT-1:0] take_delay;
 
   always_ff @(posedge clk) begin
@@ -249,8 +254,9 @@ module czf_wprod_norm
         if (frobenius || STREAM_W'(c) == root_col[ROOT_LAT-1]) scales[c] <= gained;
       end
     end
-    if (take_delay[SCALE_LAT-1]) scale <= scales;
   end
+
+  assign scale_load = take_delay[SCALE_LAT-1];
 
   // OVERFLOW
   localparam int TOTAL_DONE = SUM_LAT - 1;

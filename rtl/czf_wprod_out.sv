@@ -17,8 +17,9 @@ module czf_wprod_out
     input logic [ANT_W-1:0] w_row,
     input logic [STREAM_W-1:0] w_col,
     input cfp_t w_data,
-    // Scales of the group being scaled
-    input fp_t [NSTREAM-1:0] scale,
+    // Scales of the next group, loaded for its scaling window
+    input fp_t [NSTREAM-1:0] scales,
+    input logic scale_load,
     // Word of the group, and its saturated parts
     output wword_t word,
     output logic [7:0] saturated,
@@ -42,8 +43,9 @@ module czf_wprod_out
   delayed_t                    delay_in;
   delayed_t                    delay_out;
 
+  // The ring is read two cycles before the scaling, one for the RAM and one for the operands.
   assign delay_in = '{valid: w_valid, row: w_row, col: w_col, data: w_data};
-  assign read_ptr = write_ptr - (delay - 1'b1);
+  assign read_ptr = write_ptr - (delay - DELAY_ADDR_W'(2));
   assign warm     = warm_count[DELAY_ADDR_W];
 
   always_ff @(posedge clk) begin
@@ -79,6 +81,35 @@ module czf_wprod_out
     end
   end
 
+  // OPERANDS
+  // The scale of each entry is picked a cycle ahead, from the scales that the held set will have
+  // in the scaling cycle, so the multipliers start from flops.
+  fp_t  [ NSTREAM-1:0] scale;
+  fp_t  [ NSTREAM-1:0] scale_next;
+  logic                operand_valid;
+  logic [   ANT_W-1:0] operand_row;
+  logic [STREAM_W-1:0] operand_col;
+  cfp_t                operand_data;
+  fp_t                 operand_scale;
+
+  assign scale_next = scale_load ? scales : scale;
+
+  always_ff @(posedge clk) begin
+    if (scale_load) scale <= scales;
+    operand_row   <= delay_out.row;
+    operand_col   <= delay_out.col;
+    operand_data  <= delay_out.data;
+    operand_scale <= scale_next[delay_out.col];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      operand_valid <= 1'b0;
+    end else begin
+      operand_valid <= read_warm && delay_out.valid;
+    end
+  end
+
   // SCALING
   cfp_t                scaled;
   logic                scale_overflow;
@@ -88,8 +119,8 @@ module czf_wprod_out
 
   czf_cscale u_scale (
       .clk     (clk),
-      .a       (delay_out.data),
-      .r       (scale[delay_out.col]),
+      .a       (operand_data),
+      .r       (operand_scale),
       .y       (scaled),
       .overflow(scale_overflow)
   );
@@ -98,13 +129,13 @@ module czf_wprod_out
     if (!rst_n || clear) begin
       scale_valid <= '0;
     end else begin
-      scale_valid <= {scale_valid[FMUL_LAT-2:0], read_warm && delay_out.valid};
+      scale_valid <= {scale_valid[FMUL_LAT-2:0], operand_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    scale_row[0] <= delay_out.row;
-    scale_col[0] <= delay_out.col;
+    scale_row[0] <= operand_row;
+    scale_col[0] <= operand_col;
     for (int s = 1; s < FMUL_LAT; s++) begin
       scale_row[s] <= scale_row[s-1];
       scale_col[s] <= scale_col[s-1];

@@ -13,7 +13,7 @@ module czf_wprod_resid
     input  fp_t                     lambda,
     input  logic                    start,
     input  logic                    identity,
-    // Row reads: H row k, W column c, and 12 cycles later X row k
+    // Row reads, data in the next cycle: H row k, W column c, and 12 cycles later X row k
     output logic                    read,
     output logic [STORE_ADDR_W-1:0] h_addr,
     output logic [STORE_ADDR_W-1:0] w_addr,
@@ -118,15 +118,16 @@ module czf_wprod_resid
   assign x_addr = stage[X_READ_DELAY-1].x_addr;
 
   // T = H W
+  // Operands are masked before their register, so the multipliers start from flops.
   cfp_t h_terms[NANT];
   cfp_t w_terms[NANT];
   cfp_t product;
   logic product_overflow;
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int a = 0; a < NANT; a++) begin
-      h_terms[a] = row_used[a] ? h_row[a] : '0;
-      w_terms[a] = row_used[a] ? w_column[a] : '0;
+      h_terms[a] <= row_used[a] ? h_row[a] : '0;
+      w_terms[a] <= row_used[a] ? w_column[a] : '0;
     end
   end
 
@@ -140,13 +141,20 @@ module czf_wprod_resid
   );
 
   // X LAMBDA
+  cfp_t x_entry;
+  fp_t  lambda_held;
   cfp_t x_scaled;
   logic x_overflow;
 
+  always_ff @(posedge clk) begin
+    x_entry     <= x_row[stage[X_READ_DELAY].col];
+    lambda_held <= lambda;
+  end
+
   czf_cscale u_x_scale (
       .clk     (clk),
-      .a       (x_row[stage[X_READ_DELAY+OPERAND_LAT-1].col]),
-      .r       (lambda),
+      .a       (x_entry),
+      .r       (lambda_held),
       .y       (x_scaled),
       .overflow(x_overflow)
   );

@@ -2,58 +2,59 @@
 module czf_wprod_w
   import czf_pkg::*;
 #(
-    parameter  int STORE_DEPTH  = 32,
-    localparam int STORE_ADDR_W = $clog2(STORE_DEPTH)
+    parameter  int SLOTS        = 4,                       // groups in the column stores
+    localparam int GROUP_SLOT_W = $clog2(SLOTS),
+    localparam int COLUMN_ADDR  = GROUP_SLOT_W + STREAM_W
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    clear,
-    input  logic [    COUNT8_W-1:0] k,
-    input  logic [    COUNT8_W-1:0] nt,
-    input  logic [     NSTREAM-1:0] lane_used,
-    input  logic                    start,
-    // Column reads of the X and H stores
-    output logic                    read,
-    output logic [STORE_ADDR_W-1:0] read_base,
-    output logic [    STREAM_W-1:0] x_col,
-    output logic [       ANT_W-1:0] h_col,
-    input  cfp_t [     NSTREAM-1:0] x_column,
-    input  cfp_t [     NSTREAM-1:0] h_column,
-    // W[a][k], written as lane a of row w_base + k
-    output logic                    w_valid,
-    output logic [       ANT_W-1:0] w_row,
-    output logic [    STREAM_W-1:0] w_col,
-    output logic [STORE_ADDR_W-1:0] w_base,
-    output cfp_t                    w_data,
-    output logic                    overflow
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   clear,
+    input  logic [   COUNT8_W-1:0] k,
+    input  logic [   COUNT8_W-1:0] nt,
+    input  logic [    NSTREAM-1:0] lane_used,
+    input  logic                   start,
+    // Column reads of the X and H stores, data in the next cycle
+    output logic                   read,
+    output logic [COLUMN_ADDR-1:0] x_addr,
+    output logic [COLUMN_ADDR-1:0] h_addr,
+    input  cfp_t [    NSTREAM-1:0] x_column,
+    input  cfp_t [    NSTREAM-1:0] h_column,
+    // W[a][k], columns k outer
+    output logic                   w_valid,
+    output logic [      ANT_W-1:0] w_row,
+    output logic [   STREAM_W-1:0] w_col,
+    output logic                   w_final,
+    output cfp_t                   w_data,
+    output logic                   overflow
 );
 
   localparam int STAGE_LAT = 2 + DOT8_LAT;  // read, operands, dot product
 
   // SEQUENCE
   // Columns k outer, antennas a inner.
-  logic                active;
-  logic [   ANT_W-1:0] antenna;
-  logic [STREAM_W-1:0] stream;
-  logic                final_entry;
+  logic                    active;
+  logic [       ANT_W-1:0] antenna;
+  logic [    STREAM_W-1:0] stream;
+  logic                    final_entry;
+  logic [GROUP_SLOT_W-1:0] slot;
 
   assign read        = start || active;
-  assign x_col       = stream;
-  assign h_col       = antenna;
+  assign x_addr      = {slot, stream};
+  assign h_addr      = {slot, STREAM_W'(antenna)};
   assign final_entry = COUNT8_W'(antenna) == nt - 1'b1 && COUNT8_W'(stream) == k - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      active    <= 1'b0;
-      antenna   <= '0;
-      stream    <= '0;
-      read_base <= '0;
+      active  <= 1'b0;
+      antenna <= '0;
+      stream  <= '0;
+      slot    <= '0;
     end else if (read) begin
       active <= !final_entry;
       if (final_entry) begin
-        antenna   <= '0;
-        stream    <= '0;
-        read_base <= read_base + STORE_ADDR_W'(k);
+        antenna <= '0;
+        stream  <= '0;
+        slot    <= slot + 1'b1;
       end else if (COUNT8_W'(antenna) == nt - 1'b1) begin
         antenna <= '0;
         stream  <= stream + 1'b1;
@@ -89,14 +90,15 @@ module czf_wprod_w
 
   // DOT PRODUCT
   // W[a][k] = sum over m of conj(H[m][a]) X[m][k]; the complex product commutes bit for bit.
+  // Operands are masked before their register, so the multipliers start from flops.
   cfp_t x_terms[NSTREAM];
   cfp_t h_terms[NSTREAM];
   logic dot_overflow;
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int m = 0; m < NSTREAM; m++) begin
-      x_terms[m] = lane_used[m] ? x_column[m] : '0;
-      h_terms[m] = lane_used[m] ? h_column[m] : '0;
+      x_terms[m] <= lane_used[m] ? x_column[m] : '0;
+      h_terms[m] <= lane_used[m] ? h_column[m] : '0;
     end
   end
 
@@ -109,16 +111,8 @@ module czf_wprod_w
       .overflow(dot_overflow)
   );
 
-  // W STORE ADDRESS
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      w_base <= '0;
-    end else if (w_valid && stage_final[STAGE_LAT-1]) begin
-      w_base <= w_base + STORE_ADDR_W'(k);
-    end
-  end
-
   assign w_valid  = stage_valid[STAGE_LAT-1];
+  assign w_final  = stage_final[STAGE_LAT-1];
   assign w_row    = stage_row[STAGE_LAT-1];
   assign w_col    = stage_col[STAGE_LAT-1];
   assign overflow = w_valid && dot_overflow;

@@ -2,11 +2,13 @@
 module czf_wprod_check
   import czf_pkg::*;
 #(
-    parameter int STORE_DEPTH = 32,
-    parameter int DELAY_DEPTH = 128,
-    parameter int RECORDS     = 32,
-    parameter int WORD_WRITE  = 112,
-    parameter int X_READ_LAG  = 12
+    parameter int STORE_DEPTH  = 32,
+    parameter int COLUMN_SLOTS = 4,
+    parameter int W_ROW_SLOTS  = 8,
+    parameter int DELAY_DEPTH  = 128,
+    parameter int RECORDS      = 32,
+    parameter int WORD_WRITE   = 112,
+    parameter int X_READ_LAG   = 12
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -32,6 +34,7 @@ module czf_wprod_check
     input logic                           resid_busy,
     input logic                           fix_start,
     input logic                           fix_busy,
+    input logic                           w_done,
     input logic                           resid_done,
     input logic                           w_first,
     input logic                           e_first,
@@ -80,7 +83,8 @@ module czf_wprod_check
 
   // STORE OCCUPANCY
   // Groups hold K rows of the input stores from row 0 to the last X read of the residual, and K
-  // rows of the W and E stores from their first entry to the end of the correction.
+  // rows of the W and E stores from their first entry to the end of the correction. The column
+  // stores and the W row store hold whole groups in slots.
   localparam int COUNT_W = $clog2(STORE_DEPTH) + 1;
 
   logic [   COUNT_W-1:0] in_groups;
@@ -98,20 +102,28 @@ module czf_wprod_check
 
   assign in_free = resid_done_delay[X_READ_LAG-1];
 
+  logic [COUNT_W-1:0] column_groups;
   logic [COUNT_W-1:0] w_groups;
   logic [COUNT_W-1:0] e_groups;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      in_groups <= '0;
-      w_groups  <= '0;
-      e_groups  <= '0;
+      in_groups     <= '0;
+      column_groups <= '0;
+      w_groups      <= '0;
+      e_groups      <= '0;
     end else begin
-      in_groups <= in_groups + COUNT_W'(record_new) - COUNT_W'(in_free);
-      w_groups  <= w_groups + COUNT_W'(w_first) - COUNT_W'(fix_done);
-      e_groups  <= e_groups + COUNT_W'(e_first) - COUNT_W'(fix_done);
+      in_groups     <= in_groups + COUNT_W'(record_new) - COUNT_W'(in_free);
+      column_groups <= column_groups + COUNT_W'(record_new) - COUNT_W'(w_done);
+      w_groups      <= w_groups + COUNT_W'(w_first) - COUNT_W'(fix_done);
+      e_groups      <= e_groups + COUNT_W'(e_first) - COUNT_W'(fix_done);
     end
   end
+
+  a_column_slots :
+  assert property (column_groups <= COUNT_W'(COLUMN_SLOTS));
+  a_w_row_slots :
+  assert property (w_groups <= COUNT_W'(W_ROW_SLOTS));
 
   // The job's K and period are unknown before the first job of a four-state run.
   a_in_store_capacity :
@@ -174,10 +186,12 @@ module czf_wprod_check
 endmodule
 
 bind czf_wprod czf_wprod_check #(
-    .STORE_DEPTH(STORE_DEPTH),
-    .DELAY_DEPTH(DELAY_DEPTH),
-    .RECORDS    (RECORDS),
-    .WORD_WRITE (WORD_WRITE)
+    .STORE_DEPTH (STORE_DEPTH),
+    .COLUMN_SLOTS(COLUMN_SLOTS),
+    .W_ROW_SLOTS (W_ROW_SLOTS),
+    .DELAY_DEPTH (DELAY_DEPTH),
+    .RECORDS     (RECORDS),
+    .WORD_WRITE  (WORD_WRITE)
 ) u_czf_wprod_check (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -201,6 +215,7 @@ bind czf_wprod czf_wprod_check #(
     .resid_busy      (u_resid.active),
     .fix_start       (event_fire[EVENT_FIX]),
     .fix_busy        (u_fix.active),
+    .w_done          (w_read && u_w.final_entry),
     .resid_done      (resid_read && u_resid.final_entry),
     .w_first         (w_valid && w_row_index == '0 && w_col_index == '0),
     .e_first         (e_valid && e_row_index == '0 && e_col_index == '0),
