@@ -30,21 +30,29 @@ module czf_wprod
   localparam int SCALE_DELAY = 44;  // + P, corrected weight to its scaling
 
   // JOB
+  // The job's fields are registered once here, so that no stage starts from the port. They are
+  // stable long before a job's first row arrives.
   logic                clear;
   logic [COUNT8_W-1:0] k;
   logic [COUNT8_W-1:0] nt;
   logic [PERIOD_W-1:0] period;
   logic [ NSTREAM-1:0] lane_used;
   logic [    NANT-1:0] row_used;
+  fp_t                 lambda;
+  fp_t                 gain;
+  logic                frobenius;
 
   assign clear  = cfg.start || cfg.flush;
-  assign k      = cfg.job.k;
-  assign nt     = cfg.job.nt;
   assign period = cfg.job.period;
 
-  always_comb begin
-    for (int j = 0; j < NSTREAM; j++) lane_used[j] = COUNT8_W'(j) < k;
-    for (int a = 0; a < NANT; a++) row_used[a] = COUNT8_W'(a) < nt;
+  always_ff @(posedge clk) begin
+    k         <= cfg.job.k;
+    nt        <= cfg.job.nt;
+    lambda    <= cfg.job.lambda;
+    gain      <= cfg.job.gain;
+    frobenius <= cfg.job.frobenius;
+    for (int j = 0; j < NSTREAM; j++) lane_used[j] <= COUNT8_W'(j) < cfg.job.k;
+    for (int a = 0; a < NANT; a++) row_used[a] <= COUNT8_W'(a) < cfg.job.nt;
   end
 
   // Active antenna a drives the a-th set bit of the mask.
@@ -77,6 +85,8 @@ module czf_wprod
 
   // INPUT
   // X rows wait two cycles for the H rows read with them. A row in a flush cycle is dropped.
+  // Rows of the ring stores are written in order, so their write addresses are plain counters
+  // that the RAM pins take straight from a flop.
   logic                    row_take;
   logic [             1:0] x_valid;
   logic [    STREAM_W-1:0] x_row      [2];
@@ -85,7 +95,6 @@ module czf_wprod
   logic [             1:0] x_last_grp;
   logic [             1:0] x_identity;
   cfp_t [     NSTREAM-1:0] x_data     [2];
-  logic [STORE_ADDR_W-1:0] in_base;
   logic [STORE_ADDR_W-1:0] in_addr;
 
   assign row_take    = ginv.valid && !cfg.flush;
@@ -96,10 +105,10 @@ module czf_wprod
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       x_valid <= '0;
-      in_base <= '0;
+      in_addr <= '0;
     end else begin
       x_valid <= {x_valid[0], row_take};
-      if (x_valid[1] && x_last[1]) in_base <= in_base + STORE_ADDR_W'(k);
+      if (x_valid[1]) in_addr <= in_addr + 1'b1;
     end
   end
 
@@ -117,8 +126,6 @@ module czf_wprod
     x_identity[1] <= x_identity[0];
     x_data[1]     <= x_data[0];
   end
-
-  assign in_addr = in_base + STORE_ADDR_W'(x_row[1]);
 
   // GROUP RECORDS
   // Each group's events are timed from the cycle its row 0 enters the stores. A record lives
@@ -288,7 +295,7 @@ module czf_wprod
   logic [       ANT_W-1:0] w_row_index;
   logic [    STREAM_W-1:0] w_col_index;
   logic                    w_final;
-  logic [STORE_ADDR_W-1:0] w_base;
+  logic [STORE_ADDR_W-1:0] w_column_addr;
   cfp_t                    w_data;
   logic                    w_column_we;
   cfp_t [     NSTREAM-1:0] w_column_data;
@@ -300,9 +307,9 @@ module czf_wprod
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      w_base <= '0;
-    end else if (w_valid && w_final) begin
-      w_base <= w_base + STORE_ADDR_W'(k);
+      w_column_addr <= '0;
+    end else if (w_column_we) begin
+      w_column_addr <= w_column_addr + 1'b1;
     end
   end
 
@@ -321,7 +328,7 @@ module czf_wprod
   ) u_w_columns (
       .clk  (clk),
       .we   (w_column_we),
-      .waddr(w_base + STORE_ADDR_W'(w_col_index)),
+      .waddr(w_column_addr),
       .wdata(w_column_data),
       .re   (resid_read),
       .raddr(resid_w_addr),
@@ -347,8 +354,7 @@ module czf_wprod
 
   logic                    e_valid;
   logic [    STREAM_W-1:0] e_row_index;
-  logic [    STREAM_W-1:0] e_col_index;
-  logic [STORE_ADDR_W-1:0] e_base;
+  logic [STORE_ADDR_W-1:0] e_column_addr;
   cfp_t                    e_data;
   logic                    e_column_we;
   cfp_t [     NSTREAM-1:0] e_column_data;
@@ -363,12 +369,20 @@ module czf_wprod
       .row    (e_column_data)
   );
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      e_column_addr <= '0;
+    end else if (e_column_we) begin
+      e_column_addr <= e_column_addr + 1'b1;
+    end
+  end
+
   czf_wprod_store #(
       .DEPTH(STORE_DEPTH)
   ) u_e_columns (
       .clk  (clk),
       .we   (e_column_we),
-      .waddr(e_base + STORE_ADDR_W'(e_col_index)),
+      .waddr(e_column_addr),
       .wdata(e_column_data),
       .re   (fix_read),
       .raddr(fix_e_addr),
@@ -413,7 +427,7 @@ module czf_wprod
       .clear   (clear),
       .k       (k),
       .row_used(row_used),
-      .lambda  (cfg.job.lambda),
+      .lambda  (lambda),
       .start   (event_fire[EVENT_RESID]),
       .identity(resid_identity),
       .read    (resid_read),
@@ -426,8 +440,6 @@ module czf_wprod
       .x_row   (resid_x_row),
       .e_valid (e_valid),
       .e_row   (e_row_index),
-      .e_col   (e_col_index),
-      .e_base  (e_base),
       .e_data  (e_data),
       .overflow(resid_overflow)
   );
@@ -472,8 +484,8 @@ module czf_wprod
       .clear     (clear),
       .k         (k),
       .row_used  (row_used),
-      .frobenius (cfg.job.frobenius),
-      .gain      (cfg.job.gain),
+      .frobenius (frobenius),
+      .gain      (gain),
       .w_valid   (v_valid),
       .w_row     (v_row),
       .w_col     (v_col),

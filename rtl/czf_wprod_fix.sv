@@ -49,7 +49,7 @@ module czf_wprod_fix
   assign column_end  = COUNT8_W'(antenna) == nt - 1'b1;
   assign final_entry = column_end && COUNT8_W'(col) == k - 1'b1;
   assign w_addr      = {w_slot, antenna};
-  assign e_addr      = e_read_base + STORE_ADDR_W'(col);
+
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -59,6 +59,7 @@ module czf_wprod_fix
       col            <= '0;
       w_slot         <= '0;
       e_read_base    <= '0;
+      e_addr         <= '0;
     end else begin
       if (start) group_identity <= identity;
       if (read) begin
@@ -68,9 +69,11 @@ module czf_wprod_fix
           col         <= '0;
           w_slot      <= w_slot + 1'b1;
           e_read_base <= e_read_base + STORE_ADDR_W'(k);
+          e_addr      <= e_read_base + STORE_ADDR_W'(k);
         end else if (column_end) begin
           antenna <= '0;
           col     <= col + 1'b1;
+          e_addr  <= e_addr + 1'b1;
         end else begin
           antenna <= antenna + 1'b1;
         end

@@ -28,6 +28,12 @@ module czf_wprod_norm
   localparam int ROOT_LAT = SUM_LAT + FRSQRT_LAT + FMUL_LAT;  // issue to scale
   localparam int SCALE_LAT = 1 + ROOT_LAT + NSTREAM;  // take to scale register
 
+  logic frobenius_held;
+
+  always_ff @(posedge clk) begin
+    frobenius_held <= frobenius;
+  end
+
   // POWER OF EACH ENTRY
   fp_t  real_square;
   fp_t  imag_square;
@@ -173,16 +179,28 @@ module czf_wprod_norm
       issue_count  <= '0;
     end else if (issue_active) begin
       issue_count  <= issue_count + 1'b1;
-      issue_active <= COUNT8_W'(issue_count) + 1'b1 < (frobenius ? COUNT8_W'(1) : k);
+      issue_active <= COUNT8_W'(issue_count) + 1'b1 < (frobenius_held ? COUNT8_W'(1) : k);
     end
   end
 
   assign issue_valid = issue_active;
 
+  // The terms of each issue are registered a cycle ahead, from the norms as they are taken for the
+  // first issue and from the snapshot for the others, so the tree starts from flops.
+  fp_t  [ NSTREAM-1:0] issue_norms;
+  logic [STREAM_W-1:0] issue_next;
+
   always_comb begin
     for (int c = 0; c < NSTREAM; c++) begin
-      if (frobenius) root_terms[c] = norms_taken[c];
-      else root_terms[c] = c == 0 ? norms_taken[STREAM_W'(issue_count)] : FP_ZERO;
+      issue_norms[c] = !norm_take ? norms_taken[c] : COUNT8_W'(c) < k ? norms[c] : FP_ZERO;
+    end
+    issue_next = norm_take ? '0 : STREAM_W'(issue_count + 1'b1);
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NSTREAM; c++) begin
+      if (frobenius_held) root_terms[c] <= issue_norms[c];
+      else root_terms[c] <= c == 0 ? issue_norms[issue_next] : FP_ZERO;
     end
   end
 
@@ -251,7 +269,7 @@ module czf_wprod_norm
   always_ff @(posedge clk) begin
     if (root_valid[ROOT_LAT-1]) begin
       for (int c = 0; c < NSTREAM; c++) begin
-        if (frobenius || STREAM_W'(c) == root_col[ROOT_LAT-1]) scales[c] <= gained;
+        if (frobenius_held || STREAM_W'(c) == root_col[ROOT_LAT-1]) scales[c] <= gained;
       end
     end
   end

@@ -43,9 +43,10 @@ module czf_wprod_out
   delayed_t                    delay_in;
   delayed_t                    delay_out;
 
-  // The ring is read two cycles before the scaling, one for the RAM and one for the operands.
+  // The ring is read two cycles before the scaling, one for the RAM and one for the operands. The
+  // read pointer is formed a cycle ahead for the RAM pins, and the one read after a clear, with
+  // the delay of the previous job, falls before the ring is warm.
   assign delay_in = '{valid: w_valid, row: w_row, col: w_col, data: w_data};
-  assign read_ptr = write_ptr - (delay - DELAY_ADDR_W'(2));
   assign warm     = warm_count[DELAY_ADDR_W];
 
   always_ff @(posedge clk) begin
@@ -55,6 +56,14 @@ module czf_wprod_out
     end else begin
       write_ptr <= write_ptr + 1'b1;
       if (!warm) warm_count <= warm_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      read_ptr <= DELAY_ADDR_W'(2) - delay;
+    end else begin
+      read_ptr <= write_ptr + DELAY_ADDR_W'(3) - delay;
     end
   end
 

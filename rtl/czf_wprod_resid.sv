@@ -22,11 +22,9 @@ module czf_wprod_resid
     input  cfp_t [     NSTREAM-1:0] h_row,
     input  cfp_t [     NSTREAM-1:0] w_column,
     input  cfp_t [     NSTREAM-1:0] x_row,
-    // E[k][c], written as lane k of row e_base + c
+    // E[k][c], rows k inner
     output logic                    e_valid,
     output logic [    STREAM_W-1:0] e_row,
-    output logic [    STREAM_W-1:0] e_col,
-    output logic [STORE_ADDR_W-1:0] e_base,
     output cfp_t                    e_data,
     output logic                    overflow
 );
@@ -47,10 +45,10 @@ module czf_wprod_resid
   logic [STORE_ADDR_W-1:0] in_base;
   logic [STORE_ADDR_W-1:0] w_read_base;
 
+  // Both read addresses are kept in flops for the RAM pins, and their bases move on by K after a
+  // group's last entry.
   assign read        = start || active;
   assign final_entry = COUNT8_W'(row) == k - 1'b1 && COUNT8_W'(col) == k - 1'b1;
-  assign h_addr      = in_base + STORE_ADDR_W'(row);
-  assign w_addr      = w_read_base + STORE_ADDR_W'(col);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -60,6 +58,8 @@ module czf_wprod_resid
       col            <= '0;
       in_base        <= '0;
       w_read_base    <= '0;
+      h_addr         <= '0;
+      w_addr         <= '0;
     end else begin
       if (start) group_identity <= identity;
       if (read) begin
@@ -69,11 +69,16 @@ module czf_wprod_resid
           col         <= '0;
           in_base     <= in_base + STORE_ADDR_W'(k);
           w_read_base <= w_read_base + STORE_ADDR_W'(k);
+          h_addr      <= in_base + STORE_ADDR_W'(k);
+          w_addr      <= w_read_base + STORE_ADDR_W'(k);
         end else if (COUNT8_W'(row) == k - 1'b1) begin
-          row <= '0;
-          col <= col + 1'b1;
+          row    <= '0;
+          col    <= col + 1'b1;
+          h_addr <= in_base;
+          w_addr <= w_addr + 1'b1;
         end else begin
-          row <= row + 1'b1;
+          row    <= row + 1'b1;
+          h_addr <= h_addr + 1'b1;
         end
       end
     end
@@ -82,7 +87,6 @@ module czf_wprod_resid
   // CONTROL PIPELINE
   typedef struct packed {
     logic                    identity;
-    logic                    final_entry;
     logic [STREAM_W-1:0]     row;
     logic [STREAM_W-1:0]     col;
     logic [STORE_ADDR_W-1:0] x_addr;
@@ -94,7 +98,6 @@ module czf_wprod_resid
 
   assign issue = '{
           identity: start ? identity : group_identity,
-          final_entry: final_entry,
           row: row,
           col: col,
           x_addr: h_addr
@@ -186,18 +189,8 @@ module czf_wprod_resid
       .overflow(delta_overflow)
   );
 
-  // E STORE ADDRESS
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      e_base <= '0;
-    end else if (e_valid && stage[STAGE_LAT-1].final_entry) begin
-      e_base <= e_base + STORE_ADDR_W'(k);
-    end
-  end
-
   assign e_valid = stage_valid[STAGE_LAT-1];
   assign e_row   = stage[STAGE_LAT-1].row;
-  assign e_col   = stage[STAGE_LAT-1].col;
 
   // A group with X = I skips the correction, so nothing of this stage counts for it.
   logic product_counts;

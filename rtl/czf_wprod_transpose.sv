@@ -29,7 +29,8 @@ module czf_wprod_transpose
 
   // COLUMN WRITES
   // Column 0 is written with the last row, which is taken from the input, and the others follow
-  // on the next seven cycles. Every column of the slot is written whatever K and Nt are.
+  // on the next seven cycles. Every column of the slot is written whatever K and Nt are. The
+  // column count rests at 0, so the RAM address comes straight from flops.
   logic                    active;
   logic [    STREAM_W-1:0] count;
   logic [GROUP_SLOT_W-1:0] slot;
@@ -38,7 +39,7 @@ module czf_wprod_transpose
   cfp_t [     NSTREAM-1:0] column_data;
 
   assign we     = (valid && last) || active;
-  assign column = active ? count : '0;
+  assign column = count;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin

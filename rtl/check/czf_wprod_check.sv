@@ -218,7 +218,7 @@ bind czf_wprod czf_wprod_check #(
     .w_done          (w_read && u_w.final_entry),
     .resid_done      (resid_read && u_resid.final_entry),
     .w_first         (w_valid && w_row_index == '0 && w_col_index == '0),
-    .e_first         (e_valid && e_row_index == '0 && e_col_index == '0),
+    .e_first         (e_valid && e_row_index == '0 && u_resid.stage[u_resid.STAGE_LAT-1].col == '0),
     .fix_done        (fix_read && u_fix.final_entry),
     .scale_delay     (scale_delay),
     .wwrite_valid    (wwrite.valid),
