@@ -55,13 +55,15 @@ are ``A + B P``, so a slot skipped by czf_jobctl shifts a group's events and kee
   multiply. X is read a second time twelve cycles after H, so the product meets T without a long
   delay line. Then ``T + Xλ`` and ``δ - (T + Xλ)`` on two complex adders.
 * The correction adds ``W[a][c]`` to the dot product of row a of W with column c of E. For a group
-  with X = I the dot product is replaced by +0, which returns W unchanged, and none of the
-  correction's overflows count.
+  with X = I the operands of the dot product are zero, so it gives +0, which returns W unchanged,
+  and none of the correction's overflows count.
 * The power ``re² + im²`` of each W' entry is collected by column and summed on czf_fsum8 in the
   cycle after the column's last entry. When all norms are in, a second czf_fsum8 either sums them
   (Frobenius, one issue) or passes each through with seven +0 terms (per stream, K issues). Both
   modes then take czf_frsqrt and the gain multiply and share one timing.
-* W' waits for its scale in a RAM delay line of ``44 + P`` cycles. Each part is scaled, converted
+* W' waits for its scale in a RAM delay line of ``44 + P`` cycles, read two cycles early. The entry
+  and its scale are registered in between, and the scale is picked from the set that is loaded at
+  the start of the group's window when the two meet. Each part is scaled, converted
   with ``fp_to_q11`` and placed at bits ``24(8p + c)`` of the word register, ``p`` being the
   physical antenna of active antenna ``a``. The word is masked to the job's antennas and K columns
   and written in the last cycle before the next group's first entry replaces a coefficient.
@@ -69,48 +71,86 @@ are ``A + B P``, so a slot skipped by czf_jobctl shifts a group's events and kee
 Stores
 ------
 
-Stores are eight banks of czf_ram_1r1w, one complex entry wide, used as rings of rows with a base
-that every reader and writer advances by K per group, in order. A skewed store places lane ``j``
-of the row at address ``r`` in bank ``(r + j) mod 8``, so a column of up to eight rows is one read
-with a separate address in each bank. Banks that hold rows past K are not read, to stay clear of
-the next group's writes. Depths follow ``Q = (t2 - t1 + τ) / α`` from "System-on-Chip
-Architectures", chapter 11, section 11.3.5 (Queues), with ``α = P``.
+Each store is a single czf_ram_1r1w whose word holds a row of eight complex entries (400 bits), so
+it tiles onto register-file macros. The macros have no write mask, and every write is a whole
+word. Read data is used in the cycle after the read, in which the stage masks it and registers it
+as the operands of its dot product (the second of its two operand cycles).
+
+* The row stores of X and H are rings of rows. Row ``r`` of a group goes to the base plus ``r``,
+  and the base moves on by K per group. Rows are written in order, so the write address is a
+  counter. The residual keeps its read addresses in registers beside its row and column counts.
+* The column stores of X and H are transposers. The K rows of a group are held in eight row
+  registers. Column 0 is written together with the last row, which is taken from the input, and
+  columns 1 to 7 follow on the next seven cycles. Column ``j`` of a group in slot ``s`` is at
+  address ``8s + j``, and the first stage reads column k of X and column a of H there. Column ``j``
+  is written at ``u + K - 1 + j``, which is before its first read at ``u + 8 + j`` for every K.
+* The W and E column stores collect the lanes of a row, which arrive one a cycle, in a register of
+  seven lanes, and write the whole row with its last lane (antenna ``Nt - 1`` of W, row ``K - 1``
+  of E). Lanes at and above Nt or K carry whatever the register held, and the readers mask them.
+* The W row store holds ``W[a][k]`` for ``k < 7`` in an 8 x 7 register array. Row a is complete
+  when ``W[a][K-1]`` leaves the first stage, and it is written in that cycle at address ``8s + a``
+  of the group's slot ``s``.
+
+Depths follow ``Q = (t2 - t1 + τ) / α`` from "System-on-Chip Architectures", chapter 11,
+section 11.3.5 (Queues), with ``α = P`` and ``τ = 1`` for the read. ``t1`` is the first write of
+a group and ``t2`` its last read. The rings count rows, K a group, and the slotted stores count
+groups.
 
 .. list-table::
    :header-rows: 1
 
    * - store
-     - kind, depth
+     - words
      - read by
-     - ``t2 - t1`` and rows in flight
-   * - X and H by column
-     - skewed, 32 rows each
-     - the W stage, by column
-     - ``P + 7``, at most 16 rows
+     - ``t2 - t1``
+     - needed
    * - X and H by row
-     - plain, 32 rows each
+     - 32 rows each, ring
      - the residual, by row
-     - ``35 + 2P``, at most 24 rows (K = 8)
+     - ``35 + 2P``
+     - 24 rows (K = 8)
+   * - X and H by column
+     - 4 slots of 8 columns each
+     - the first stage, by column
+     - ``P + 8 - K``
+     - 2 slots
    * - W by column
-     - plain, 32 rows (one a column k)
+     - 32 rows, ring (one a column k)
      - the residual
-     - ``2P``, at most 16 rows
+     - ``2P``
+     - 16 rows (K = 8)
    * - W by row
-     - skewed, 32 rows (one a column k)
-     - the correction, row a as a column
-     - ``21 + 3P``, at most 32 rows (K = 8)
+     - 8 slots of 8 rows
+     - the correction, by row
+     - ``21 + 2P + Nt``
+     - 6 slots (K = 1)
    * - E by column
-     - plain, 32 rows (one a column c)
+     - 32 rows, ring (one a column c)
      - the correction
-     - ``2P``, at most 16 rows
+     - ``2P``
+     - 16 rows (K = 8)
    * - W' delay line
      - 128 x 57 bits
      - the scaling
-     - ``44 + P``, at most 108 entries
+     - ``42 + P``
+     - 106 entries
    * - group records
-     - 32 entries
+     - 32 entries (registers)
      - the stage starts and the word write
-     - ``112 + 4P``, at most 18 groups (K = 1)
+     - ``112 + 4P``
+     - 18 groups (K = 1)
+
+A 32-word store takes the same nine ``fakeregfile_32x46`` macros as a 16-word one, so the column
+stores keep 4 slots where 2 would do. The W row store takes seven ``fakeregfile_64x64`` macros and
+the delay line one ``fakeregfile_128x64``.
+
+Timing
+------
+
+Every multiplier and adder of the unit starts from flops. The job's fields are registered once at
+the unit's input, the stages mask their operands before the operand registers, and the norm stage
+registers its issue terms a cycle ahead. Every RAM address comes from a register. The ring stores
+write at counters, and the readers keep their addresses beside their row and column counts.
 
 Latency
 -------
@@ -161,6 +201,7 @@ Checker
 
 czf_wprod_check asserts that X rows are in range and consecutive, that H is read only with an X
 row, that no group record is overwritten and no stage restarts while busy, that the input, W and E
-rings never hold more than 32 rows, that every word is written exactly ``114 + 4P`` cycles after
+rings never hold more than 32 rows, that the column stores never hold more than 4 groups and the
+W row store more than 8, that every word is written exactly ``114 + 4P`` cycles after
 its group's first X row at that group's address and to the job's bank, that the saturation pulse
 comes with the word and counts at most 128, and that the overflow flag is clear after a start.
