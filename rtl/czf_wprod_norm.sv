@@ -208,13 +208,8 @@ module czf_wprod_norm
   logic total_overflow;
   fp_t  root;
   logic root_overflow;
-  fp_t  gain_held;
   fp_t  gained;
   logic gain_overflow;
-
-  always_ff @(posedge clk) begin
-    gain_held <= gain;
-  end
 
   czf_fsum8 u_total (
       .clk     (clk),
@@ -233,7 +228,7 @@ module czf_wprod_norm
   czf_fmul u_gain (
       .clk     (clk),
       .a       (root),
-      .b       (gain_held),
+      .b       (gain),
       .y       (gained),
       .overflow(gain_overflow)
   );
