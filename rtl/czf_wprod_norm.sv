@@ -16,9 +16,10 @@ module czf_wprod_norm
     input  logic [STREAM_W-1:0] w_col,
     input  logic                w_col_end,
     input  cfp_t                w_data,
-    // Every column norm of a group is in; the scales follow SCALE_LAT cycles later
+    // Every column norm of a group is in; its scales are loaded SCALE_LAT cycles later
     input  logic                norm_take,
-    output fp_t  [ NSTREAM-1:0] scale,
+    output fp_t  [ NSTREAM-1:0] scales,
+    output logic                scale_load,
     output logic                overflow
 );
 
@@ -26,6 +27,12 @@ module czf_wprod_norm
   localparam int SUM_LAT = 3 * FADD_LAT;
   localparam int ROOT_LAT = SUM_LAT + FRSQRT_LAT + FMUL_LAT;  // issue to scale
   localparam int SCALE_LAT = 1 + ROOT_LAT + NSTREAM;  // take to scale register
+
+  logic frobenius_held;
+
+  always_ff @(posedge clk) begin
+    frobenius_held <= frobenius;
+  end
 
   // POWER OF EACH ENTRY
   fp_t  real_square;
@@ -172,16 +179,28 @@ module czf_wprod_norm
       issue_count  <= '0;
     end else if (issue_active) begin
       issue_count  <= issue_count + 1'b1;
-      issue_active <= COUNT8_W'(issue_count) + 1'b1 < (frobenius ? COUNT8_W'(1) : k);
+      issue_active <= COUNT8_W'(issue_count) + 1'b1 < (frobenius_held ? COUNT8_W'(1) : k);
     end
   end
 
   assign issue_valid = issue_active;
 
+  // The terms of each issue are registered a cycle ahead, from the norms as they are taken for the
+  // first issue and from the snapshot for the others, so the tree starts from flops.
+  fp_t  [ NSTREAM-1:0] issue_norms;
+  logic [STREAM_W-1:0] issue_next;
+
   always_comb begin
     for (int c = 0; c < NSTREAM; c++) begin
-      if (frobenius) root_terms[c] = norms_taken[c];
-      else root_terms[c] = c == 0 ? norms_taken[STREAM_W'(issue_count)] : FP_ZERO;
+      issue_norms[c] = !norm_take ? norms_taken[c] : COUNT8_W'(c) < k ? norms[c] : FP_ZERO;
+    end
+    issue_next = norm_take ? '0 : STREAM_W'(issue_count + 1'b1);
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NSTREAM; c++) begin
+      if (frobenius_held) root_terms[c] <= issue_norms[c];
+      else root_terms[c] <= c == 0 ? issue_norms[issue_next] : FP_ZERO;
     end
   end
 
@@ -231,8 +250,7 @@ module czf_wprod_norm
   end
 
   // SCALE SNAPSHOT
-  // Scales of a group are collected and then held for its scaling window, one period long.
-  fp_t  [  NSTREAM-1:0] scales;
+  // Scales of a group are collected here, and loaded for its scaling window, one period long.
   logic [SCALE_LAT-1:0] take_delay;
 
   always_ff @(posedge clk) begin
@@ -246,11 +264,12 @@ module czf_wprod_norm
   always_ff @(posedge clk) begin
     if (root_valid[ROOT_LAT-1]) begin
       for (int c = 0; c < NSTREAM; c++) begin
-        if (frobenius || STREAM_W'(c) == root_col[ROOT_LAT-1]) scales[c] <= gained;
+        if (frobenius_held || STREAM_W'(c) == root_col[ROOT_LAT-1]) scales[c] <= gained;
       end
     end
-    if (take_delay[SCALE_LAT-1]) scale <= scales;
   end
+
+  assign scale_load = take_delay[SCALE_LAT-1];
 
   // OVERFLOW
   localparam int TOTAL_DONE = SUM_LAT - 1;
