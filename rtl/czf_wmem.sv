@@ -1,7 +1,9 @@
 // Two weight banks: the tone path reads the bank of each tone, compute writes the shadow.
 module czf_wmem
   import czf_pkg::*;
-(
+#(
+    parameter int WORDS = WMEM_DEPTH  // words a bank, fewer only for layout trials
+) (
     input logic clk,
     input logic rst_n,
 
@@ -9,6 +11,8 @@ module czf_wmem
     czf_wread_if.wmem  wread,
     czf_tone_if.wmem   tone
 );
+
+  localparam int WORD_W = czf_ram_pkg::address_width(WORDS);
 
   // READ REQUEST
   logic               read_en;
@@ -45,19 +49,21 @@ module czf_wmem
   wword_t [NBANK-1:0] bank_rdata;
 
   for (genvar b = 0; b < NBANK; b++) begin : g_bank
-    logic               bank_read;
-    logic               bank_write;
-    logic               bank_enable;
-    logic [GROUP_W-1:0] bank_addr;
+    logic              bank_read;
+    logic              bank_write;
+    logic              bank_enable;
+    logic [WORD_W-1:0] bank_addr;
 
     assign bank_read   = read_en & (read_bank == 1'(b));
     assign bank_write  = write_ok & (wwrite.bank == 1'(b));
     assign bank_enable = bank_read | bank_write;
-    assign bank_addr   = bank_read ? read_addr : wwrite.addr;
+    assign bank_addr   = WORD_W'(bank_read ? read_addr : wwrite.addr);
 
+    // A reduced bank keeps the macro shape and column count of the full one.
     czf_ram_1p #(
-        .DEPTH(WMEM_DEPTH),
-        .WIDTH(WWORD_W)
+        .DEPTH     (WORDS),
+        .WIDTH     (WWORD_W),
+        .TILE_DEPTH(WMEM_DEPTH)
     ) u_ram (
         .clk  (clk),
         .en   (bank_enable),

@@ -1,7 +1,9 @@
 // Assertions on the weight banks: writes reach only the shadow and never meet a tone read.
 module czf_wmem_check
   import czf_pkg::*;
-(
+#(
+    parameter int WORDS = WMEM_DEPTH
+) (
     input logic clk,
     input logic rst_n,
 
@@ -13,6 +15,9 @@ module czf_wmem_check
     input logic               rd_en,
     input logic               read_en,
     input logic               read_bank,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [GROUP_W-1:0] read_addr,     // checked on reduced banks only
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic               write_dropped
 );
 
@@ -43,9 +48,22 @@ module czf_wmem_check
   assert property (rd_en |=> read_en)
   else $error("weight read request lost");
 
+  // RANGE OF A REDUCED BANK
+  if (WORDS < 2 ** GROUP_W) begin : g_range
+    a_write_range :
+    assert property (write_valid |-> 32'(write_addr) < WORDS)
+    else $error("weight write to group %0d beyond %0d words", write_addr, WORDS);
+
+    a_read_range :
+    assert property (read_en |-> 32'(read_addr) < WORDS)
+    else $error("weight read of group %0d beyond %0d words", read_addr, WORDS);
+  end
+
 endmodule
 
-bind czf_wmem czf_wmem_check u_wmem_check (
+bind czf_wmem czf_wmem_check #(
+    .WORDS(WORDS)
+) u_wmem_check (
     .clk          (clk),
     .rst_n        (rst_n),
     .write_valid  (wwrite.valid),
@@ -56,5 +74,6 @@ bind czf_wmem czf_wmem_check u_wmem_check (
     .rd_en        (wread.rd_en),
     .read_en      (read_en),
     .read_bank    (read_bank),
+    .read_addr    (read_addr),
     .write_dropped(wread.write_dropped)
 );

@@ -2,9 +2,10 @@
 module czf_ram_1p
   import czf_ram_pkg::*;
 #(
-    parameter  int DEPTH  = 64,
-    parameter  int WIDTH  = 32,
-    localparam int ADDR_W = address_width(DEPTH)
+    parameter  int DEPTH      = 64,
+    parameter  int WIDTH      = 32,
+    parameter  int TILE_DEPTH = DEPTH,                // depth that the macro is chosen for
+    localparam int ADDR_W     = address_width(DEPTH)
 ) (
     input  logic              clk,
     input  logic              en,
@@ -23,7 +24,7 @@ module czf_ram_1p
     end
 
   end else begin : g_macros
-    localparam int MACRO = pick_ram(DEPTH, WIDTH);
+    localparam int MACRO = pick_ram(TILE_DEPTH, WIDTH);
     localparam int MACRO_DEPTH = RAM_DEPTH[MACRO];
     localparam int MACRO_WIDTH = RAM_WIDTH[MACRO];
     localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);

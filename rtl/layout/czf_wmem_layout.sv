@@ -1,0 +1,27 @@
+// Weight memory with 64-word banks, the top of its layout run.
+module czf_wmem_layout
+  import czf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    czf_wwrite_if.wmem wwrite,
+    czf_wread_if.wmem  wread,
+    czf_tone_if.wmem   tone
+);
+
+  // The banks keep their full width and tiling, so the macro pins and the read path are those of
+  // the full memory, with one row of macros in place of four.
+  localparam int LAYOUT_WORDS = 64;
+
+  czf_wmem #(
+      .WORDS(LAYOUT_WORDS)
+  ) u_wmem (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .wwrite(wwrite),
+      .wread (wread),
+      .tone  (tone)
+  );
+
+endmodule
