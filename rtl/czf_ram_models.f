@@ -1,5 +1,4 @@
 rtl/ram/models/czf_fakeram_model.sv
-rtl/ram/models/czf_fakeregfile_model.sv
 rtl/ram/models/fakeram7_64x21.sv
 rtl/ram/models/fakeram7_64x25.sv
 rtl/ram/models/fakeram7_64x28.sv
@@ -9,6 +8,3 @@ rtl/ram/models/fakeram7_256x32.sv
 rtl/ram/models/fakeram7_256x34.sv
 rtl/ram/models/fakeram7_256x256.sv
 rtl/ram/models/fakeram7_2048x39.sv
-rtl/ram/models/fakeregfile_32x46.sv
-rtl/ram/models/fakeregfile_64x64.sv
-rtl/ram/models/fakeregfile_128x64.sv

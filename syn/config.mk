@@ -21,10 +21,7 @@ export ADDITIONAL_LEFS = \
 	$(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
 	$(PLATFORM_DIR)/lef/fakeram7_256x34.lef \
 	$(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
-	$(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
-	$(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
-	$(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
-	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+	$(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
 export ADDITIONAL_LIBS = \
 	$(LIB_DIR)/fakeram7_64x21.lib \
 	$(LIB_DIR)/fakeram7_64x25.lib \
@@ -34,10 +31,7 @@ export ADDITIONAL_LIBS = \
 	$(LIB_DIR)/fakeram7_256x32.lib \
 	$(LIB_DIR)/fakeram7_256x34.lib \
 	$(LIB_DIR)/fakeram7_256x256.lib \
-	$(LIB_DIR)/fakeram7_2048x39.lib \
-	$(LIB_DIR)/fakeregfile_32x46.lib \
-	$(LIB_DIR)/fakeregfile_64x64.lib \
-	$(LIB_DIR)/fakeregfile_128x64.lib
+	$(LIB_DIR)/fakeram7_2048x39.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 

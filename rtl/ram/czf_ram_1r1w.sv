@@ -24,70 +24,58 @@ module czf_ram_1r1w
     end
 
   end else begin : g_macros
-    localparam int MACRO = pick_regfile(DEPTH, WIDTH);
-    localparam int MACRO_DEPTH = REGFILE_DEPTH[MACRO];
-    localparam int MACRO_WIDTH = REGFILE_WIDTH[MACRO];
-    localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-    localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-    localparam int ROW_W = address_width(ROWS);
-    localparam int PADDED_W = COLUMNS * MACRO_WIDTH;
+    // COPY TABLE
+    // The array is held twice, in two one-port copies, and one bit a word tells which copy has
+    // its latest value. A read takes that copy and the write of the same cycle goes to the other,
+    // so both ports are served in every cycle.
+    localparam int COPIES = 2;
 
-    // ADDRESS SPLIT
-    logic [MACRO_ADDR_W-1:0] macro_raddr;
-    logic [MACRO_ADDR_W-1:0] macro_waddr;
-    logic [       ROW_W-1:0] read_row;
-    logic [       ROW_W-1:0] write_row;
-    logic [       ROW_W-1:0] data_row;
+    logic [DEPTH-1:0] live_copy;
+    logic             read_copy;
+    logic             write_copy;
+    logic             data_copy;
 
-    if (ROWS > 1) begin : g_rows
-      assign macro_raddr = raddr[MACRO_ADDR_W-1:0];
-      assign macro_waddr = waddr[MACRO_ADDR_W-1:0];
-      assign read_row = raddr[ADDR_W-1:MACRO_ADDR_W];
-      assign write_row = waddr[ADDR_W-1:MACRO_ADDR_W];
-    end else begin : g_one_row
-      assign macro_raddr = MACRO_ADDR_W'(raddr);
-      assign macro_waddr = MACRO_ADDR_W'(waddr);
-      assign read_row = '0;
-      assign write_row = '0;
+    assign read_copy = live_copy[raddr];
+
+    // The table has no reset. A word never written reads an unknown copy in simulation, and the
+    // write of that cycle must still land, so it goes to copy 0 unless the read is known to be
+    // there.
+    always_comb begin
+      write_copy = 1'b0;
+      if (re && !read_copy) write_copy = 1'b1;
     end
 
     always_ff @(posedge clk) begin
-      if (re) data_row <= read_row;
+      if (we) live_copy[waddr] <= write_copy;
+      if (re) data_copy <= read_copy;
     end
 
-    // TILES
-    logic [PADDED_W-1:0] padded_wdata;
+    // COPIES
+    logic [WIDTH-1:0] copy_rdata[COPIES];
 
-    // Pad bits of the last column are written as zeros and never read. Rows past the last one
-    // read as zero, so that an out-of-range row select gives a defined value.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [PADDED_W-1:0] row_rdata[2**ROW_W];
-    /* verilator lint_on UNUSEDSIGNAL */
+    for (genvar c = 0; c < COPIES; c++) begin : g_copy
+      logic              copy_read;
+      logic              copy_write;
+      logic [ADDR_W-1:0] copy_addr;
 
-    assign padded_wdata = PADDED_W'(wdata);
+      assign copy_read  = re && read_copy == 1'(c);
+      assign copy_write = we && write_copy == 1'(c);
+      assign copy_addr  = copy_write ? waddr : raddr;
 
-    for (genvar r = ROWS; r < 2 ** ROW_W; r++) begin : g_empty_row
-      assign row_rdata[r] = '0;
+      czf_ram_1p #(
+          .DEPTH(DEPTH),
+          .WIDTH(WIDTH)
+      ) u_copy (
+          .clk  (clk),
+          .en   (copy_read || copy_write),
+          .we   (copy_write),
+          .addr (copy_addr),
+          .wdata(wdata),
+          .rdata(copy_rdata[c])
+      );
     end
 
-    for (genvar r = 0; r < ROWS; r++) begin : g_row
-      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
-        czf_ram_1r1w_macro #(
-            .MACRO(MACRO)
-        ) u_tile (
-            .clk  (clk),
-            .re   (re && read_row == ROW_W'(r)),
-            .raddr(macro_raddr),
-            .rdata(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .we   (we && write_row == ROW_W'(r)),
-            .waddr(macro_waddr),
-            .wdata(padded_wdata[c*MACRO_WIDTH+:MACRO_WIDTH])
-        );
-      end
-    end
-
-    assign rdata = row_rdata[data_row][WIDTH-1:0];
+    assign rdata = copy_rdata[data_copy];
   end
 
 endmodule

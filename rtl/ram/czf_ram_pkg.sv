@@ -42,17 +42,6 @@ package czf_ram_pkg;
       166600
   };
 
-  // TWO-PORT MACROS (fakeregfile)
-  localparam int REGFILE_32X46 = 0;
-  localparam int REGFILE_64X64 = 1;
-  localparam int REGFILE_128X64 = 2;
-  localparam int REGFILE_COUNT = 3;
-
-  localparam int REGFILE_DEPTH[REGFILE_COUNT] = '{32, 64, 128};
-  localparam int REGFILE_WIDTH[REGFILE_COUNT] = '{46, 64, 64};
-  localparam longint REGFILE_X_NM[REGFILE_COUNT] = '{6080, 8360, 8360};
-  localparam longint REGFILE_Y_NM[REGFILE_COUNT] = '{16800, 28000, 33600};
-
   // TILING CHOICE
 
   function automatic int tiles(input int depth, input int width, input int macro_depth,
@@ -72,26 +61,6 @@ package czf_ram_pkg;
     for (int m = 0; m < RAM_COUNT; m++) begin
       int count = tiles(depth, width, RAM_DEPTH[m], RAM_WIDTH[m]);
       longint area = longint'(count) * (RAM_X_NM[m] + 2 * HALO_NM) * (RAM_Y_NM[m] + 2 * HALO_NM);
-      if (m == 0 || area < best_area || (area == best_area && count < best_tiles)) begin
-        best = m;
-        best_area = area;
-        best_tiles = count;
-      end
-    end
-    return best;
-  endfunction
-
-  function automatic int pick_regfile(input int depth, input int width);
-    longint best_area;
-    int best_tiles;
-    int best;
-    best = 0;
-    best_area = 0;
-    best_tiles = 0;
-    for (int m = 0; m < REGFILE_COUNT; m++) begin
-      int count = tiles(depth, width, REGFILE_DEPTH[m], REGFILE_WIDTH[m]);
-      longint area = longint'(count) * (REGFILE_X_NM[m] + 2 * HALO_NM)
-          * (REGFILE_Y_NM[m] + 2 * HALO_NM);
       if (m == 0 || area < best_area || (area == best_area && count < best_tiles)) begin
         best = m;
         best_area = area;
