@@ -31,7 +31,6 @@ rtl/arith/czf_cadd.sv
 rtl/arith/czf_fsum8.sv
 rtl/arith/czf_cdot8.sv
 rtl/ram/czf_ram_1p_macro.sv
-rtl/ram/czf_ram_1r1w_macro.sv
 rtl/ram/czf_ram_1p.sv
 rtl/ram/czf_ram_1r1w.sv
 rtl/czf_regs_jobs.sv

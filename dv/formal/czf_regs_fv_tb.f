@@ -5,7 +5,6 @@ rtl/if/czf_desc_if.sv
 rtl/if/czf_tmap_if.sv
 rtl/if/czf_seqctl_if.sv
 rtl/ram/czf_ram_1p_macro.sv
-rtl/ram/czf_ram_1r1w_macro.sv
 rtl/ram/czf_ram_1p.sv
 rtl/ram/czf_ram_1r1w.sv
 rtl/czf_regs_tables.sv
