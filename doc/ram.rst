@@ -2,9 +2,9 @@ RAM wrappers
 ============
 
 Every memory of the block sits behind one of two wrappers, so that the mapping to the PDK macros
-is made in one place. Both have a registered read and no reset, and they keep no state besides
-the array. An array of at most 4,096 bits is built from flops. A larger one is tiled from PDK
-macros, which the wrapper chooses at elaboration from its ``DEPTH`` and ``WIDTH``.
+is made in one place. Both have a registered read and no reset. An array of at most 4,096 bits is
+built from flops. A larger one is tiled from the one-port fakeram7 macros, which the wrapper
+chooses at elaboration from its ``DEPTH`` and ``WIDTH``.
 
 Ports
 -----
@@ -13,22 +13,29 @@ Ports
    :header-rows: 1
 
    * - module
+     - parameters
      - ports
-   * - czf_ram_1p #(DEPTH, WIDTH)
+   * - czf_ram_1p
+     - ``DEPTH``, ``WIDTH``, ``TILE_DEPTH``
      - clk, en, we, addr, wdata, rdata
-   * - czf_ram_1r1w #(DEPTH, WIDTH)
+   * - czf_ram_1r1w
+     - ``DEPTH``, ``WIDTH``
      - clk, re, raddr, rdata, we, waddr, wdata
 
 The address width is ``$clog2(DEPTH)``, and at least 1. On czf_ram_1p, ``en`` with ``we`` writes
-and ``en`` without ``we`` reads. Read data is valid in the cycle after the read and holds until
-the next read on the flop mapping. Callers must use it only in the cycle after a read, because
-the macro models drive unknown read data after a write.
+and ``en`` without ``we`` reads. czf_ram_1r1w takes one read and one write in every cycle, at any
+two different addresses. Read data is valid in the cycle after the read. Callers must use it only
+in that cycle, because a macro drives unknown read data after a write.
+
+``TILE_DEPTH`` (default ``DEPTH``) is the depth that the macro is chosen for. A caller that builds
+a reduced copy of an array for layout sets it to the full depth, so that the reduced array keeps
+the macro shape and the columns of the full one and only has fewer rows.
 
 Rules
 -----
 
 * A read and a write of the same address in one cycle of czf_ram_1r1w are not allowed. The flops
-  would return the old word and the macros give no defined value, so a design that relied on
+  would return the old word and the macro mapping an unknown one, so a design that relied on
   either would change with its size.
 * Every enabled access has a known address below ``DEPTH``.
 
@@ -38,35 +45,85 @@ assertions, and a bind file attaches them to every wrapper in simulation.
 Tiling
 ------
 
-czf_ram_1p tiles from the one-port fakeram7 macros and czf_ram_1r1w from the fakeregfile macros,
-whose write mask is tied to all ones. For each candidate the wrapper counts the tiles, rows of
-``ceil(DEPTH / depth)`` by columns of ``ceil(WIDTH / width)``, and takes the macro with the least
-total area with a 2 um halo on each side. Fewer tiles break a tie. The read row is registered with
-the read, and the row outputs are multiplexed after the macros.
+For each fakeram7 shape the wrapper counts the tiles, rows of ``ceil(DEPTH / depth)`` by columns
+of ``ceil(WIDTH / width)``, and takes the shape with the least total area with a 2 um halo on each
+side. Fewer tiles break a tie. The row of a read is registered with the read, and the row outputs
+are multiplexed after the macros.
+
+czf_ram_1r1w holds its array twice, in two czf_ram_1p copies of the full depth, and keeps a table
+of one flop a word that names the copy with the latest value of that word. A read goes to the
+copy that the table names, and the write of the same cycle goes to the other copy and updates
+the table. Neither copy sees two accesses in one cycle, so both ports are served in every cycle
+with no stall and no restriction on the addresses. The copy of a read is registered with it and
+selects the read data. The table has no reset, because a word is only read after it has been
+written. In simulation a read of a word never written names an unknown copy, and the write of
+that cycle then goes to copy 0, so that it is not lost.
+
+We do not use the fakeregfile two-port macros. Their views leave M4 open between the ends of the
+signal pins and the obstruction, where the supply straps start, and the router fills that gap
+with the metal that a pin needs for minimum area. ``make pnr-czf_rdma`` on eight
+fakeregfile_128x64 macros left 566 router DRC violations on M4 at the pins of two of them, and a
+wider halo on the pin edge or a routing blockage over the gap did not clear them. The fakeram7
+views block M4 up to the macro edge, and the same unit routes clean on them.
 
 .. list-table::
    :header-rows: 1
 
    * - array
+     - unit
      - wrapper
      - macros
-   * - weight bank, 1,024 x 1,536
+   * - weight bank, 1,024 x 1,536, two
+     - czf_wmem
      - czf_ram_1p
-     - 24 fakeram7_256x256 (4 rows, 6 columns)
-   * - tone-map slot, 4,096 x 12
+     - 24 fakeram7_256x256 each (4 rows, 6 columns)
+   * - weight bank for layout, 64 x 1,536, two
+     - czf_wmem_layout
      - czf_ram_1p
-     - 2 fakeram7_2048x39
-   * - descriptor table, 512 x 16
+     - 6 fakeram7_256x256 each (1 row, 6 columns)
+   * - tone-map slot, 4,096 x 12, four
+     - czf_regs
+     - czf_ram_1p
+     - 2 fakeram7_2048x39 each
+   * - descriptor table, 256 x 32, two
+     - czf_regs
      - czf_ram_1r1w
-     - 4 fakeregfile_128x64
-   * - 40 x 400 buffer
+     - 2 fakeram7_256x32 each (one a copy)
+   * - report buffer bank, 256 x 128, two
+     - czf_rdma
      - czf_ram_1r1w
-     - 7 fakeregfile_64x64
+     - 8 fakeram7_128x64 each (2 rows, 2 columns, two copies)
+   * - H-row buffer, 128 x 400
+     - czf_gram
+     - czf_ram_1r1w
+     - 14 fakeram7_128x64 (7 columns, two copies)
+   * - Gram ring, 64 x 70
+     - czf_gram
+     - czf_ram_1r1w
+     - 6 fakeram7_64x25 (3 columns, two copies)
+   * - angle bank of stage 0, 32 x 140
+     - czf_givens
+     - czf_ram_1r1w
+     - 10 fakeram7_64x28 (5 columns, two copies)
+   * - run store, 32 x 400
+     - czf_gj
+     - czf_ram_1r1w
+     - 32 fakeram7_64x25 (16 columns, two copies)
+   * - drain buffer, 16 x 400
+     - czf_gj
+     - czf_ram_1r1w
+     - 32 fakeram7_64x25 (16 columns, two copies)
+   * - output delay, 128 x 57
+     - czf_wprod
+     - czf_ram_1r1w
+     - 2 fakeram7_128x64 (two copies)
+
+The copies double the macro area of every two-port array. czf_rdma grows from 3,572 to 7,252
+in synthesis area (``make synth-czf_rdma``, macros included).
 
 Simulation models
 -----------------
 
 Each macro has a behavioral model with the module name and pins of its LEF and Liberty views.
-The models are for simulation only and are listed apart from the synthesis files. A one-port
-model drives unknown read data after a write, and a register file model reads unknown when the
-word being read is written in the same cycle.
+The models are for simulation only and are listed apart from the synthesis files. A model drives
+unknown read data after a write.

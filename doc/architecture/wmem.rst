@@ -5,6 +5,10 @@ czf_wmem holds the two weight banks. Each bank is one ``czf_ram_1p`` of 1,024 wo
 bits, which the wrapper tiles as 4 rows by 6 columns of fakeram7_256x256 (24 macros a bank). A
 bank has one port, so a cycle either reads it for a tone or writes it for compute.
 
+The parameter ``WORDS`` sets the words a bank (default 1,024, ``WMEM_DEPTH``). The bank address
+is the low ``$clog2(WORDS)`` bits of the group. Simulation and the synthesis of czf_top use the
+default.
+
 czf_wmem does not know the bank states. czf_seq sends the bank and group of every tone that needs
 weights, and the active bank for the write guard, on czf_wread_if.
 
@@ -62,10 +66,21 @@ which czf_seq turns into the ``active_write`` event (fault bit ``ACTIVE_WRITE``)
 No buffer is needed. Every word is read in the cycle it is requested, one a cycle, and the write
 port takes one word a group.
 
+Reduced depth for layout
+------------------------
+
+A full bank is 24 macros, so the unit is laid out at a reduced depth. czf_wmem_layout is
+czf_wmem with ``WORDS`` = 64, and ``make pnr-czf_wmem_layout`` runs it. The bank keeps its full
+width, the fakeram7_256x256 shape and the 6 columns across the word (``TILE_DEPTH`` of the wrapper
+stays at 1,024), so the macro pins, the address and data fan-out and the read path are those of
+the full memory, with one row of macros a bank in place of four. The row select that four rows
+add after the macros is not in the reduced layout.
+
 Checker
 -------
 
 czf_wmem_check is bound into czf_wmem and asserts that every write names the shadow bank, that no
 write meets a read of its bank, that ``last`` comes only with a write, that every dropped write is
 reported and every report has a write behind it, and that every read request reaches the bank.
-The first two fire on exactly the writes that the guard drops.
+The first two fire on exactly the writes that the guard drops. With ``WORDS`` below 1,024 it also
+asserts that every write and every registered read address is below ``WORDS``.
