@@ -121,6 +121,38 @@ views block M4 up to the macro edge, and the same unit routes clean on them.
 The copies double the macro area of every two-port array. czf_rdma grows from 3,572 to 7,252
 in synthesis area (``make synth-czf_rdma``, macros included).
 
+Layout
+------
+
+The units with macros, laid out alone on the fakeram7 mapping. Every routed netlist was proved
+equal to the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - macros
+     - router DRC
+     - setup WC, BC
+     - hold WC, BC
+   * - czf_rdma (``make pnr-czf_rdma``)
+     - 16 fakeram7_128x64
+     - 0
+     - +1,325 ps, +2,024 ps
+     - +16 ps, +5 ps
+   * - czf_regs (``make pnr-czf_regs``)
+     - 8 fakeram7_2048x39, 4 fakeram7_256x32
+     - 0
+     - +586 ps, +1,251 ps
+     - +61 ps, +14 ps
+   * - czf_wmem_layout (``make pnr-czf_wmem_layout RTL_F=``)
+     - 12 fakeram7_256x256
+     - 0
+     - +1,824 ps, +2,153 ps
+     - -177 ps, -104 ps
+
+The hold misses of the weight memory are described with the unit.
+
 Simulation models
 -----------------
 

@@ -76,6 +76,15 @@ stays at 1,024), so the macro pins, the address and data fan-out and the read pa
 the full memory, with one row of macros a bank in place of four. The row select that four rows
 add after the macros is not in the reduced layout.
 
+``make pnr-czf_wmem_layout RTL_F=`` routes it with no DRC violation and meets setup with +1,824 ps
+(WC) and +2,153 ps (BC), but misses hold by 177 ps (WC) and 104 ps (BC). The failing paths run
+from the write data ports straight to the macro data pins. The port side arrives 2% of the
+period after the ideal edge, while the clock reaches the macros through about 240 ps of tree
+(WC), and the macros need 50 ps of hold. Hold repair found about 4,200 such endpoints, every
+data bit feeding one macro of each bank, and stopped at its buffer limit. The miss comes from
+the port model of a unit laid out alone, so it stays open until the constraints count the clock
+tree of the sending unit or the repair may spend more buffers.
+
 Checker
 -------
 
