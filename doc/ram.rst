@@ -62,9 +62,10 @@ that cycle then goes to copy 0, so that it is not lost.
 We do not use the fakeregfile two-port macros. Their views leave M4 open between the ends of the
 signal pins and the obstruction, where the supply straps start, and the router fills that gap
 with the metal that a pin needs for minimum area. ``make pnr-czf_rdma`` on eight
-fakeregfile_128x64 macros left 566 router DRC violations on M4 at the pins of two of them, and a
-wider halo on the pin edge or a routing blockage over the gap did not clear them. The fakeram7
-views block M4 up to the macro edge, and the same unit routes clean on them.
+fakeregfile_128x64 macros left 566 router DRC violations on M4 at the pins of two of them. An
+8 um halo on the pin edge left 337, and a routing blockage over the gap raised the count above
+1,600 before the route was stopped. The fakeram7 views block M4 up to the macro edge, and the
+same unit routes clean on them.
 
 .. list-table::
    :header-rows: 1
