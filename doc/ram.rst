@@ -146,6 +146,11 @@ equal to the RTL.
      - 0
      - +586 ps, +1,251 ps
      - +61 ps, +14 ps
+   * - czf_gram (``make pnr-czf_gram``)
+     - 14 fakeram7_128x64, 6 fakeram7_64x25
+     - 0
+     - +951 ps, +1,808 ps
+     - +44 ps, +17 ps
    * - czf_wmem_layout (``make pnr-czf_wmem_layout RTL_F=``)
      - 12 fakeram7_256x256
      - 0
