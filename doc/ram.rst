@@ -151,6 +151,11 @@ equal to the RTL.
      - 0
      - +951 ps, +1,808 ps
      - +44 ps, +17 ps
+   * - czf_wprod (``make pnr-czf_wprod``)
+     - 2 fakeram7_128x64
+     - 0
+     - +248 ps, +1,436 ps
+     - +37 ps, +15 ps
    * - czf_wmem_layout (``make pnr-czf_wmem_layout RTL_F=``)
      - 12 fakeram7_256x256
      - 0
