@@ -22,8 +22,10 @@ MACRO_MODELS := $(shell sed -e 's/\#.*//' $(MODELS_F) 2>/dev/null)
 VERILATOR ?= verilator
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module
 SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+FORMAT_SOURCES := $(shell find rtl -name '*.sv' | sort)
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint lint-format test elab model clean
 
 all: lint test elab
 
@@ -39,6 +41,14 @@ lint: | $(LOGS)
 	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME --top-module $(TOP) \
 	  -f $(RTL_F) -f $(CHECK_F) -f $(MODELS_F) 2>&1 | tee $(LOGS)/lint_sim.log
 	$(SLANG) --top $(TOP) -f $(RTL_F) -f $(CHECK_F) -f $(MODELS_F) 2>&1 | tee $(LOGS)/lint_sim_slang.log
+	$(MAKE) --no-print-directory lint-format 2>&1 | tee $(LOGS)/lint_format.log
+
+# Every RTL file must be as the formatter writes it, with its default settings.
+lint-format:
+	@bad=0; for file in $(FORMAT_SOURCES); do \
+	  $(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; bad=1; }; \
+	done; \
+	test $$bad -eq 0 && echo "$(words $(FORMAT_SOURCES)) files formatted"
 
 # ELABORATION
 elab: | $(LOGS)

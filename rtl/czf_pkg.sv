@@ -154,11 +154,11 @@ package czf_pkg;
   } field_type_e;
 
   typedef struct packed {
-    field_type_e        kind;
-    logic [3:0]         width_m1;  // width - 1
-    logic [ANT_W-1:0]   row;
-    logic [ANT_W-1:0]   col;
-    logic [3:0]         reserved;
+    field_type_e      kind;
+    logic [3:0]       width_m1;  // width - 1
+    logic [ANT_W-1:0] row;
+    logic [ANT_W-1:0] col;
+    logic [3:0]       reserved;
   } desc_entry_t;
 
   localparam int PHI_MAX_WIDTH = 9;
@@ -166,9 +166,9 @@ package czf_pkg;
   localparam int ANGLE_INDEX_W = 10;  // units of 2*pi/1024
 
   typedef struct packed {
-    logic [FIELD_W:0] num_fields;  // 1..64
+    logic [FIELD_W:0] num_fields;   // 1..64
     logic [10:0]      header_bits;  // 0..1024
-    logic [10:0]      group_bits;  // 1..1024
+    logic [10:0]      group_bits;   // 1..1024
   } layout_cfg_t;
 
   // TONE-MAP ENTRY
@@ -180,28 +180,28 @@ package czf_pkg;
 
   // JOB
   typedef struct packed {
-    logic [7:0]                        id;
-    logic [TSF_W-1:0]                  tsf;
-    logic [NANT-1:0]                   ant_mask;
-    logic [COUNT8_W-1:0]               nt;  // popcount of ant_mask
-    logic [COUNT8_W-1:0]               users;  // 1..8
-    logic [COUNT8_W-1:0]               k;  // total streams
-    logic [PERIOD_W-1:0]               period;  // 8K
-    logic [NUSER-1:0][2:0]             nc;  // 1..4 a user
-    logic [NUSER-1:0][STREAM_W-1:0]    first_stream;  // stream of each user's first column
-    logic [NUSER-1:0][LAYOUT_W-1:0]    layout;
-    logic [NUSER-1:0][AXI_ADDR_W-1:0]  addr;
+    logic [7:0]                         id;
+    logic [TSF_W-1:0]                   tsf;
+    logic [NANT-1:0]                    ant_mask;
+    logic [COUNT8_W-1:0]                nt;            // popcount of ant_mask
+    logic [COUNT8_W-1:0]                users;         // 1..8
+    logic [COUNT8_W-1:0]                k;             // total streams
+    logic [PERIOD_W-1:0]                period;        // 8K
+    logic [NUSER-1:0][2:0]              nc;            // 1..4 a user
+    logic [NUSER-1:0][STREAM_W-1:0]     first_stream;  // stream of each user's first column
+    logic [NUSER-1:0][LAYOUT_W-1:0]     layout;
+    logic [NUSER-1:0][AXI_ADDR_W-1:0]   addr;
     logic [NUSER-1:0][REPORT_LEN_W-1:0] len;
-    logic                              su;
-    logic                              frobenius;
-    logic [SLOT_W-1:0]                 tmap_slot;
-    nfft_e                             nfft;
-    ng_e                               ng;
-    logic [NGROUPS_W-1:0]              ngroups;  // 1..1024
-    fp_t                               lambda;
-    fp_t                               threshold;
-    fp_t                               gain;
-    logic                              bank;  // shadow bank being written
+    logic                               su;
+    logic                               frobenius;
+    logic [SLOT_W-1:0]                  tmap_slot;
+    nfft_e                              nfft;
+    ng_e                                ng;
+    logic [NGROUPS_W-1:0]               ngroups;       // 1..1024
+    fp_t                                lambda;
+    fp_t                                threshold;
+    fp_t                                gain;
+    logic                               bank;          // shadow bank being written
   } job_t;
 
   // What a bank keeps about the job that wrote it.
@@ -222,24 +222,24 @@ package czf_pkg;
 
   // TX VECTOR
   typedef struct packed {
-    logic                       bank;
-    nfft_e                      nfft;
-    logic [NANT-1:0]            ant_mask;
-    logic [COUNT8_W-1:0]        users;  // 1..8
-    logic [NUSER-1:0][USER_W-1:0] user;  // job user served by each PPDU user
-    logic [NUSER-1:0][2:0]      nss;  // streams of each PPDU user
+    logic                         bank;
+    nfft_e                        nfft;
+    logic [NANT-1:0]              ant_mask;
+    logic [COUNT8_W-1:0]          users;     // 1..8
+    logic [NUSER-1:0][USER_W-1:0] user;      // job user served by each PPDU user
+    logic [NUSER-1:0][2:0]        nss;       // streams of each PPDU user
   } txv_t;
 
   // Per-tone configuration, decided at commit.
   typedef struct packed {
-    logic                               muted;
-    logic                               bank;
-    logic [SLOT_W-1:0]                  tmap_slot;
-    nfft_e                              nfft;
-    logic [NANT-1:0]                    ant_mask;
-    logic [NSTREAM-1:0]                 lane_enable;
-    logic [NSTREAM-1:0][STREAM_W-1:0]   lane_column;  // W column fed by each input lane
-    logic [TONE_SHIFT_W-1:0]            shift;
+    logic                             muted;
+    logic                             bank;
+    logic [SLOT_W-1:0]                tmap_slot;
+    nfft_e                            nfft;
+    logic [NANT-1:0]                  ant_mask;
+    logic [NSTREAM-1:0]               lane_enable;
+    logic [NSTREAM-1:0][STREAM_W-1:0] lane_column;  // W column fed by each input lane
+    logic [TONE_SHIFT_W-1:0]          shift;
   } ppdu_cfg_t;
 
   // FAULT BITMAP

@@ -44,8 +44,12 @@ module czf_givens_check
   localparam int COUNT_W = 16;
 
   // ANGLE BEATS
+  logic lanes_known;
+
+  assign lanes_known = !$isunknown(angle_lanes);
+
   a_lanes_known :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) angle_valid |-> !$isunknown(angle_lanes))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) angle_valid |-> lanes_known)
   else $error("czf_givens: unknown angle lanes in a beat");
 
   a_user_in_job :

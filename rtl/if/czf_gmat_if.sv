@@ -2,14 +2,14 @@
 interface czf_gmat_if;
   import czf_pkg::*;
 
-  logic                  valid;
-  logic [GROUP_W-1:0]    grp;
-  logic                  grp_first;  // job's first group
-  logic                  grp_last;  // job's last group
-  logic [STREAM_W-1:0]   row;
-  logic [STREAM_W-1:0]   col;  // col >= row
-  logic                  last;  // last entry of this group
-  cfp_t                  data;
+  logic                valid;
+  logic [ GROUP_W-1:0] grp;
+  logic                grp_first;  // job's first group
+  logic                grp_last;  // job's last group
+  logic [STREAM_W-1:0] row;
+  logic [STREAM_W-1:0] col;  // col >= row
+  logic                last;  // last entry of this group
+  cfp_t                data;
 
   modport gram(
       output valid,

@@ -3,23 +3,23 @@ interface czf_seqctl_if;
   import czf_pkg::*;
 
   // Controls
-  logic                    cancel_commit;  // pulse
-  logic [NBANK-1:0]        release_bank;  // pulse a bank
-  logic [31:0]             csi_max_age;
-  logic [TONE_SHIFT_W-1:0] tone_shift;
+  logic                           cancel_commit;  // pulse
+  logic        [       NBANK-1:0] release_bank;  // pulse a bank
+  logic        [            31:0] csi_max_age;
+  logic        [TONE_SHIFT_W-1:0] tone_shift;
 
   // Status
-  bank_state_e [NBANK-1:0] bank_state;
-  logic                    active_bank;
-  logic [1:0]              pending_count;
-  logic                    current_muted;
+  bank_state_e [       NBANK-1:0] bank_state;
+  logic                           active_bank;
+  logic        [             1:0] pending_count;
+  logic                           current_muted;
 
   // Events, each a one-cycle pulse
-  logic                    ppdu_muted;
-  logic                    tone_range;
-  logic                    tone_sat;
-  logic                    txv_refused;
-  logic                    active_write;
+  logic                           ppdu_muted;
+  logic                           tone_range;
+  logic                           tone_sat;
+  logic                           txv_refused;
+  logic                           active_write;
 
   modport regs(
       output cancel_commit,

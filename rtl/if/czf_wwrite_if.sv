@@ -2,11 +2,11 @@
 interface czf_wwrite_if;
   import czf_pkg::*;
 
-  logic               valid;
-  logic               bank;
-  logic [GROUP_W-1:0] addr;
-  logic               last;  // job's last group
-  wword_t             data;
+  logic                 valid;
+  logic                 bank;
+  logic   [GROUP_W-1:0] addr;
+  logic                 last;  // job's last group
+  wword_t               data;
 
   modport wprod(output valid, output bank, output addr, output last, output data);
   modport wmem(input valid, input bank, input addr, input last, input data);
