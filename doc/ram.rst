@@ -54,10 +54,15 @@ czf_ram_1r1w holds its array twice, in two czf_ram_1p copies of the full depth, 
 of one flop a word that names the copy with the latest value of that word. A read goes to the
 copy that the table names, and the write of the same cycle goes to the other copy and updates
 the table. Neither copy sees two accesses in one cycle, so both ports are served in every cycle
-with no stall and no restriction on the addresses. The copy of a read is registered with it and
-selects the read data. The table has no reset, because a word is only read after it has been
-written. In simulation a read of a word never written names an unknown copy, and the write of
-that cycle then goes to copy 0, so that it is not lost.
+with no stall. The copy of a read is registered with it and selects the read data.
+
+The table has no reset. The hardware needs none, because every write records the copy it went to,
+so the steering is right from any start value, and a reset would lose the descriptor table that
+the specification keeps across a reset. In four-state simulation a table bit starts unknown. The
+RTL then sends the write of that cycle to copy 0, which clears the unknown, but a netlist started
+from unknown values keeps it, because its write copy is computed from the unknown read copy. A
+ring that is read a fixed distance behind its write, such as the Gram ring of czf_gram, then never
+clears, so netlist runs start from random two-state values instead.
 
 We do not use the fakeregfile two-port macros. Their views leave M4 open between the ends of the
 signal pins and the obstruction, where the supply straps start, and the router fills that gap
