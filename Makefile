@@ -11,13 +11,15 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 
 include tools/tools.mk
-include syn/syn.mk
 
 TOP := czf_top
 RTL_F := rtl/czf_top.f
 CHECK_F := rtl/czf_check.f
 MODELS_F := rtl/czf_ram_models.f
 MACRO_MODELS := $(shell sed -e 's/\#.*//' $(MODELS_F) 2>/dev/null)
+
+# Synthesis and layout need TOP and RTL_F.
+include syn/syn.mk
 
 VERILATOR ?= verilator
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall --top-module
