@@ -1,4 +1,4 @@
-array set opt {-dont_use {} -keep {} -stages 0 -threads 4}
+array set opt {-dont_use {} -keep {} -params {} -stages 0 -threads 4}
 array set opt $argv
 set top $opt(-top)
 set out $opt(-out)
@@ -41,7 +41,11 @@ if {$opt(-dont_use) ne ""} {
 set_thread_count $opt(-threads)
 
 # DESIGN
-read_rtl -top $top {*}$folders {*}$files
+set parameters {}
+foreach parameter $opt(-params) {
+  lappend parameters -parameter $parameter
+}
+read_rtl -top $top {*}$parameters {*}$folders {*}$files
 if {$opt(-keep) ne ""} {
   set_keep_hierarchy $opt(-keep)
 }

@@ -9,6 +9,11 @@ LAYPNR ?= /usr/local/bin/laypnr
 # $(call sim_run,ARGS,TOP,SEED): compile and run at once in the event simulator
 sim_run = $(POPPY) sim $(1) --top $(2) --seed $(3)
 
+# $(call sim_gate_run,ARGS,TOP,SEED): a netlist with the kit's cell models, timing checks and
+# path delays off, from unknown register values
+SIM_GATE_THREADS ?= 3
+sim_gate_run = $(POPPY) sim $(1) --top $(2) --seed $(3) -nospecify --threads $(SIM_GATE_THREADS)
+
 # $(call sim_lint,ARGS,TOP): compile only
 sim_lint = $(POPPY) sim $(1) --top $(2) --lint-only
 
@@ -21,12 +26,12 @@ SIM_NAME := Poppy
 ELAB_NAME := gatesyn
 
 # SYNTHESIS, LAYOUT AND EQUIVALENCE
-# $(call synth_run,TOP,FILELIST,OUTDIR,LIBERTY,DONT_USE,SDC,KEPT_MODULES,STAGES): synthesize at
-# the corner of LIBERTY and write OUTDIR/summary.txt; STAGES=1 also writes the reference and the
-# stages for the equivalence check
+# $(call synth_run,TOP,FILELIST,OUTDIR,LIBERTY,DONT_USE,SDC,KEPT_MODULES,STAGES,PARAMETERS):
+# synthesize at the corner of LIBERTY and write OUTDIR/summary.txt; STAGES=1 also writes the
+# reference and the stages for the equivalence check; PARAMETERS are NAME=VALUE words for TOP
 synth_run = mkdir -p $(3) && \
 	{ $(GATESYN) tools/synth.tcl -top $(1) -list $(2) -out $(3) -libs "$(4)" -dont_use "$(5)" \
-	  -sdc $(6) -keep "$(7)" -stages $(8) > $(3)/synth.log 2>&1 || \
+	  -sdc $(6) -keep "$(7)" -stages $(8) -params "$(9)" > $(3)/synth.log 2>&1 || \
 	  { tail -n 20 $(3)/synth.log; false; }; } && \
 	sed -n 's/^Note: \[FLOW-040\] /estimate /p' $(3)/synth.log >> $(3)/summary.txt
 
