@@ -7,9 +7,11 @@ SYN_CONFIG := $(abspath syn/config.mk)
 SYN_UNITS := czf_regs czf_jobctl czf_rdma czf_unpack czf_givens czf_gram czf_gj czf_wprod \
 	czf_wmem czf_seq czf_tone
 PNR_TIMEOUT ?= 4h
+NUM_CORES ?= 4
 
 # The stock flow's make, clear of the flags and variables of this make
-ORFS = env MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG)
+ORFS = env MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) \
+	NUM_CORES=$(NUM_CORES)
 orfs_value = $(shell $(ORFS) DESIGN_NAME=$(TOP) WORK_HOME=$(abspath $(SYN_DIR)) print-$(1) | \
 	sed -n 's/^$(1): //p')
 
@@ -52,25 +54,75 @@ synth-%: $(SYN_DIR)/lists/%.f
 	$(call syn_check,$(SYN_DIR)/$*)
 
 # LAYOUT
-# Synthesis, then the stock flow from that netlist to a routed design, then the checks. Each check
-# writes one line that ends in PASS or FAIL, and a check that leaves no line fails.
-PNR_CHECKS := 7
+# Every unit of czf_top is laid out on its own, from the one config and SDC. A unit past
+# PNR_MAX_CELLS is refused, because the router would take hours on it, and is laid out by the
+# parts that PNR_PARTS_UNIT names instead. The glue logic of such a unit is not laid out.
+PNR_MAX_CELLS ?= 150000
+PNR_PARTS_czf_wprod := czf_wprod_w czf_wprod_resid czf_wprod_fix czf_wprod_norm czf_wprod_out \
+	czf_wprod_store
+PNR_UNITS := $(foreach unit,$(SYN_UNITS),$(or $(PNR_PARTS_$(unit)),$(unit)))
+PNR_TABLE = $(PYTHON) syn/pnr_table.py
+
+# Parameters of a unit laid out alone, as set where czf_top instantiates it. Three of the seven
+# stores of czf_wprod are skewed, and the skewed store also holds the rotation of the others.
+SYN_PARAMS_czf_wprod_store := SKEW=1
+
+# The routed design's checks and the equivalence proof, each one line of pnr.rpt. The reader
+# judges the lines and fails on any that is missing, unparsed or not met.
+define pnr_checks
+$(ORFS) DESIGN_NAME=$* WORK_HOME=$(abspath $(SYN_DIR)/$*/flow) $(PNR_FLOW_VARS) \
+  PNR_REPORT=$(abspath $(SYN_DIR)/$*/pnr.rpt) RUN_SCRIPT=$(abspath syn/pnr_report.tcl) \
+  run > $(SYN_DIR)/$*/pnr_report.log 2>&1 || true
+start=$$(date +%s); \
+$(call equiv_run,$*,$(SYN_DIR)/$*,$(SYN_DIR)/$*/flow/results/asap7/$*/base/6_final.v,$(SYN_DIR)/$*/equiv,$(SYN_LIBERTY)) \
+  && status=0 || status=$$?; \
+printf '%-14s exit %s %s\n' equivalence $$status $$(test $$status = 0 && echo PASS || echo FAIL) \
+  >> $(SYN_DIR)/$*/pnr.rpt; \
+printf '%-14s %s s\n' "time proof" $$(( $$(date +%s) - start )) >> $(SYN_DIR)/$*/pnr.rpt
+endef
+
+.PHONY: pnr pnr-table pnr-check-%
+
+pnr:
+	$(MAKE) -k $(addprefix pnr-,$(PNR_UNITS)) || true
+	$(PNR_TABLE) $(addprefix $(SYN_DIR)/,$(PNR_UNITS))
+
+# The table of every unit from the results on disk, with no new run
+pnr-table:
+	$(PNR_TABLE) $(addprefix $(SYN_DIR)/,$(PNR_UNITS))
+
+# A unit laid out by its parts
+define pnr_parts_rule
+pnr-$(1):
+	$$(MAKE) -k $$(addprefix pnr-,$$(PNR_PARTS_$(1))) || true
+	$$(PNR_TABLE) $$(addprefix $$(SYN_DIR)/,$$(PNR_PARTS_$(1)))
+endef
+$(foreach unit,$(SYN_UNITS),$(if $(PNR_PARTS_$(unit)),$(eval $(call pnr_parts_rule,$(unit)))))
 
 pnr-%: $(SYN_DIR)/lists/%.f
 	rm -rf $(SYN_DIR)/$*
-	$(call synth_run,$*,$(call syn_list,$*),$(SYN_DIR)/$*,$(SYN_LIBERTY),$(SYN_DONT_USE),$(SYN_SDC),,1)
+	start=$$(date +%s); \
+	$(call synth_run,$*,$(call syn_list,$*),$(SYN_DIR)/$*,$(SYN_LIBERTY),$(SYN_DONT_USE),$(SYN_SDC),,1,$(SYN_PARAMS_$*)); \
+	printf '%-14s %s s\n' "time synthesis" $$(( $$(date +%s) - start )) > $(SYN_DIR)/$*/pnr.rpt
 	$(call syn_check,$(SYN_DIR)/$*)
+	cells=$$(sed -n 's/^cells //p' $(SYN_DIR)/$*/summary.txt); \
+	test "$$cells" -le $(PNR_MAX_CELLS) || \
+	{ echo "$* has $$cells cells, past $(PNR_MAX_CELLS): lay it out by its parts"; exit 1; }
+	start=$$(date +%s); \
 	timeout $(PNR_TIMEOUT) $(ORFS) DESIGN_NAME=$* WORK_HOME=$(abspath $(SYN_DIR)/$*/flow) \
 	  VERILOG_FILES=$(abspath $(SYN_DIR)/$*/$*.v) SYNTH_NETLIST_FILES=$(abspath $(SYN_DIR)/$*/$*.v) \
-	  $(PNR_FLOW_VARS) finish > $(SYN_DIR)/$*/flow.log 2>&1 || \
-	  { tail -n 30 $(SYN_DIR)/$*/flow.log; false; }
-	$(ORFS) DESIGN_NAME=$* WORK_HOME=$(abspath $(SYN_DIR)/$*/flow) $(PNR_FLOW_VARS) \
-	  PNR_REPORT=$(abspath $(SYN_DIR)/$*/pnr.rpt) RUN_SCRIPT=$(abspath syn/pnr_report.tcl) \
-	  run > $(SYN_DIR)/$*/pnr_report.log 2>&1 || true
-	if $(call equiv_run,$*,$(SYN_DIR)/$*,$(SYN_DIR)/$*/flow/results/asap7/$*/base/6_final.v,$(SYN_DIR)/$*/equiv,$(SYN_LIBERTY)); \
-	then echo "equivalence    routed netlist and RTL PASS"; \
-	else echo "equivalence    routed netlist and RTL FAIL"; fi >> $(SYN_DIR)/$*/pnr.rpt
-	cat $(SYN_DIR)/$*/pnr.rpt
-	test $$(grep -c ' PASS$$' $(SYN_DIR)/$*/pnr.rpt) -eq $(PNR_CHECKS)
+	  $(PNR_FLOW_VARS) finish > $(SYN_DIR)/$*/flow.log 2>&1 && status=0 || status=$$?; \
+	last=$$(ls -t $(SYN_DIR)/$*/flow/logs/asap7/$*/base/ 2> /dev/null | head -n 1) || true; \
+	if test $$status = 0; then echo "flow           finished PASS"; \
+	else echo "flow           stopped at $${last%%.*} (exit $$status) FAIL"; fi >> $(SYN_DIR)/$*/pnr.rpt; \
+	printf '%-14s %s s\n' "time layout" $$(( $$(date +%s) - start )) >> $(SYN_DIR)/$*/pnr.rpt
+	$(pnr_checks)
+	$(PNR_TABLE) $(SYN_DIR)/$*
+
+# The checks again on a layout that is already there
+pnr-check-%:
+	sed -i -e '/^time proof/d' -e '/^flow /!{/^time /!d}' $(SYN_DIR)/$*/pnr.rpt
+	$(pnr_checks)
+	$(PNR_TABLE) $(SYN_DIR)/$*
 
 FORCE:
