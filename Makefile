@@ -52,6 +52,7 @@ include dv/unit/arith/arith.mk
 include dv/unit/givens/givens.mk
 include dv/unit/gj/gj.mk
 include dv/tb/tb.mk
+include dv/gate/gate.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 include dv/cov/coverage.mk
