@@ -19,9 +19,11 @@ orfs_value = $(shell $(ORFS) DESIGN_NAME=$(TOP) WORK_HOME=$(abspath $(SYN_DIR)) 
 SYN_LIBERTY = $(call orfs_value,WC_LIB_FILES)
 SYN_DONT_USE = $(call orfs_value,DONT_USE_CELLS)
 
-# The block's file list, else the unit's own, else the packages, interfaces and
-# top file, with the RTL folders searched by module name for the rest
-syn_list = $(firstword $(wildcard $(RTL_F) rtl/$(1).f) $(SYN_DIR)/lists/$(1).f)
+# The unit's own file list, else the block's where it holds the unit, else the packages,
+# interfaces and top file, with the RTL folders searched by module name for the rest (for a
+# layout top outside the block)
+syn_list = $(firstword $(wildcard rtl/$(1).f) $(if $(shell grep -s '/$(1)\.sv$$' $(RTL_F)),$(RTL_F)) \
+	$(SYN_DIR)/lists/$(1).f)
 
 # A synthesis summary that lacks a figure fails.
 syn_check = for key in cells area worst_path_estimate worst_path_ideal estimate; do \
