@@ -163,7 +163,7 @@ module czf_gate_reset_tb;
   initial begin
     if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 1;
     if (!$value$plusargs("check_cycles=%d", check_cycles)) check_cycles = CHECK_CYCLES_DEFAULT;
-    rst_n = 1'b0;
+    rst_n = reset_cycles == 0;
     tsf   = '0;
     drive_idle();
     forever begin
