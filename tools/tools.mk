@@ -14,6 +14,9 @@ sim_run = $(POPPY) sim $(1) --top $(2) --seed $(3)
 SIM_GATE_THREADS ?= 3
 sim_gate_run = $(POPPY) sim $(1) --top $(2) --seed $(3) -nospecify --threads $(SIM_GATE_THREADS)
 
+# $(call sim_gate_start,SEED): registers of the cell models start from values drawn from SEED
+sim_gate_start = -initreg random:$(1)
+
 # $(call sim_lint,ARGS,TOP): compile only
 sim_lint = $(POPPY) sim $(1) --top $(2) --lint-only
 
