@@ -69,10 +69,17 @@ PNR_TABLE = $(PYTHON) syn/pnr_table.py
 # stores of czf_wprod are skewed, and the skewed store also holds the rotation of the others.
 SYN_PARAMS_czf_wprod_store := SKEW=1
 
+# Settings of the stock flow for one unit, each with its reason.
+# czf_wprod_out has over 3,300 ports on a die sized for 9,000 cells, which is more than the pin
+# positions at every second track, so its pins may take every track.
+PNR_VARS_czf_wprod_out := PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'
+# The reduced weight memory drives the data pins of its twelve macros straight from its ports.
+PNR_VARS_czf_wmem_layout := POST_CTS_TCL=$(abspath syn/hold_repair.tcl)
+
 # The routed design's checks and the equivalence proof, each one line of pnr.rpt. The reader
 # judges the lines and fails on any that is missing, unparsed or not met.
 define pnr_checks
-$(ORFS) DESIGN_NAME=$* WORK_HOME=$(abspath $(SYN_DIR)/$*/flow) $(PNR_FLOW_VARS) \
+$(ORFS) DESIGN_NAME=$* WORK_HOME=$(abspath $(SYN_DIR)/$*/flow) $(PNR_FLOW_VARS) $(PNR_VARS_$*) \
   PNR_REPORT=$(abspath $(SYN_DIR)/$*/pnr.rpt) RUN_SCRIPT=$(abspath syn/pnr_report.tcl) \
   run > $(SYN_DIR)/$*/pnr_report.log 2>&1 || true
 start=$$(date +%s); \
@@ -113,7 +120,7 @@ pnr-%: $(SYN_DIR)/lists/%.f
 	start=$$(date +%s); \
 	timeout $(PNR_TIMEOUT) $(ORFS) DESIGN_NAME=$* WORK_HOME=$(abspath $(SYN_DIR)/$*/flow) \
 	  VERILOG_FILES=$(abspath $(SYN_DIR)/$*/$*.v) SYNTH_NETLIST_FILES=$(abspath $(SYN_DIR)/$*/$*.v) \
-	  $(PNR_FLOW_VARS) finish > $(SYN_DIR)/$*/flow.log 2>&1 && status=0 || status=$$?; \
+	  $(PNR_FLOW_VARS) $(PNR_VARS_$*) finish > $(SYN_DIR)/$*/flow.log 2>&1 && status=0 || status=$$?; \
 	last=$$(ls -t $(SYN_DIR)/$*/flow/logs/asap7/$*/base/ 2> /dev/null | head -n 1) || true; \
 	if test $$status = 0; then echo "flow           finished PASS"; \
 	else echo "flow           stopped at $${last%%.*} (exit $$status) FAIL"; fi >> $(SYN_DIR)/$*/pnr.rpt; \
