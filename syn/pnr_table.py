@@ -60,7 +60,14 @@ def read_unit(folder):
         if met is not None and written in ("PASS", "FAIL") and (written == "PASS") != met:
             problems.append(f"line {number} says {written} but the figure says otherwise")
         if met is False:
-            problems.append(f"{name} not met")
+            if value is None:
+                problems.append(f"{name} not run")
+            elif name == "flow":
+                problems.append(f"flow {value}")
+            elif name == "equivalence":
+                problems.append(f"equivalence exit {value}")
+            else:
+                problems.append(f"{name} not met")
     for name in SECTIONS:
         if name not in sections:
             problems.append(f"no {name} section")
