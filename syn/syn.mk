@@ -73,8 +73,10 @@ SYN_PARAMS_czf_wprod_store := SKEW=1
 # czf_wprod_out has over 3,300 ports on a die sized for 9,000 cells, which is more than the pin
 # positions at every second track, so its pins may take every track.
 PNR_VARS_czf_wprod_out := PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'
-# The reduced weight memory drives the data pins of its twelve macros straight from its ports.
+# Units whose ports drive macro data pins straight need a hold buffer on each such pin: the
+# reduced weight memory, and the store of czf_wprod once it is a RAM.
 PNR_VARS_czf_wmem_layout := POST_CTS_TCL=$(abspath syn/hold_repair.tcl)
+PNR_VARS_czf_wprod_store := POST_CTS_TCL=$(abspath syn/hold_repair.tcl)
 
 # The routed design's checks and the equivalence proof, each one line of pnr.rpt. The reader
 # judges the lines and fails on any that is missing, unparsed or not met.
