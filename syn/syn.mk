@@ -61,13 +61,12 @@ synth-%: $(SYN_DIR)/lists/%.f
 # parts that PNR_PARTS_UNIT names instead. The glue logic of such a unit is not laid out.
 PNR_MAX_CELLS ?= 150000
 PNR_PARTS_czf_wprod := czf_wprod_w czf_wprod_resid czf_wprod_fix czf_wprod_norm czf_wprod_out \
-	czf_wprod_store
+	czf_wprod_store czf_wprod_transpose czf_wprod_wrows czf_wprod_collect
+# The weight memory at full depth is 48 macros, so layout takes czf_wmem_layout, whose 64-word
+# banks keep the full width, the macro shape and the tiling across the word.
+PNR_PARTS_czf_wmem := czf_wmem_layout
 PNR_UNITS := $(foreach unit,$(SYN_UNITS),$(or $(PNR_PARTS_$(unit)),$(unit)))
 PNR_TABLE = $(PYTHON) syn/pnr_table.py
-
-# Parameters of a unit laid out alone, as set where czf_top instantiates it. Three of the seven
-# stores of czf_wprod are skewed, and the skewed store also holds the rotation of the others.
-SYN_PARAMS_czf_wprod_store := SKEW=1
 
 # Settings of the stock flow for one unit, each with its reason.
 # czf_wprod_out has over 3,300 ports on a die sized for 9,000 cells, which is more than the pin
