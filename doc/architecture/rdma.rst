@@ -43,8 +43,8 @@ Report buffer
 
 The buffer holds 512 words of 128 bits in two 1R1W RAMs of 256 rows, one for even and one for odd
 words. czf_unpack needs a word and the next one in the same cycle, and the two always sit in
-different banks. Each RAM goes through czf_ram_1r1w, which builds it from four 128 x 64 register
-files.
+different banks. Each RAM goes through czf_ram_1r1w, which builds it from two copies of four
+fakeram7_128x64 macros, 16 macros for the buffer.
 
 Each user's slice is a ring of an even number of words, so a word keeps its bank when the ring
 wraps. Word ``w`` of user ``u`` sits in bank ``w mod 2``, row ``base(u) + (w mod S(u)) / 2``.

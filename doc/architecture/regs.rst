@@ -108,9 +108,11 @@ result stalls the engine and loses nothing.
 Descriptor table
 ----------------
 
-The eight layouts of 64 entries are 256 words of 32 bits in one ``czf_ram_1r1w``. Word ``32l + j``
-holds entries ``2j`` (15:0) and ``2j + 1`` (31:16) of layout ``l``, so one read gives czf_unpack a
-pair.
+The eight layouts of 64 entries are 256 words of 32 bits. Word ``32l + j`` holds entries ``2j``
+(15:0) and ``2j + 1`` (31:16) of layout ``l``, so one read gives czf_unpack a pair. The table is
+held twice, in two ``czf_ram_1r1w`` written together, one read by czf_unpack and one by APB, so
+an APB read never waits for the unpack port and keeps its bound of two wait states while a job
+runs.
 
 .. list-table::
    :header-rows: 1
@@ -120,17 +122,13 @@ pair.
      - APB read
    * - r
      - ``rd_en``, layout and pair presented
-     - issued in a cycle without ``rd_en``
+     - access phase of the read
    * - r + 1
-     - request register drives the RAM
-     - request register drives the RAM
+     - request register drives the unpack copy
+     - request register drives the APB copy
    * - r + 2
      - ``rd_data`` (``DESC_LAT`` = 2)
      - ``prdata`` with ``pready``
-
-The bound of 64 wait states for a descriptor read while a job runs holds when the job's layouts
-leave at least one free cycle in every group period, that is ``sum of ceil(FIELDS(u) / 2) < P``.
-Layouts that fill the period exactly keep the port busy and the read waits until the job ends.
 
 A descriptor write checks both entries. φ needs ``col <= row <= 6`` and a width of at most 9, ψ
 needs ``col < row`` and a width of at most 7, skip is valid at any width and type 3 is invalid.

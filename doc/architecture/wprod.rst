@@ -72,8 +72,7 @@ Stores
 ------
 
 Each store is a single czf_ram_1r1w whose word holds a row of eight complex entries (400 bits), so
-it tiles onto register-file macros. The macros have no write mask, and every write is a whole
-word. Read data is used in the cycle after the read, in which the stage masks it and registers it
+it tiles onto macros. The macros have no write mask, and every write is a whole word. Read data is used in the cycle after the read, in which the stage masks it and registers it
 as the operands of its dot product (the second of its two operand cycles).
 
 * The row stores of X and H are rings of rows. Row ``r`` of a group goes to the base plus ``r``,
@@ -140,9 +139,10 @@ groups.
      - ``112 + 4P``
      - 18 groups (K = 1)
 
-A 32-word store takes the same nine ``fakeregfile_32x46`` macros as a 16-word one, so the column
-stores keep 4 slots where 2 would do. The W row store takes seven ``fakeregfile_64x64`` macros and
-the delay line one ``fakeregfile_128x64``.
+The wrapper keeps every two-port array in two one-port copies (see the RAM notes). A store of up
+to 64 words is 16 columns of fakeram7_64x25 in each copy, so a 32-word store costs no more than a
+16-word one, and the column stores keep 4 slots where 2 would do. The seven stores take 224
+fakeram7_64x25 and the delay line 2 fakeram7_128x64, 226 macros in all (``make synth-czf_wprod``).
 
 Timing
 ------
