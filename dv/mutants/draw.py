@@ -751,7 +751,11 @@ def main():
         for unit, share in allocate(count, weights).items():
             shares[(unit, klass)] = share
 
-    next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
+    # Ids are never reused, so the draw comments count too: a row that left the table keeps its id.
+    drawn = re.findall(r"^# draw .*: m(\d+) to m(\d+)", table.read_text(encoding="utf-8"), re.M) \
+        if table.exists() else []
+    next_id = 1 + max([int(row["id"][1:]) for row in existing] +
+                      [int(last) for _, last in drawn], default=0)
     rows = []
     with tempfile.TemporaryDirectory() as scratch:
         for (unit, klass), share in sorted(shares.items()):
