@@ -162,15 +162,24 @@ module czf_gj
   // The running group of a slot has issued its last row by the time row 0 of the next group is
   // read, so the record moves over then.
   always_ff @(posedge clk) begin
-    if (arrive) begin
-      pending_base[arrive_slot]  <= arrive_base;
-      pending_drain[arrive_slot] <= arrive_drain_base;
-      pending_index[arrive_slot] <= arrive_index;
-    end
-    if (first_row) begin
-      run_base[slice_slot]  <= pending_base[slice_slot];
-      run_drain[slice_slot] <= pending_drain[slice_slot];
-      run_index[slice_slot] <= pending_index[slice_slot];
+    if (!rst_n) begin
+      pending_base  <= '0;
+      pending_drain <= '0;
+      pending_index <= '0;
+      run_base      <= '0;
+      run_drain     <= '0;
+      run_index     <= '0;
+    end else begin
+      if (arrive) begin
+        pending_base[arrive_slot]  <= arrive_base;
+        pending_drain[arrive_slot] <= arrive_drain_base;
+        pending_index[arrive_slot] <= arrive_index;
+      end
+      if (first_row) begin
+        run_base[slice_slot]  <= pending_base[slice_slot];
+        run_drain[slice_slot] <= pending_drain[slice_slot];
+        run_index[slice_slot] <= pending_index[slice_slot];
+      end
     end
   end
 

@@ -68,8 +68,12 @@ module czf_gj_array
   end
 
   always_ff @(posedge clk) begin
-    ctl[0] <= issue_ctl;
-    for (int s = 1; s < ARRAY_LAT; s++) ctl[s] <= ctl[s-1];
+    if (!rst_n) begin
+      for (int s = 0; s < ARRAY_LAT; s++) ctl[s] <= '0;
+    end else begin
+      ctl[0] <= issue_ctl;
+      for (int s = 1; s < ARRAY_LAT; s++) ctl[s] <= ctl[s-1];
+    end
   end
 
   // RUN STORE

@@ -97,7 +97,9 @@ module czf_gj_drain
   end
 
   always_ff @(posedge clk) begin
-    if (arrive) begin
+    if (!rst_n) begin
+      for (int i = 0; i < OUT_DEPTH; i++) queue[i] <= '0;
+    end else if (arrive) begin
       queue[write_ptr] <= '{
           grp: arrive_grp,
           last: arrive_last,
@@ -146,7 +148,13 @@ module czf_gj_drain
   end
 
   always_ff @(posedge clk) begin
-    if (release_start) begin
+    if (!rst_n) begin
+      release_grp      <= '0;
+      release_last     <= 1'b0;
+      release_flagged  <= 1'b0;
+      release_identity <= 1'b0;
+      release_base     <= '0;
+    end else if (release_start) begin
       release_grp      <= head.grp;
       release_last     <= head.last;
       release_flagged  <= !su && flagged[read_ptr];
@@ -193,8 +201,13 @@ module czf_gj_drain
   end
 
   always_ff @(posedge clk) begin
-    read_row  <= release_row;
-    read_last <= release_final;
+    if (!rst_n) begin
+      read_row  <= '0;
+      read_last <= 1'b0;
+    end else begin
+      read_row  <= release_row;
+      read_last <= release_final;
+    end
   end
 
   always_comb begin
@@ -210,12 +223,23 @@ module czf_gj_drain
   end
 
   always_ff @(posedge clk) begin
-    ginv.grp      <= release_grp;
-    ginv.grp_last <= release_last;
-    ginv.row      <= read_row;
-    ginv.last     <= read_last;
-    ginv.identity <= release_identity;
-    ginv.data     <= release_data;
+    if (!rst_n) begin
+      ginv.grp      <= '0;
+      ginv.grp_last <= 1'b0;
+      ginv.row      <= '0;
+      ginv.last     <= 1'b0;
+      ginv.identity <= 1'b0;
+    end else begin
+      ginv.grp      <= release_grp;
+      ginv.grp_last <= release_last;
+      ginv.row      <= read_row;
+      ginv.last     <= read_last;
+      ginv.identity <= release_identity;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ginv.data <= release_data;
   end
 
 endmodule

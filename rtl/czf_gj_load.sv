@@ -43,13 +43,25 @@ module czf_gj_load
   end
 
   always_ff @(posedge clk) begin
-    entry_grp       <= gmat.grp;
-    entry_grp_first <= gmat.grp_first;
-    entry_grp_last  <= gmat.grp_last;
-    entry_row       <= gmat.row;
-    entry_col       <= gmat.col;
-    entry_last      <= gmat.last;
-    entry_data      <= gmat.data;
+    if (!rst_n) begin
+      entry_grp       <= '0;
+      entry_grp_first <= 1'b0;
+      entry_grp_last  <= 1'b0;
+      entry_row       <= '0;
+      entry_col       <= '0;
+      entry_last      <= 1'b0;
+    end else begin
+      entry_grp       <= gmat.grp;
+      entry_grp_first <= gmat.grp_first;
+      entry_grp_last  <= gmat.grp_last;
+      entry_row       <= gmat.row;
+      entry_col       <= gmat.col;
+      entry_last      <= gmat.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    entry_data <= gmat.data;
   end
 
   assign entry_mirror.re = entry_data.re;

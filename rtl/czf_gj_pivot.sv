@@ -73,10 +73,18 @@ module czf_gj_pivot
   end
 
   always_ff @(posedge clk) begin
-    next_ctl_pipe[0]  <= next_ctl_issue;
-    first_ctl_pipe[0] <= first_ctl_issue;
-    for (int s = 1; s < ARRAY_LAT; s++) next_ctl_pipe[s] <= next_ctl_pipe[s-1];
-    for (int s = 1; s < LOAD_LAT; s++) first_ctl_pipe[s] <= first_ctl_pipe[s-1];
+    if (!rst_n) begin
+      for (int s = 0; s < ARRAY_LAT; s++) next_ctl_pipe[s] <= '0;
+      for (int s = 0; s < LOAD_LAT; s++) first_ctl_pipe[s] <= '0;
+    end else begin
+      next_ctl_pipe[0]  <= next_ctl_issue;
+      first_ctl_pipe[0] <= first_ctl_issue;
+      for (int s = 1; s < ARRAY_LAT; s++) next_ctl_pipe[s] <= next_ctl_pipe[s-1];
+      for (int s = 1; s < LOAD_LAT; s++) first_ctl_pipe[s] <= first_ctl_pipe[s-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
     load_row_hold[0] <= load_row;
     for (int s = 1; s < LOAD_LAT - 1; s++) load_row_hold[s] <= load_row_hold[s-1];
   end
@@ -111,9 +119,16 @@ module czf_gj_pivot
     if (capture_valid) begin
       candidate_row <= capture_row;
     end
-    diagonal    <= capture_row[capture_ctl.index].re;
-    path_ctl[0] <= capture_ctl;
-    for (int s = 1; s < PATH_LAT; s++) path_ctl[s] <= path_ctl[s-1];
+    diagonal <= capture_row[capture_ctl.index].re;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < PATH_LAT; s++) path_ctl[s] <= '0;
+    end else begin
+      path_ctl[0] <= capture_ctl;
+      for (int s = 1; s < PATH_LAT; s++) path_ctl[s] <= path_ctl[s-1];
+    end
   end
 
   // PIVOT TEST
