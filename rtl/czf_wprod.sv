@@ -46,13 +46,24 @@ module czf_wprod
   assign period = cfg.job.period;
 
   always_ff @(posedge clk) begin
-    k         <= cfg.job.k;
-    nt        <= cfg.job.nt;
-    lambda    <= cfg.job.lambda;
-    gain      <= cfg.job.gain;
-    frobenius <= cfg.job.frobenius;
-    for (int j = 0; j < NSTREAM; j++) lane_used[j] <= COUNT8_W'(j) < cfg.job.k;
-    for (int a = 0; a < NANT; a++) row_used[a] <= COUNT8_W'(a) < cfg.job.nt;
+    if (!rst_n) begin
+      k         <= '0;
+      nt        <= '0;
+      frobenius <= 1'b0;
+      lane_used <= '0;
+      row_used  <= '0;
+    end else begin
+      k         <= cfg.job.k;
+      nt        <= cfg.job.nt;
+      frobenius <= cfg.job.frobenius;
+      for (int j = 0; j < NSTREAM; j++) lane_used[j] <= COUNT8_W'(j) < cfg.job.k;
+      for (int a = 0; a < NANT; a++) row_used[a] <= COUNT8_W'(a) < cfg.job.nt;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lambda <= cfg.job.lambda;
+    gain   <= cfg.job.gain;
   end
 
   // Active antenna a drives the a-th set bit of the mask.
@@ -79,7 +90,14 @@ module czf_wprod
   end
 
   always_ff @(posedge clk) begin
-    antenna   <= antenna_next;
+    if (!rst_n) begin
+      antenna <= '0;
+    end else begin
+      antenna <= antenna_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     word_mask <= word_mask_next;
   end
 
@@ -113,18 +131,29 @@ module czf_wprod
   end
 
   always_ff @(posedge clk) begin
-    x_row[0]      <= ginv.row;
-    x_last[0]     <= ginv.last;
-    x_grp[0]      <= ginv.grp;
-    x_last_grp[0] <= ginv.grp_last;
-    x_identity[0] <= ginv.identity;
-    x_data[0]     <= ginv.data;
-    x_row[1]      <= x_row[0];
-    x_last[1]     <= x_last[0];
-    x_grp[1]      <= x_grp[0];
-    x_last_grp[1] <= x_last_grp[0];
-    x_identity[1] <= x_identity[0];
-    x_data[1]     <= x_data[0];
+    if (!rst_n) begin
+      x_row      <= '{default: '0};
+      x_last     <= '0;
+      x_grp      <= '{default: '0};
+      x_last_grp <= '0;
+      x_identity <= '0;
+    end else begin
+      x_row[0]      <= ginv.row;
+      x_last[0]     <= ginv.last;
+      x_grp[0]      <= ginv.grp;
+      x_last_grp[0] <= ginv.grp_last;
+      x_identity[0] <= ginv.identity;
+      x_row[1]      <= x_row[0];
+      x_last[1]     <= x_last[0];
+      x_grp[1]      <= x_grp[0];
+      x_last_grp[1] <= x_last_grp[0];
+      x_identity[1] <= x_identity[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    x_data[0] <= ginv.data;
+    x_data[1] <= x_data[0];
   end
 
   // GROUP RECORDS
@@ -162,11 +191,15 @@ module czf_wprod
 
   // Offsets are one short, so the event flops fire on the exact cycle.
   always_ff @(posedge clk) begin
-    event_offset[EVENT_W]     <= TIME_W'(W_START - 1);
-    event_offset[EVENT_RESID] <= TIME_W'(RESID_START - 1) + TIME_W'(period);
-    event_offset[EVENT_FIX]   <= TIME_W'(FIX_START - 1) + TIME_W'(period) * 2;
-    event_offset[EVENT_NORM]  <= TIME_W'(NORM_TAKE - 1) + TIME_W'(period) * 3;
-    event_offset[EVENT_WORD]  <= TIME_W'(WORD_WRITE - 1) + TIME_W'(period) * 4;
+    if (!rst_n) begin
+      event_offset <= '0;
+    end else begin
+      event_offset[EVENT_W]     <= TIME_W'(W_START - 1);
+      event_offset[EVENT_RESID] <= TIME_W'(RESID_START - 1) + TIME_W'(period);
+      event_offset[EVENT_FIX]   <= TIME_W'(FIX_START - 1) + TIME_W'(period) * 2;
+      event_offset[EVENT_NORM]  <= TIME_W'(NORM_TAKE - 1) + TIME_W'(period) * 3;
+      event_offset[EVENT_WORD]  <= TIME_W'(WORD_WRITE - 1) + TIME_W'(period) * 4;
+    end
   end
 
   always_comb begin
@@ -204,16 +237,22 @@ module czf_wprod
   end
 
   always_ff @(posedge clk) begin
-    if (record_new) begin
-      records[record_write] <= '{
-          origin: now,
-          grp: x_grp[1],
-          last: x_last_grp[1],
-          identity: x_identity[1]
-      };
+    if (!rst_n) begin
+      records        <= '{default: '0};
+      resid_identity <= 1'b0;
+      fix_identity   <= 1'b0;
+    end else begin
+      if (record_new) begin
+        records[record_write] <= '{
+            origin: now,
+            grp: x_grp[1],
+            last: x_last_grp[1],
+            identity: x_identity[1]
+        };
+      end
+      resid_identity <= records[event_record[EVENT_RESID]].identity;
+      fix_identity   <= records[event_record[EVENT_FIX]].identity;
     end
-    resid_identity <= records[event_record[EVENT_RESID]].identity;
-    fix_identity   <= records[event_record[EVENT_FIX]].identity;
   end
 
   // STORES
@@ -503,7 +542,11 @@ module czf_wprod
 
   // Taken at the job's start, so the delay line reads known addresses between jobs.
   always_ff @(posedge clk) begin
-    if (cfg.start) scale_delay <= $clog2(DELAY_DEPTH)'(SCALE_DELAY) + $clog2(DELAY_DEPTH)'(period);
+    if (!rst_n) begin
+      scale_delay <= '0;
+    end else if (cfg.start) begin
+      scale_delay <= $clog2(DELAY_DEPTH)'(SCALE_DELAY) + $clog2(DELAY_DEPTH)'(period);
+    end
   end
 
   czf_wprod_out #(
@@ -528,9 +571,15 @@ module czf_wprod
 
   // WORD WRITE
   always_ff @(posedge clk) begin
-    wwrite.addr <= records[event_record[EVENT_WORD]].grp;
-    wwrite.last <= records[event_record[EVENT_WORD]].last;
-    wwrite.bank <= cfg.job.bank;
+    if (!rst_n) begin
+      wwrite.addr <= '0;
+      wwrite.last <= 1'b0;
+      wwrite.bank <= '0;
+    end else begin
+      wwrite.addr <= records[event_record[EVENT_WORD]].grp;
+      wwrite.last <= records[event_record[EVENT_WORD]].last;
+      wwrite.bank <= cfg.job.bank;
+    end
   end
 
   assign wwrite.valid         = event_fire[EVENT_WORD];

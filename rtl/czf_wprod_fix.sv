@@ -109,8 +109,12 @@ module czf_wprod_fix
   end
 
   always_ff @(posedge clk) begin
-    stage[0] <= issue;
-    for (int s = 1; s < STAGE_LAT; s++) stage[s] <= stage[s-1];
+    if (!rst_n) begin
+      stage <= '{default: '0};
+    end else begin
+      stage[0] <= issue;
+      for (int s = 1; s < STAGE_LAT; s++) stage[s] <= stage[s-1];
+    end
   end
 
   // W E

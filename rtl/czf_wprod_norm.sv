@@ -31,7 +31,11 @@ module czf_wprod_norm
   logic frobenius_held;
 
   always_ff @(posedge clk) begin
-    frobenius_held <= frobenius;
+    if (!rst_n) begin
+      frobenius_held <= 1'b0;
+    end else begin
+      frobenius_held <= frobenius;
+    end
   end
 
   // POWER OF EACH ENTRY
@@ -90,12 +94,18 @@ module czf_wprod_norm
   end
 
   always_ff @(posedge clk) begin
-    power_row[0]  <= w_row;
-    power_col[0]  <= w_col;
-    power_col_end <= {power_col_end[POWER_LAT-2:0], w_col_end};
-    for (int s = 1; s < POWER_LAT; s++) begin
-      power_row[s] <= power_row[s-1];
-      power_col[s] <= power_col[s-1];
+    if (!rst_n) begin
+      power_row     <= '{default: '0};
+      power_col     <= '{default: '0};
+      power_col_end <= '0;
+    end else begin
+      power_row[0]  <= w_row;
+      power_col[0]  <= w_col;
+      power_col_end <= {power_col_end[POWER_LAT-2:0], w_col_end};
+      for (int s = 1; s < POWER_LAT; s++) begin
+        power_row[s] <= power_row[s-1];
+        power_col[s] <= power_col[s-1];
+      end
     end
   end
 
@@ -119,7 +129,14 @@ module czf_wprod_norm
     if (power_valid[POWER_LAT-1]) begin
       column_terms[power_row[POWER_LAT-1]] <= power;
     end
-    column_index <= power_col[POWER_LAT-1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      column_index <= '0;
+    end else begin
+      column_index <= power_col[POWER_LAT-1];
+    end
   end
 
   always_comb begin
@@ -147,8 +164,12 @@ module czf_wprod_norm
   end
 
   always_ff @(posedge clk) begin
-    norm_col[0] <= column_index;
-    for (int s = 1; s < SUM_LAT; s++) norm_col[s] <= norm_col[s-1];
+    if (!rst_n) begin
+      norm_col <= '{default: '0};
+    end else begin
+      norm_col[0] <= column_index;
+      for (int s = 1; s < SUM_LAT; s++) norm_col[s] <= norm_col[s-1];
+    end
   end
 
   // NORM SNAPSHOT
@@ -245,8 +266,12 @@ module czf_wprod_norm
   end
 
   always_ff @(posedge clk) begin
-    root_col[0] <= STREAM_W'(issue_count);
-    for (int s = 1; s < ROOT_LAT; s++) root_col[s] <= root_col[s-1];
+    if (!rst_n) begin
+      root_col <= '{default: '0};
+    end else begin
+      root_col[0] <= STREAM_W'(issue_count);
+      for (int s = 1; s < ROOT_LAT; s++) root_col[s] <= root_col[s-1];
+    end
   end
 
   // SCALE SNAPSHOT

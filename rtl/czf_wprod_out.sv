@@ -105,10 +105,18 @@ module czf_wprod_out
 
   always_ff @(posedge clk) begin
     if (scale_load) scale <= scales;
-    operand_row   <= delay_out.row;
-    operand_col   <= delay_out.col;
     operand_data  <= delay_out.data;
     operand_scale <= scale_next[delay_out.col];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      operand_row <= '0;
+      operand_col <= '0;
+    end else begin
+      operand_row <= delay_out.row;
+      operand_col <= delay_out.col;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -143,11 +151,16 @@ module czf_wprod_out
   end
 
   always_ff @(posedge clk) begin
-    scale_row[0] <= operand_row;
-    scale_col[0] <= operand_col;
-    for (int s = 1; s < FMUL_LAT; s++) begin
-      scale_row[s] <= scale_row[s-1];
-      scale_col[s] <= scale_col[s-1];
+    if (!rst_n) begin
+      scale_row <= '{default: '0};
+      scale_col <= '{default: '0};
+    end else begin
+      scale_row[0] <= operand_row;
+      scale_col[0] <= operand_col;
+      for (int s = 1; s < FMUL_LAT; s++) begin
+        scale_row[s] <= scale_row[s-1];
+        scale_col[s] <= scale_col[s-1];
+      end
     end
   end
 
@@ -172,10 +185,19 @@ module czf_wprod_out
   end
 
   always_ff @(posedge clk) begin
-    round_first     <= scale_row[FMUL_LAT-1] == '0 && scale_col[FMUL_LAT-1] == '0;
-    round_slot      <= {antenna[scale_row[FMUL_LAT-1]], scale_col[FMUL_LAT-1]};
-    round_coef      <= {imag_q.value, real_q.value};
-    round_saturated <= 2'(real_q.saturated) + 2'(imag_q.saturated);
+    if (!rst_n) begin
+      round_first     <= 1'b0;
+      round_slot      <= '0;
+      round_saturated <= '0;
+    end else begin
+      round_first     <= scale_row[FMUL_LAT-1] == '0 && scale_col[FMUL_LAT-1] == '0;
+      round_slot      <= {antenna[scale_row[FMUL_LAT-1]], scale_col[FMUL_LAT-1]};
+      round_saturated <= 2'(real_q.saturated) + 2'(imag_q.saturated);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    round_coef <= {imag_q.value, real_q.value};
   end
 
   // WORD ASSEMBLY

@@ -112,8 +112,12 @@ module czf_wprod_resid
   end
 
   always_ff @(posedge clk) begin
-    stage[0] <= issue;
-    for (int s = 1; s < STAGE_LAT; s++) stage[s] <= stage[s-1];
+    if (!rst_n) begin
+      stage <= '{default: '0};
+    end else begin
+      stage[0] <= issue;
+      for (int s = 1; s < STAGE_LAT; s++) stage[s] <= stage[s-1];
+    end
   end
 
   // X is read again late so that X[k][c] lambda meets T without a long delay line.

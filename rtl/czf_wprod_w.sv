@@ -79,12 +79,18 @@ module czf_wprod_w
   end
 
   always_ff @(posedge clk) begin
-    stage_final  <= {stage_final[STAGE_LAT-2:0], final_entry};
-    stage_row[0] <= antenna;
-    stage_col[0] <= stream;
-    for (int s = 1; s < STAGE_LAT; s++) begin
-      stage_row[s] <= stage_row[s-1];
-      stage_col[s] <= stage_col[s-1];
+    if (!rst_n) begin
+      stage_final <= '0;
+      stage_row   <= '{default: '0};
+      stage_col   <= '{default: '0};
+    end else begin
+      stage_final  <= {stage_final[STAGE_LAT-2:0], final_entry};
+      stage_row[0] <= antenna;
+      stage_col[0] <= stream;
+      for (int s = 1; s < STAGE_LAT; s++) begin
+        stage_row[s] <= stage_row[s-1];
+        stage_col[s] <= stage_col[s-1];
+      end
     end
   end
 
