@@ -50,17 +50,25 @@ module czf_jobctl
   assign jobq.pop     = take;
 
   // The job registers follow the queue head for as long as the engine is idle, so the take decision
-  // (late, through rd.idle) steers no load enable.
+  // (late, through rd.idle) steers no load enable. The job itself is only taken from a valid head,
+  // because the slots of an empty queue are never written and the units read cfg.job between jobs.
   logic [TSF_W-1:0] tsf_taken;
   logic [     31:0] max_age;
 
   always_ff @(posedge clk) begin
-    if (state == ST_IDLE) begin
-      job       <= jobq.head;
-      tsf_taken <= tsf;
-      max_age   <= jobq.csi_max_age;
+    if (!rst_n) begin
+      job <= '0;
+    end else if (state == ST_IDLE) begin
+      if (jobq.head_valid) job <= jobq.head;
     end else if (bank.disp_grant && (state == ST_GRANT)) begin
       job.bank <= bank.grant_bank;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_IDLE) begin
+      tsf_taken <= tsf;
+      max_age   <= jobq.csi_max_age;
     end
   end
 
@@ -328,7 +336,8 @@ module czf_jobctl
   end
 
   always_ff @(posedge clk) begin
-    if (check_done) last_group <= GROUP_W'(job.ngroups - 1'b1);
+    if (!rst_n) last_group <= '0;
+    else if (check_done) last_group <= GROUP_W'(job.ngroups - 1'b1);
   end
 
   // JOB STATISTICS

@@ -16,7 +16,7 @@ States
      - what happens
      - leaves when
    * - IDLE
-     - job registers follow the queue head
+     - job registers follow a valid queue head
      - the head is valid and ``rd.idle`` is high (take)
    * - CHECK
      - dispatch check pipeline
@@ -36,7 +36,10 @@ result that finds the FIFO full stays in END, so the engine stays busy and takes
 
 The job registers, the TSF sample and the cycle-count start are loaded in every IDLE cycle rather
 than on the take. The take depends on ``rd.idle`` late in the cycle, and this keeps it off the load
-enables of several hundred flops.
+enables of several hundred flops. The job registers are reset to zero and load only while the head
+is valid, which comes early from the queue count. The slot at the head of an empty queue may never
+have been written, and the units read ``cfg.job`` between jobs (czf_gram sets its ring delay from
+``k`` in every cycle), so the registers hold the last job instead.
 
 Dispatch checks
 ---------------
