@@ -2,8 +2,8 @@ RAM wrappers
 ============
 
 Every memory of the block sits behind one of two wrappers, so that the mapping to the PDK macros
-is made in one place. Both have a registered read and no reset. An array of at most 4,096 bits is
-built from flops. A larger one is tiled from the one-port fakeram7 macros, which the wrapper
+is made in one place. Both have a registered read, and their arrays have no reset. An array of at
+most 4,096 bits is built from flops. A larger one is tiled from the one-port fakeram7 macros, which the wrapper
 chooses at elaboration from its ``DEPTH`` and ``WIDTH``.
 
 Ports
@@ -20,7 +20,7 @@ Ports
      - clk, en, we, addr, wdata, rdata
    * - czf_ram_1r1w
      - ``DEPTH``, ``WIDTH``
-     - clk, re, raddr, rdata, we, waddr, wdata
+     - clk, rst_n, re, raddr, rdata, we, waddr, wdata
 
 The address width is ``$clog2(DEPTH)``, and at least 1. On czf_ram_1p, ``en`` with ``we`` writes
 and ``en`` without ``we`` reads. czf_ram_1r1w takes one read and one write in every cycle, at any
@@ -56,13 +56,13 @@ copy that the table names, and the write of the same cycle goes to the other cop
 the table. Neither copy sees two accesses in one cycle, so both ports are served in every cycle
 with no stall. The copy of a read is registered with it and selects the read data.
 
-The table has no reset. The hardware needs none, because every write records the copy it went to,
-so the steering is right from any start value, and a reset would lose the descriptor table that
-the specification keeps across a reset. In four-state simulation a table bit starts unknown. The
-RTL then sends the write of that cycle to copy 0, which clears the unknown, but a netlist started
-from unknown values keeps it, because its write copy is computed from the unknown read copy. A
-ring that is read a fixed distance behind its write, such as the Gram ring of czf_gram, then never
-clears, so netlist runs start from random two-state values instead.
+The steering is right from any start value, because every write records the copy it went to, but
+a netlist started from unknown values never clears an unknown table bit. Its write copy is
+computed from the unknown read copy, so a ring that is read a fixed distance behind its write,
+such as the Gram ring of czf_gram, stays unknown for good. The table is therefore reset by the
+wrapper's ``rst_n``. Reset sends every word to copy 0 and so loses the array, and the descriptor
+table of czf_regs must be kept across a reset. Its two wrappers leave ``rst_n`` open, which
+defaults to high, and their tables start from whatever value they hold.
 
 We do not use the fakeregfile two-port macros. Their views leave M4 open between the ends of the
 signal pins and the obstruction, where the supply straps start, and the router fills that gap

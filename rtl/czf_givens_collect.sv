@@ -84,6 +84,7 @@ module czf_givens_collect
         .WIDTH($bits(cfp_t))
     ) u_rows (
         .clk  (clk),
+        .rst_n(rst_n),
         .re   (emit),
         .raddr(emit_launch[COLLECT_W-1:0]),
         .rdata(row_data[r]),
@@ -100,6 +101,7 @@ module czf_givens_collect
       .WIDTH($bits(column_tag_t))
   ) u_tags (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (emit),
       .raddr(emit_launch),
       .rdata(read_tag),

@@ -58,6 +58,7 @@ module czf_givens_pe
       .WIDTH(WIDTH)
   ) u_bank (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (active && use_angles),
       .raddr(token_in.angle_set),
       .rdata(bank_rdata),

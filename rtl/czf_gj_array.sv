@@ -93,6 +93,7 @@ module czf_gj_array
       .WIDTH(NSTREAM * $bits(cfp_t))
   ) u_run_store (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (run_re),
       .raddr({issue_slot, issue_row}),
       .rdata(run_row),

@@ -174,6 +174,7 @@ module czf_gj_drain
       .WIDTH(NSTREAM * $bits(cfp_t))
   ) u_drain (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (releasing),
       .raddr(drain_raddr),
       .rdata(drain_row),

@@ -106,6 +106,7 @@ module czf_gj_load
         .WIDTH($bits(cfp_t))
     ) u_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .re   (rd_en),
         .raddr(rd_addr),
         .rdata(rd_row[c]),

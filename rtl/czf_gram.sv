@@ -101,6 +101,7 @@ module czf_gram
       .WIDTH(HROW_W)
   ) u_hbuf (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (hrow.rd_en),
       .raddr({read_grp[HBUF_GROUP_W-1:0], hrow.rd_row}),
       .rdata(hbuf_rdata),
@@ -124,6 +125,7 @@ module czf_gram
       .WIDTH(HROW_W)
   ) u_rows (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (read_en),
       .raddr(read_row),
       .rdata(local_rdata),
@@ -341,6 +343,7 @@ module czf_gram
       .WIDTH($bits(ring_entry_t))
   ) u_ring (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (ring_on),
       .raddr(ring_read),
       .rdata(ring_rdata),

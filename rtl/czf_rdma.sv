@@ -260,6 +260,7 @@ module czf_rdma
         .WIDTH(AXI_DATA_W)
     ) u_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .re   (report.rd_en[b]),
         .raddr(report.rd_row[b]),
         .rdata(report.rd_data[b]),

@@ -149,6 +149,7 @@ module czf_regs_tables
     desc_wdata     <= wdata;
   end
 
+  // The descriptor table outlives a reset, so rst_n is left open on both copies.
   czf_ram_1r1w #(
       .DEPTH(DESC_WORDS),
       .WIDTH(APB_DATA_W)

@@ -309,6 +309,7 @@ module czf_wprod
       .DEPTH(STORE_DEPTH)
   ) u_h_rows (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (x_valid[1]),
       .waddr(in_addr),
       .wdata(h_data),
@@ -321,6 +322,7 @@ module czf_wprod
       .DEPTH(STORE_DEPTH)
   ) u_x_rows (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (x_valid[1]),
       .waddr(in_addr),
       .wdata(x_data[1]),
@@ -366,6 +368,7 @@ module czf_wprod
       .DEPTH(STORE_DEPTH)
   ) u_w_columns (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (w_column_we),
       .waddr(w_column_addr),
       .wdata(w_column_data),
@@ -420,6 +423,7 @@ module czf_wprod
       .DEPTH(STORE_DEPTH)
   ) u_e_columns (
       .clk  (clk),
+      .rst_n(rst_n),
       .we   (e_column_we),
       .waddr(e_column_addr),
       .wdata(e_column_data),

@@ -72,6 +72,7 @@ module czf_wprod_out
       .WIDTH($bits(delayed_t))
   ) u_delay (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (1'b1),
       .raddr(read_ptr),
       .rdata(delay_out),

@@ -6,6 +6,7 @@ module czf_wprod_store
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic               clk,
+    input  logic               rst_n,
     // Whole rows
     input  logic               we,
     input  logic [ ADDR_W-1:0] waddr,
@@ -21,6 +22,7 @@ module czf_wprod_store
       .WIDTH(NSTREAM * $bits(cfp_t))
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (re),
       .raddr(raddr),
       .rdata(rdata),

@@ -69,6 +69,7 @@ module czf_wprod_transpose
       .WIDTH(NSTREAM * $bits(cfp_t))
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (re),
       .raddr(raddr),
       .rdata(rdata),

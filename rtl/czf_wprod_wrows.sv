@@ -56,6 +56,7 @@ module czf_wprod_wrows
       .WIDTH(NSTREAM * $bits(cfp_t))
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (re),
       .raddr(raddr),
       .rdata(rdata),

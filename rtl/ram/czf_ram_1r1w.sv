@@ -7,6 +7,7 @@ module czf_ram_1r1w
     localparam int ADDR_W = address_width(DEPTH)
 ) (
     input  logic              clk,
+    input  logic              rst_n = 1'b1,  // open to keep the array across a reset
     input  logic              re,
     input  logic [ADDR_W-1:0] raddr,
     output logic [ WIDTH-1:0] rdata,
@@ -17,6 +18,10 @@ module czf_ram_1r1w
 
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
     logic [WIDTH-1:0] memory[DEPTH];
+
+    logic unused_reset;
+
+    assign unused_reset = rst_n;
 
     always_ff @(posedge clk) begin
       if (we) memory[waddr] <= wdata;
@@ -37,17 +42,23 @@ module czf_ram_1r1w
 
     assign read_copy = live_copy[raddr];
 
-    // The table has no reset. A word never written reads an unknown copy in simulation, and the
-    // write of that cycle must still land, so it goes to copy 0 unless the read is known to be
-    // there.
+    // Reset clears the table, which loses the array, so a wrapper whose contents must outlive a
+    // reset leaves rst_n open. Any other instance connects it, because a netlist started from
+    // unknown values would pass an unknown copy from each read to the write of the same cycle and
+    // never recover.
     always_comb begin
       write_copy = 1'b0;
       if (re && !read_copy) write_copy = 1'b1;
     end
 
     always_ff @(posedge clk) begin
-      if (we) live_copy[waddr] <= write_copy;
-      if (re) data_copy <= read_copy;
+      if (!rst_n) begin
+        live_copy <= '0;
+        data_copy <= 1'b0;
+      end else begin
+        if (we) live_copy[waddr] <= write_copy;
+        if (re) data_copy <= read_copy;
+      end
     end
 
     // COPIES
