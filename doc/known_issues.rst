@@ -49,5 +49,8 @@ review. Each has its reason and its best figure where there is one.
        used by m004 and m018. m017 and m022 left the table because their lines are gone, and m031
        and m032 were drawn in their places.
    * - Gate-level checks
-     - The synthesized netlist has not run a top-level test, and the check that it leaves reset
-       with every control output known, starting from X, has not been run.
+     - Only ``job_u2s4_g1`` has run on the synthesized ``czf_top`` netlist (``make gate-top`` and
+       ``make gate-top-x``, 3,166 checks each, all passing), besides ``make gate-reset``. The copy
+       table of the czf_regs descriptor table is not reset, because the table must survive a
+       reset. A netlist started from X therefore starts that table unknown, which
+       ``job_u2s4_g1`` does not expose.
