@@ -10,47 +10,46 @@ review. Each has its reason and its best figure where there is one.
 
    * - item
      - reason and status
-   * - Layout of units with RAM macros
-     - ``make pnr-czf_rdma`` leaves about 720 router DRC violations, nearly all on M4 at the pins
-       of two of its eight ``fakeregfile_128x64`` macros, and the flow stops at extraction.
-       Re-oriented macros, 30% utilisation and a 4 um halo only moved them. Every unit that
-       tiles macros is expected to hit the same problem. Units without macros route clean with
-       positive setup and hold slack at both corners and pass the equivalence check
-       (czf_fmul, czf_cdot8, czf_unpack, czf_jobctl). The other units have not been taken
-       through layout.
-   * - Reduced-depth weight memory for layout
-     - Layout runs unit by unit, and czf_wmem is meant to run at a reduced depth because a full
-       bank is 24 macros. czf_wmem has no depth parameter yet, so no reduced-depth layout has been
-       configured or run.
-   * - Timing with ideal clocks
-     - Synthesis meets 3,125 ps on every unit with its layout estimate, but ``report_checks``
-       with ideal clocks and no buffering showed negative slack on czf_wprod (-366 ps) and czf_gj
-       (-47 ps), both measured before czf_fmul was split into partial products and not measured
-       since. czf_tone, czf_seq, czf_cmul and czf_cdot8 synthesized alone now meet with ideal
-       clocks, with at least 134 ps to spare (``make synth-UNIT``). czf_cdot8 met with +379 ps
-       after layout before that change, and none of these four has been laid out since. In the
-       full ``czf_top`` (``make synth TOP=czf_top``, about 979,000 cells, 12 ps of estimated
-       slack) the worst paths with ideal clocks are the second czf_fmul stage inside czf_wprod
-       (-164 ps), czf_givens (-143 ps) and czf_gram (-119 ps), where synthesis trades the
-       prepared roundings back for area because the estimate meets the clock.
    * - Accuracy margin
      - ``make accuracy`` meets -40 dB at the 99th percentile with ``JOB_GAIN`` = 1.25 (-42.1 dB
        i.i.d., -40.6 dB correlated), but misses it at the reset gain of 1.0 (-40.4 dB and
-       -38.8 dB). The margin on the correlated set is under 1 dB. ``make accuracy-rtl`` ran the
-       same 10,000 groups through the RTL at both gains, and the weights that came back through
+       -38.8 dB). The margin on the correlated set is under 1 dB. ``make accuracy-rtl`` runs the
+       same 10,000 groups through the RTL at both gains, and the weights that come back through
        the tone path equal the model's, so its figures are the same and it fails on the correlated
        set at the reset gain.
-   * - Surviving mutants
-     - m025 (an overflow flag of czf_wprod that no buildable job can raise) and m032 (the column
-       index of a czf_wprod store whose column read is tied off, so the index is never read) are
-       neither killed nor proved equivalent, and are listed in ``dv/mutants/open.txt``. m009 (a
-       reset value of czf_jobctl that no port can see) is proved equivalent by k-induction with a
-       strengthening invariant and recorded in ``dv/mutants/equivalent.tsv``. The two waivers are
-       used by m004 and m018. m017 and m022 left the table because their lines are gone, and m031
-       and m032 were drawn in their places.
-   * - Gate-level checks
-     - Only ``job_u2s4_g1`` has run on the synthesized ``czf_top`` netlist (``make gate-top`` and
-       ``make gate-top-x``, 3,166 checks each, all passing), besides ``make gate-reset``. The copy
-       table of the czf_regs descriptor table is not reset, because the table must survive a
-       reset. A netlist started from X therefore starts that table unknown, which
-       ``job_u2s4_g1`` does not expose.
+   * - Surviving mutant m025
+     - m025 moves the overflow flag of a squared weight entry in czf_wprod_norm by one stage. No
+       job that the specification allows was found that raises that flag alone, because an entry
+       square overflows only above 2^64, and a proof is not practical because the specification
+       bounds X only through G. It is neither killed nor proved equivalent, and it is listed in
+       ``dv/mutants/open.txt``. Both waivers are used (m004 and m018), and m009 is proved
+       equivalent.
+   * - Ideal-clock slack of the float multiplier
+     - In the synthesized block (``make synth``) the second stage of czf_fmul shows negative slack
+       with ideal clocks and no buffering: -158 ps in czf_wprod, -107 ps in czf_gram, -104 ps in
+       czf_givens and -26 ps in czf_gj. The block meets 3,125 ps by the layout estimate (+22 ps),
+       and every one of these units meets both corners after layout (``make pnr-UNIT``), so the
+       figure is the pessimism of the ideal model on wide nets. No timing exception is set.
+   * - Layout of czf_wprod and czf_wmem
+     - czf_wprod synthesizes to 235,000 cells, past the 150,000 that one layout takes, so its nine
+       parts are laid out and its own glue logic (group records, delays and address counters) is
+       not. The weight memory is laid out as ``czf_wmem_layout`` with 64-word banks, 12 macros of
+       the 48 at full depth. Neither the full czf_wprod nor the full czf_wmem has been laid out.
+   * - Netlist runs
+     - The netlist of ``make synth`` ran one top-level case (``job_u2s4_g1``) from a random and from
+       an unknown start, and the reset check. No other case has run on a netlist, and no routed
+       netlist has run a test. The two copies of the descriptor table keep their copy tables
+       across reset by design, so a netlist started from unknown values reads unknown descriptor
+       words until firmware writes them. That case writes the entries of the layouts it uses
+       before its job.
+   * - Checkers at power-up
+     - With random initial values (Verilator ``+verilator+rand+reset+2``) the bound checkers fire in
+       the first two cycles, before the registered reset copies of the units go low, because the
+       random start leaves those copies high. The design is not at fault and no checker fires
+       later, but such runs need a raised error limit. The tests of ``make test`` start from zero.
+   * - Abort inside the X rows of czf_wprod
+     - Every ring counter and read base of czf_wprod clears on a start and on a flush, but no case
+       aborts a job while czf_wprod is taking the X rows of a group and then checks the next job.
+   * - Layouts of users beyond the user count
+     - A job locks only the layouts of its users 0 to the user count minus one. No case writes a
+       layout that an unused ``USER_CFG`` of a queued job names.

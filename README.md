@@ -45,9 +45,9 @@ inversion in a 25-bit float. The tone path precodes one tone per cycle and deliv
 |---|---|
 | `rtl/` | the RTL, with `czf_top.f` (the block), `czf_check.f` (bound checkers), `czf_arith.f`, `czf_ram.f` and `czf_ram_models.f` (simulation models of the macros) |
 | `doc/` | `interface.rst` (ports, registers, formats, timing), `architecture.rst` and the unit notes, `verification.rst`, `design_review.rst`, `known_issues.rst` |
-| `dv/` | reference model (`model/`), top-level testbench (`tb/`), unit testbenches (`unit/`), formal proofs (`formal/`) |
+| `dv/` | reference model (`model/`), top-level testbench (`tb/`), unit testbenches (`unit/`), formal proofs (`formal/`), netlist testbenches (`gate/`), coverage (`cov/`) and mutants (`mutants/`) |
 | `sw/` | `czf_regs.h`, the register header |
-| `syn/` | constraints and layout settings |
+| `syn/` | constraints, layout settings, the layout table and its notes (`syn/README.rst`) |
 | `tools/` | the commands of the synthesis, layout, simulation and equivalence tools (see `tools/README.rst`) |
 
 ## Build and test
@@ -60,14 +60,23 @@ make lint elab test formal coverage mutants
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the block and on the simulation build |
+| `make lint` | Verilator `-Wall` and slang on the block and on the simulation build, and a check that every RTL file is as Verible's formatter writes it |
 | `make elab` | the elaboration check for latches, combinational loops, undriven and multiply driven nets |
-| `make test` | model self-tests, the czf_arith, czf_givens and czf_gj unit testbenches (Verilator and the event simulator) and every top-level case (Verilator) |
+| `make test` | model self-tests, the czf_arith, czf_givens and czf_gj unit testbenches (Verilator and the event simulator), every top-level case (Verilator and the event simulator) and `make accuracy` |
 | `make formal` | SymbiYosys proofs on czf_seq and czf_regs, and their properties as SVA in the event simulator |
 | `make coverage` | line, branch and cover-point coverage of every test in Verilator, with the exclusions of `dv/cov/exclusions.txt` |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test |
 | `make accuracy` | the inter-stream leakage measure over 10,000 groups on the bit-true model |
-| `make synth`, `make pnr-UNIT` | synthesis and layout, see `syn/` and `tools/README.rst`; `make pnr-czf_wmem` runs the weight memory as written, at full depth, and no reduced-depth configuration is provided yet |
+| `make accuracy-rtl` | the same measure on the weights that the RTL returns through the tone path, 20 jobs of up to 1,024 groups (outside CI, about 12 minutes with its build) |
+| `make synth` | synthesis of the whole block at the slow corner, with figures per unit |
+| `make pnr`, `make pnr-UNIT`, `make pnr-table` | layout unit by unit and its table (outside CI, see `syn/README.rst`) |
+| `make gate-reset`, `make gate-top`, `make gate-top-x` | the netlist of `make synth` in the event simulator: reset from unknown values, and one top-level case from a random and from an unknown start (outside CI) |
+
+Layout takes each unit of `czf_top` on its own die from one `syn/config.mk` and
+`syn/constraints.sdc`. czf_wprod, past 150,000 cells, is laid out by its parts, and the weight
+memory as `czf_wmem_layout`, whose banks have 64 words instead of 1,024 but keep the full width,
+the macro shape and the tiling across the word, because a full bank is 24 macros. Which tool runs
+each step is given in `tools/README.rst`.
 
 Python 3.11 with NumPy, SciPy and pytest runs the model (`dv/requirements.txt`).
 
@@ -81,11 +90,32 @@ Figures from this revision, each with the target that measured it.
 | worst job time (8 antennas, 8 users, 1,024 groups) | `make test`, case `job_u8s1_g1024` | 67,067 cycles from doorbell to `irq`, equal to the formula |
 | job time against the formula | `make test`, every job case | equal to the cycle, both counts, reads at random latency up to 256 cycles |
 | inter-stream leakage, 99th percentile, 10,000 groups, `JOB_GAIN` 1.25 | `make accuracy` (bit-true model) | -42.1 dB i.i.d., -40.6 dB correlated |
-| line and branch coverage of `rtl/` | `make coverage` | 99.9% and 99.6% (Verilator's block points); 83 of the plan's 85 cover points, two open (see known issues) |
+| the same, on the RTL's own weights | `make accuracy-rtl` | ACCURACY_RTL |
+| line and branch coverage of `rtl/` | `make coverage` | COVERAGE |
 | formal proofs | `make formal` | 14 of 14 (12 unbounded) |
-| mutants | `make mutants` | 25 of 30 killed, 2 waived, 3 open (see known issues); after m032 was drawn only m020, m021, m030 and m032 were run again |
-| whole CI run (`.ci/run`, 8 cores) | | about 17 minutes |
-| synthesis of `czf_top`, slow corner, 3,125 ps | `make synth TOP=czf_top` | about 979,000 cells, +12 ps with the layout estimate |
-| layout | `make pnr-UNIT` | czf_fmul, czf_cdot8, czf_unpack and czf_jobctl routed clean with positive slack at both corners and proved equal to the RTL; units with RAM macros do not route clean (see known issues) |
+| mutants | `make mutants` | MUTANTS |
+| whole CI run (`.ci/run`) | | CI_TIME |
+| synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 786,392 cells, area 304,040 um2, +22 ps by the layout estimate |
+| layout of every unit | `make pnr-UNIT` | LAYOUT |
+| netlist from unknown values: control outputs in and after reset | `make gate-reset` | 1,413 passed, 0 failed |
+| netlist, case `job_u2s4_g1`, random and unknown start | `make gate-top`, `make gate-top-x` | 3,166 passed, 0 failed, each |
+
+Cells, area and the worst path of each unit inside the synthesized block (`make synth`). Slack is
+by ideal clocks with no buffering, which is pessimistic on wide nets, and the whole block meets
+3,125 ps by the layout estimate.
+
+| unit | cells | area (um2) | worst path with ideal clocks that ends in the unit | slack (ps) |
+|---|---|---|---|---|
+| czf_regs | 29,487 | 32,838 | `u_tables.sum_layout[0]` to `u_tables.part_sum[6]` | +1157 |
+| czf_jobctl | 8,355 | 1,251 | `job[77]` to `group_product[21]` | +339 |
+| czf_rdma | 12,942 | 7,288 | `u_issue.pick_user[0]` to `u_issue.req_beat[39]` | +559 |
+| czf_unpack | 8,386 | 1,219 | `u_jobctl/job[590]` to `ready_end[100]` | +1431 |
+| czf_givens | 121,632 | 18,013 | `g_stage[3].u_pe.u_psi_im.u_cos_x.s1_partial[1][0]` to `g_stage[3].u_pe.u_psi_im.u_cos_x.y[1]` | -104 |
+| czf_gram | 70,075 | 15,265 | `u_dot.g_product[5].u_cmul.u_real_imag.s1_partial[1][0]` to `u_dot.g_product[5].u_cmul.u_real_imag.y[1]` | -107 |
+| czf_gj | 131,183 | 23,745 | `u_array.g_pe[7].u_pe.u_cmul.u_imag_imag.s1_partial[1][0]` to `u_array.g_pe[7].u_pe.u_cmul.u_imag_imag.y[1]` | -26 |
+| czf_wprod | 235,334 | 48,992 | `u_w.u_dot.g_product[7].u_cmul.u_real_imag.s1_partial[1][0]` to `u_w.u_dot.g_product[7].u_cmul.u_real_imag.y[7]` | -158 |
+| czf_wmem | 9,467 | 133,462 | `u_seq/u_bank.active` to `g_bank[0].u_ram.g_macros.g_row[1].g_column[5].u_tile.g_256x256.u_macro/ce_in` | +1207 |
+| czf_seq | 11,917 | 1,914 | `u_txv.in_tsf[0]` to `u_txv.fmt_oldest[63]` | +331 |
+| czf_tone | 147,313 | 19,938 | `u_wmem/tone.weights[600]` to `product_ir[3][1][26]` | +645 |
 
 See `doc/known_issues.rst` for what is missing or failing.
