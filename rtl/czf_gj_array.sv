@@ -68,8 +68,12 @@ module czf_gj_array
   end
 
   always_ff @(posedge clk) begin
-    ctl[0] <= issue_ctl;
-    for (int s = 1; s < ARRAY_LAT; s++) ctl[s] <= ctl[s-1];
+    if (!rst_n) begin
+      for (int s = 0; s < ARRAY_LAT; s++) ctl[s] <= '0;
+    end else begin
+      ctl[0] <= issue_ctl;
+      for (int s = 1; s < ARRAY_LAT; s++) ctl[s] <= ctl[s-1];
+    end
   end
 
   // RUN STORE
@@ -89,6 +93,7 @@ module czf_gj_array
       .WIDTH(NSTREAM * $bits(cfp_t))
   ) u_run_store (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (run_re),
       .raddr({issue_slot, issue_row}),
       .rdata(run_row),
