@@ -130,44 +130,9 @@ in synthesis area (``make synth-czf_rdma``, macros included).
 Layout
 ------
 
-The units with macros, laid out alone on the fakeram7 mapping. Every routed netlist was proved
-equal to the RTL.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - macros
-     - router DRC
-     - setup WC, BC
-     - hold WC, BC
-   * - czf_rdma (``make pnr-czf_rdma``)
-     - 16 fakeram7_128x64
-     - 0
-     - +1,325 ps, +2,024 ps
-     - +16 ps, +5 ps
-   * - czf_regs (``make pnr-czf_regs``)
-     - 8 fakeram7_2048x39, 4 fakeram7_256x32
-     - 0
-     - +586 ps, +1,251 ps
-     - +61 ps, +14 ps
-   * - czf_gram (``make pnr-czf_gram``)
-     - 14 fakeram7_128x64, 6 fakeram7_64x25
-     - 0
-     - +951 ps, +1,808 ps
-     - +44 ps, +17 ps
-   * - czf_wprod (``make pnr-czf_wprod``)
-     - 2 fakeram7_128x64
-     - 0
-     - +248 ps, +1,436 ps
-     - +37 ps, +15 ps
-   * - czf_wmem_layout (``make pnr-czf_wmem_layout RTL_F=``)
-     - 12 fakeram7_256x256
-     - 0
-     - +1,824 ps, +2,153 ps
-     - -177 ps, -104 ps
-
-The hold misses of the weight memory are described with the unit.
+Every unit with macros routes with no DRC violation on the fakeram7 mapping, meets setup and hold
+at both corners and is proved equal to the RTL (``make pnr-UNIT``). The figures are in the layout
+notes of ``syn/README.rst``.
 
 Simulation models
 -----------------

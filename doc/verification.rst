@@ -448,8 +448,7 @@ Results
 -------
 
 The figures below come from ``make coverage`` with seed 1 over the 68 top-level cases and the three
-unit testbenches, with ``JOBS=2``. The data of 70 runs was merged. ``cover_abort_error_sweep``
-failed (see the known issues), so its data is left out.
+unit testbenches, on two cores. The data of 71 runs was merged.
 
 .. list-table::
    :header-rows: 1
@@ -459,33 +458,17 @@ failed (see the known issues), so its data is left out.
      - result
      - limit
    * - line coverage of the RTL
-     - 100% (1,272 of 1,272 points)
+     - 100% (1,317 of 1,317 points)
      - 90%
    * - branch coverage of the RTL
-     - 100% (757 of 757 points)
+     - 99.3% (852 of 858 points)
      - 90%
    * - cover points of this plan
-     - 84 of 85 hit, one open (``dv/cov/open_points.txt``)
+     - 85 of 85 hit, none open
      - all
 
-Every file reaches 100% of its line and branch points. ``mem_equal_shares`` reaches the
-equal-share lines of czf_rdma_plan.
-
-Open items
-~~~~~~~~~~
-
-The missed cover point below is listed in ``dv/cov/open_points.txt`` with this reason, and in
-the known issues. ``make coverage`` reports them as open instead of failing on them, and fails if
-one of them is reached, so that the list is kept current.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - missed
-     - reason
-   * - ``c_abort_with_error``
-     - ``cover_abort_error_sweep`` reaches it, but the case fails because the design ends the job
-       ``ABORTED`` when an error beat and an abort meet, and the data of a failed run is left out.
-
-No line or branch point of the RTL is missed.
+The six missed branch points are the ``if`` arms of ``response_code`` in czf_seq_txv, each of
+which returns from the function. Verilator 5.052 does not count such an arm, so they read zero
+however often they run. ``cg_txv.code`` samples the response code and hits all seven codes. They
+are not excluded, so the figure is the one that Verilator reports. ``mem_equal_shares`` reaches
+the equal-share lines of czf_rdma_plan, and ``dv/cov/open_points.txt`` lists no point.

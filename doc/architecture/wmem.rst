@@ -72,18 +72,17 @@ Reduced depth for layout
 A full bank is 24 macros, so the unit is laid out at a reduced depth. czf_wmem_layout is
 czf_wmem with ``WORDS`` = 64, and ``make pnr-czf_wmem_layout`` runs it. The bank keeps its full
 width, the fakeram7_256x256 shape and the 6 columns across the word (``TILE_DEPTH`` of the wrapper
-stays at 1,024), so the macro pins, the address and data fan-out and the read path are those of
-the full memory, with one row of macros a bank in place of four. The row select that four rows
-add after the macros is not in the reduced layout.
+stays at 1,024), so the macro shape, its pins and the columns are those of the full memory. With
+one row of macros a bank in place of four, each address and data bit drives a quarter of the
+macros that it drives at full depth, and the row select that four rows add after the macros is
+left out, so the reduced layout does not time those two parts of the full memory.
 
-``make pnr-czf_wmem_layout RTL_F=`` routes it with no DRC violation and meets setup with +1,824 ps
-(WC) and +2,153 ps (BC), but misses hold by 177 ps (WC) and 104 ps (BC). The failing paths run
-from the write data ports straight to the macro data pins. The port side arrives 2% of the
-period after the ideal edge, while the clock reaches the macros through about 240 ps of tree
-(WC), and the macros need 50 ps of hold. Hold repair found about 4,200 such endpoints, every
-data bit feeding one macro of each bank, and stopped at its buffer limit. The miss comes from
-the port model of a unit laid out alone, so it stays open until the constraints count the clock
-tree of the sending unit or the repair may spend more buffers.
+The write word goes from the ports straight to the macro data pins. The port side arrives 2% of
+the period after the ideal edge, while the clock reaches the macros through about 240 ps of tree
+(WC), so each of the 4,200 data pins needs a hold buffer, more than the flow's default repair
+adds. Layout repairs hold once more without that cap (a setting of this unit, given with its
+reason in the layout notes), and ``make pnr-czf_wmem`` then meets hold with +10.5 ps (WC) and
++38.1 ps (BC).
 
 Checker
 -------
