@@ -34,7 +34,9 @@ review. Each has its reason and its best figure where there is one.
      - czf_wprod synthesizes to 235,000 cells, past the 150,000 that one layout takes, so its nine
        parts are laid out and its own glue logic (group records, delays and address counters) is
        not. The weight memory is laid out as ``czf_wmem_layout`` with 64-word banks, 12 macros of
-       the 48 at full depth. Neither the full czf_wprod nor the full czf_wmem has been laid out.
+       the 48 at full depth, so its address and data bits drive a quarter of the macros that they
+       drive at full depth and the row select after the macros is not timed. Neither the full
+       czf_wprod nor the full czf_wmem has been laid out.
    * - Netlist runs
      - The netlist of ``make synth`` ran one top-level case (``job_u2s4_g1``) from a random and from
        an unknown start, and the reset check. No other case has run on a netlist, and no routed

@@ -90,13 +90,13 @@ Figures from this revision, each with the target that measured it.
 | worst job time (8 antennas, 8 users, 1,024 groups) | `make test`, case `job_u8s1_g1024` | 67,067 cycles from doorbell to `irq`, equal to the formula |
 | job time against the formula | `make test`, every job case | equal to the cycle, both counts, reads at random latency up to 256 cycles |
 | inter-stream leakage, 99th percentile, 10,000 groups, `JOB_GAIN` 1.25 | `make accuracy` (bit-true model) | -42.1 dB i.i.d., -40.6 dB correlated |
-| the same, on the RTL's own weights | `make accuracy-rtl` | ACCURACY_RTL |
-| line and branch coverage of `rtl/` | `make coverage` | COVERAGE |
+| the same, on the RTL's own weights | `make accuracy-rtl` | `JOB_GAIN` 1.25: -42.1 dB i.i.d., -40.6 dB correlated; 1.0: -40.4 dB and -38.8 dB (correlated misses); all 10,000 weight words bit-exact with the model |
+| line and branch coverage of `rtl/` | `make coverage` | 100% of lines (1,317) and 99.3% of branches (852 of 858); all 85 cover points of the plan |
 | formal proofs | `make formal` | 14 of 14 (12 unbounded) |
 | mutants | `make mutants` | MUTANTS |
 | whole CI run (`.ci/run`) | | CI_TIME |
 | synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 786,392 cells, area 304,040 um2, +22 ps by the layout estimate |
-| layout of every unit | `make pnr-UNIT` | LAYOUT |
+| layout of every unit | `make pnr-UNIT`, `make pnr-table` | 19 of 19 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below) |
 | netlist from unknown values: control outputs in and after reset | `make gate-reset` | 1,413 passed, 0 failed |
 | netlist, case `job_u2s4_g1`, random and unknown start | `make gate-top`, `make gate-top-x` | 3,166 passed, 0 failed, each |
 
@@ -117,5 +117,31 @@ by ideal clocks with no buffering, which is pessimistic on wide nets, and the wh
 | czf_wmem | 9,467 | 133,462 | `u_seq/u_bank.active` to `g_bank[0].u_ram.g_macros.g_row[1].g_column[5].u_tile.g_256x256.u_macro/ce_in` | +1207 |
 | czf_seq | 11,917 | 1,914 | `u_txv.in_tsf[0]` to `u_txv.fmt_oldest[63]` | +331 |
 | czf_tone | 147,313 | 19,938 | `u_wmem/tone.weights[600]` to `product_ir[3][1][26]` | +645 |
+
+Layout of each unit on its own die (`make pnr-UNIT`). Cells and area are those of the routed
+design with its macros, and slacks are in picoseconds. czf_wprod is laid out by its parts and the
+weight memory at 64 words a bank.
+
+| target | cells | area (um2) | setup WC | hold WC | setup BC | hold BC | router DRC | equivalence |
+|---|---|---|---|---|---|---|---|---|
+| pnr-czf_regs | 42,110 | 34,025 | 681.0 | 58.0 | 1,296.2 | 10.4 | 0 | equal |
+| pnr-czf_jobctl | 12,715 | 1,625 | 849.5 | 27.7 | 1,698.7 | 23.3 | 0 | equal |
+| pnr-czf_rdma | 20,844 | 8,320 | 1,184.1 | 33.6 | 1,935.2 | 9.4 | 0 | equal |
+| pnr-czf_unpack | 10,240 | 1,367 | 1,562.1 | 36.5 | 1,826.0 | 19.9 | 0 | equal |
+| pnr-czf_givens | 128,432 | 18,790 | 1,084.5 | 40.6 | 1,881.9 | 14.9 | 0 | equal |
+| pnr-czf_gram | 80,546 | 16,555 | 1,117.2 | 30.2 | 1,913.9 | 12.2 | 0 | equal |
+| pnr-czf_gj | 146,245 | 25,640 | 1,178.9 | 35.9 | 1,836.0 | 16.9 | 0 | equal |
+| pnr-czf_wprod_w | 59,819 | 7,898 | 1,113.6 | 51.2 | 1,749.2 | 17.0 | 0 | equal |
+| pnr-czf_wprod_resid | 64,601 | 8,611 | 950.4 | 49.2 | 1,827.5 | 19.9 | 0 | equal |
+| pnr-czf_wprod_fix | 62,313 | 8,368 | 1,154.8 | 48.4 | 1,751.7 | 19.3 | 0 | equal |
+| pnr-czf_wprod_norm | 19,325 | 2,592 | 967.2 | 43.9 | 1,768.3 | 23.2 | 0 | equal |
+| pnr-czf_wprod_out | 15,369 | 2,540 | 1,328.0 | 16.1 | 1,834.5 | 10.6 | 0 | equal |
+| pnr-czf_wprod_store | 4,815 | 2,945 | 1,622.6 | 38.7 | 2,052.6 | 24.6 | 0 | equal |
+| pnr-czf_wprod_transpose | 17,859 | 4,788 | 1,688.7 | 72.1 | 2,098.9 | 29.4 | 0 | equal |
+| pnr-czf_wprod_wrows | 14,893 | 4,438 | 1,804.4 | 40.4 | 2,134.7 | 18.0 | 0 | equal |
+| pnr-czf_wprod_collect | 1,948 | 243 | 1,604.2 | 30.9 | 1,739.6 | 36.2 | 0 | equal |
+| pnr-czf_wmem (as czf_wmem_layout) | 26,230 | 36,208 | 1,825.8 | 10.5 | 2,145.7 | 38.1 | 0 | equal |
+| pnr-czf_seq | 15,670 | 2,259 | 637.6 | 41.3 | 1,634.9 | 20.5 | 0 | equal |
+| pnr-czf_tone | 175,540 | 22,368 | 390.5 | 49.5 | 1,522.4 | 19.6 | 0 | equal |
 
 See `doc/known_issues.rst` for what is missing or failing.
