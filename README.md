@@ -93,8 +93,8 @@ Figures from this revision, each with the target that measured it.
 | the same, on the RTL's own weights | `make accuracy-rtl` | `JOB_GAIN` 1.25: -42.1 dB i.i.d., -40.6 dB correlated; 1.0: -40.4 dB and -38.8 dB (correlated misses); all 10,000 weight words bit-exact with the model |
 | line and branch coverage of `rtl/` | `make coverage` | 100% of lines (1,317) and 99.3% of branches (852 of 858); all 85 cover points of the plan |
 | formal proofs | `make formal` | 14 of 14 (12 unbounded) |
-| mutants | `make mutants` | MUTANTS |
-| whole CI run (`.ci/run`) | | CI_TIME |
+| mutants | `make mutants` | 26 of 30 killed, m009 proved equivalent, 2 waived, m025 open (see known issues) |
+| whole CI run (`.ci/run` on two cores, `taskset -c 0,1`) | | 79 minutes, 167,223 checks passed and none failed |
 | synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 786,392 cells, area 304,040 um2, +22 ps by the layout estimate |
 | layout of every unit | `make pnr-UNIT`, `make pnr-table` | 19 of 19 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below) |
 | netlist from unknown values: control outputs in and after reset | `make gate-reset` | 1,413 passed, 0 failed |
