@@ -171,4 +171,5 @@ The testbench in ``dv/unit/gj`` reads vectors of the reference model
 up to 48 groups, and sends them at the full group rate with random entry gaps and random empty
 slots. It checks every entry of X, the identity flag, the singular pulse, the group tags and the
 latency of every group, and now and then runs a job that is flushed part way before running it
-again. ``make test-gj-verilator`` and ``make test-gj-poppy`` run it.
+again. ``make test-gj`` runs it in Verilator (``make test-gj-verilator``) and in the event
+simulator (``make test-gj-sim``).
