@@ -2,7 +2,6 @@
 module czf_gate_reset_tb;
   import czf_pkg::*;
 
-  localparam int HALF_PERIOD = 5;
   localparam int RESET_LAG = 2;  // rst_n to the units' own reset registers
   localparam int CHECK_CYCLES_DEFAULT = 200;
 
@@ -11,15 +10,24 @@ module czf_gate_reset_tb;
   int unsigned checks_passed;
   int unsigned checks_failed;
 
-  logic clk = 1'b0;
-  int cycle = 0;  // cycle 0 ends at the first rising edge
+  // CLOCK AND RESET
+  logic clk;
+  longint cycle;
+  logic rst_n;
+  logic in_reset;
 
-  always #(HALF_PERIOD) clk = ~clk;
-
-  always @(posedge clk) cycle <= cycle + 1;
+  czf_tb_clock_reset #(
+      .RESET_LAG(RESET_LAG)
+  ) u_clock_reset (
+      .reset_cycles (reset_cycles),
+      .reset_request(1'b0),
+      .clk          (clk),
+      .cycle        (cycle),
+      .rst_n        (rst_n),
+      .in_reset     (in_reset)
+  );
 
   // PORTS
-  logic rst_n;
   logic [APB_ADDR_W-1:0] paddr;
   logic psel;
   logic penable;
@@ -163,8 +171,7 @@ module czf_gate_reset_tb;
   initial begin
     if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 1;
     if (!$value$plusargs("check_cycles=%d", check_cycles)) check_cycles = CHECK_CYCLES_DEFAULT;
-    rst_n = reset_cycles == 0;
-    tsf   = '0;
+    tsf = '0;
     drive_idle();
     forever begin
       @(negedge clk);
@@ -172,7 +179,6 @@ module czf_gate_reset_tb;
       // The interface specification holds the handshake outputs low in that time, and irq from
       // the first cycle out of reset, when its register has taken the reset value.
       if (cycle >= RESET_LAG) begin
-        automatic bit in_reset = cycle < reset_cycles + RESET_LAG;
         check("pready", pready, in_reset);
         check("pslverr", pslverr, in_reset);
         check("m_axi_arvalid", m_axi_arvalid, in_reset);
@@ -184,8 +190,7 @@ module czf_gate_reset_tb;
       if (cycle >= reset_cycles + RESET_LAG + check_cycles) break;
       @(posedge clk);
       #1;
-      rst_n = cycle >= reset_cycles;
-      tsf   = tsf + 1'b1;
+      tsf = tsf + 1'b1;
       drive_idle();
     end
     $display("%0d passed, %0d failed", checks_passed, checks_failed);

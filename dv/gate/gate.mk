@@ -8,6 +8,7 @@ GATE_MAX_CYCLES ?= 2000000
 
 # The netlist holds no package, so the testbench takes czf_pkg from the RTL.
 GATE_ARGS = rtl/czf_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) -f $(MODELS_F)
+GATE_RESET_TB = dv/common/czf_tb_clock_reset.sv dv/gate/czf_gate_reset_tb.sv
 
 .PHONY: gate-reset gate-reset-rtl gate-top gate-top-x gate-netlist
 
@@ -18,14 +19,14 @@ gate-netlist:
 # Every control output low in reset and known after it, from unknown register values
 gate-reset: gate-netlist | $(LOGS)
 	mkdir -p $(GATE_BUILD)
-	$(call sim_gate_run,$(GATE_ARGS) dv/gate/czf_gate_reset_tb.sv,czf_gate_reset_tb,$(SEED)) \
+	$(call sim_gate_run,$(GATE_ARGS) $(GATE_RESET_TB),czf_gate_reset_tb,$(SEED)) \
 	  2>&1 | tee $(GATE_BUILD)/reset.log
 	grep -qE '^[0-9]+ passed, 0 failed$$' $(GATE_BUILD)/reset.log
 
 # The same check on the RTL, which shows that the testbench itself passes
 gate-reset-rtl: | $(LOGS)
 	mkdir -p $(GATE_BUILD)
-	$(call sim_run,-f $(RTL_F) -f $(MODELS_F) dv/gate/czf_gate_reset_tb.sv,czf_gate_reset_tb,$(SEED)) \
+	$(call sim_run,-f $(RTL_F) -f $(MODELS_F) $(GATE_RESET_TB),czf_gate_reset_tb,$(SEED)) \
 	  2>&1 | tee $(GATE_BUILD)/reset_rtl.log
 	grep -qE '^[0-9]+ passed, 0 failed$$' $(GATE_BUILD)/reset_rtl.log
 

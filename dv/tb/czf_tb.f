@@ -1,3 +1,4 @@
+dv/common/czf_tb_clock_reset.sv
 dv/tb/czf_tb_pkg.sv
 dv/tb/czf_tb_port_chk.sv
 dv/tb/czf_tb_apb_fw.sv

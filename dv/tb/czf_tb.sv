@@ -2,40 +2,31 @@ module czf_tb;
   import czf_pkg::*;
   import czf_tb_pkg::*;
 
-  localparam int HALF_PERIOD = 5;
   localparam longint MAX_CYCLES_DEFAULT = 5_000_000;
   localparam int DRAIN_CYCLES = TONE_LAT + TXV_LAT + 4;
 
-  // CLOCK, CYCLE AND TSF
-  logic clk = 1'b0;
-  longint cycle = 0;  // cycle 0 ends at the first rising edge
-  logic [TSF_W-1:0] tsf = TSF_START;  // never reset
-
-  always #(HALF_PERIOD) clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    tsf   <= tsf + 1'b1;
-  end
-
-  always @(cycle) current_cycle = cycle;
-
-  // RESET
-  logic initial_reset = 1'b1;
+  // CLOCK, RESET AND TSF
+  logic clk;
+  longint cycle;
   logic reset_request;
   logic rst_n;
-  logic reset_stage1 = 1'b0;
-  logic reset_stage2 = 1'b0;
   logic in_reset;
+  logic [TSF_W-1:0] tsf = TSF_START;  // never reset
 
-  always @(posedge clk) begin
-    if (cycle + 1 >= longint'(INITIAL_RESET_CYCLES)) initial_reset <= 1'b0;
-    reset_stage1 <= rst_n;
-    reset_stage2 <= reset_stage1;
-  end
+  czf_tb_clock_reset #(
+      .RESET_LAG(RESET_LAG)
+  ) u_clock_reset (
+      .reset_cycles (INITIAL_RESET_CYCLES),
+      .reset_request(reset_request),
+      .clk          (clk),
+      .cycle        (cycle),
+      .rst_n        (rst_n),
+      .in_reset     (in_reset)
+  );
 
-  assign rst_n = !(initial_reset || reset_request);
-  assign in_reset = !reset_stage2;  // the units are held in reset in this cycle
+  always @(posedge clk) tsf <= tsf + 1'b1;
+
+  always @(cycle) current_cycle = cycle;
 
   // PORTS
   logic [APB_ADDR_W-1:0] paddr;
