@@ -132,7 +132,7 @@ Layout
 
 Every unit with macros routes with no DRC violation on the fakeram7 mapping, meets setup and hold
 at both corners and is proved equal to the RTL (``make pnr-UNIT``). The figures are in the layout
-notes of ``syn/README.rst``.
+notes (Synthesis and layout, section Results).
 
 Simulation models
 -----------------
