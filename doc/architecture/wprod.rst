@@ -196,6 +196,67 @@ Overflow counts exactly the operations of the specification: the W products for 
 columns; one root and gain multiply per column (once for Frobenius); and the scaling of every used
 entry.
 
+The word is written, and ``weight_sat_valid`` pulses, at ``u + 112 + 4P``. Both come from the same
+flop, so ``cfg.weight_sat_valid`` and ``wwrite.valid`` are high in the same single cycle, and
+``weight_sat`` in that cycle counts the saturated parts of that word.
+
+Each operation raises its overflow in the cycle its result leaves its unit, and the sticky
+``wprod_overflow`` is registered from it, so the flag is first high in the cycle after. The table
+gives that cycle for entry ``i`` of a group, numbered in the order of the stage (``i = k Nt + a``
+for the first stage, ``i = c K + k`` for the residual, ``i = c Nt + a`` for the correction, the
+powers and the scaling), and for root issue ``j`` (``j < K``, or ``j = 0`` for Frobenius).
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - issued
+     - ``wprod_overflow`` first high
+   * - W product (dot product of the first stage)
+     - read at ``u + 8 + i``
+     - ``u + 25 + i``
+   * - residual, ``T = H W`` or ``X λ``
+     - read at ``u + 24 + P + i``
+     - ``u + 41 + P + i``
+   * - residual, ``T + X λ``
+     - read at ``u + 24 + P + i``
+     - ``u + 44 + P + i``
+   * - residual, ``δ - (T + X λ)``
+     - read at ``u + 24 + P + i``
+     - ``u + 47 + P + i``
+   * - correction, ``W E``
+     - read at ``u + 46 + 2P + i``
+     - ``u + 63 + 2P + i``
+   * - correction, ``W + W E``
+     - read at ``u + 46 + 2P + i``
+     - ``u + 66 + 2P + i``
+   * - power of W' entry i
+     - W' leaves at ``u + 65 + 2P + i``
+     - ``u + 71 + 2P + i``
+   * - norm of column c
+     - last entry leaves at ``u + 64 + 2P + (c + 1) Nt``
+     - ``u + 80 + 2P + (c + 1) Nt``
+   * - sum of the norms (both modes)
+     - issued at ``u + 81 + 3P + j``
+     - ``u + 91 + 3P + j``
+   * - reciprocal square root
+     - issued at ``u + 81 + 3P + j``
+     - ``u + 99 + 3P + j``
+   * - gain multiply
+     - issued at ``u + 81 + 3P + j``
+     - ``u + 101 + 3P + j``
+   * - scaling of entry i
+     - operands at ``u + 109 + 3P + i``
+     - ``u + 112 + 3P + i``
+
+For a group with X = I the residual and the ``W E`` product never set the flag. The ``W + W E``
+add is not masked, but its operand is +0 and the sum is exact, so it cannot overflow either.
+
+The flag is cleared only by reset and by ``cfg.start``, and is low from the cycle after the start.
+A start takes priority, so an overflow reported in the start cycle itself is lost. Both start and
+flush clear the valid bits of every stage, so an operation that has not reached its overflow cycle
+by then never sets the flag.
+
 Checker
 -------
 
