@@ -64,6 +64,7 @@ rtl/czf_wprod_resid.sv
 rtl/czf_wprod_fix.sv
 rtl/czf_wprod_norm.sv
 rtl/czf_wprod_out.sv
+rtl/czf_wprod_ctl.sv
 rtl/czf_wprod.sv
 rtl/czf_wmem.sv
 rtl/czf_seq_txv.sv

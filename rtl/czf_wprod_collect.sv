@@ -1,13 +1,19 @@
-// Gathers the lanes of a row that arrive one a cycle, for a whole-row RAM write.
+// Gathers the lanes of a row that arrive one a cycle, for a whole-row write to a ring of rows.
 module czf_wprod_collect
   import czf_pkg::*;
-(
+#(
+    parameter  int DEPTH  = 32,            // rows of the ring
+    localparam int ADDR_W = $clog2(DEPTH)
+) (
     input  logic                clk,
+    input  logic                rst_n,
+    input  logic                clear,
+    input  logic [COUNT8_W-1:0] lanes,  // lanes of a row
     input  logic                valid,
     input  logic [STREAM_W-1:0] lane,
     input  cfp_t                data,
-    input  logic                row_end,  // last lane of the row
     output logic                we,
+    output logic [  ADDR_W-1:0] waddr,
     output cfp_t [ NSTREAM-1:0] row
 );
 
@@ -26,6 +32,15 @@ module czf_wprod_collect
     row[NSTREAM-1] = data;
   end
 
-  assign we = valid && row_end;
+  assign we = valid && COUNT8_W'(lane) == lanes - 1'b1;
+
+  // Rows are written in order, so the write address is a counter.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      waddr <= '0;
+    end else if (we) begin
+      waddr <= waddr + 1'b1;
+    end
+  end
 
 endmodule

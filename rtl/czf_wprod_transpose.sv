@@ -64,9 +64,8 @@ module czf_wprod_transpose
     end
   end
 
-  czf_ram_1r1w #(
-      .DEPTH(SLOTS * NSTREAM),
-      .WIDTH(NSTREAM * $bits(cfp_t))
+  czf_wprod_store #(
+      .DEPTH(SLOTS * NSTREAM)
   ) u_ram (
       .clk  (clk),
       .rst_n(rst_n),

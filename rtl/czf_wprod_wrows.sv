@@ -51,9 +51,8 @@ module czf_wprod_wrows
     end
   end
 
-  czf_ram_1r1w #(
-      .DEPTH(SLOTS * NANT),
-      .WIDTH(NSTREAM * $bits(cfp_t))
+  czf_wprod_store #(
+      .DEPTH(SLOTS * NANT)
   ) u_ram (
       .clk  (clk),
       .rst_n(rst_n),

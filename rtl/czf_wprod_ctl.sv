@@ -1,0 +1,339 @@
+// Job fields, input rows, group records and word write of the weight product.
+module czf_wprod_ctl
+  import czf_pkg::*;
+#(
+    parameter  int STORE_DEPTH  = 32,
+    parameter  int DELAY_DEPTH  = 128,
+    parameter  int RECORDS      = 32,
+    // Events of a group, in cycles after its row 0 is in the stores, as A + B * P
+    parameter  int W_START      = 8,
+    parameter  int RESID_START  = 24,                   // + P
+    parameter  int FIX_START    = 46,                   // + 2P
+    parameter  int NORM_TAKE    = 80,                   // + 3P
+    parameter  int WORD_WRITE   = 112,                  // + 4P
+    parameter  int SCALE_DELAY  = 44,                   // + P, corrected weight to its scaling
+    localparam int STORE_ADDR_W = $clog2(STORE_DEPTH),
+    localparam int DELAY_ADDR_W = $clog2(DELAY_DEPTH)
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    // Job
+    input  logic                                 start,
+    input  logic                                 flush,
+    input  logic   [        NANT-1:0]            ant_mask,
+    input  logic   [    COUNT8_W-1:0]            job_nt,
+    input  logic   [    COUNT8_W-1:0]            job_k,
+    input  logic   [    PERIOD_W-1:0]            period,
+    input  logic                                 job_frobenius,
+    input  fp_t                                  job_lambda,
+    input  fp_t                                  job_gain,
+    input  logic                                 job_bank,
+    // Job fields for the stages
+    output logic                                 clear,
+    output logic   [    COUNT8_W-1:0]            k,
+    output logic   [    COUNT8_W-1:0]            nt,
+    output logic   [     NSTREAM-1:0]            lane_used,
+    output logic   [        NANT-1:0]            row_used,
+    output fp_t                                  lambda,
+    output fp_t                                  gain,
+    output logic                                 frobenius,
+    output logic   [        NANT-1:0][ANT_W-1:0] antenna,
+    output wword_t                               word_mask,
+    output logic   [DELAY_ADDR_W-1:0]            scale_delay,
+    // X rows in, and the H reads that go with them
+    input  logic                                 ginv_valid,
+    input  logic   [     GROUP_W-1:0]            ginv_grp,
+    input  logic                                 ginv_grp_last,
+    input  logic   [    STREAM_W-1:0]            ginv_row,
+    input  logic                                 ginv_last,
+    input  logic                                 ginv_identity,
+    input  cfp_t   [     NSTREAM-1:0]            ginv_data,
+    output logic                                 h_read,
+    output logic   [     GROUP_W-1:0]            h_grp,
+    output logic   [    STREAM_W-1:0]            h_row,
+    // Rows of X and H into the stores, two cycles after the X row
+    output logic                                 row_valid,
+    output logic   [    STREAM_W-1:0]            row_index,
+    output logic                                 row_last,
+    output cfp_t   [     NSTREAM-1:0]            x_data,
+    output logic   [STORE_ADDR_W-1:0]            row_addr,
+    // Stage starts
+    output logic                                 w_start,
+    output logic                                 resid_start,
+    output logic                                 resid_identity,
+    output logic                                 fix_start,
+    output logic                                 fix_identity,
+    output logic                                 norm_take,
+    // Word write
+    output logic                                 word_valid,
+    output logic                                 word_bank,
+    output logic   [     GROUP_W-1:0]            word_addr,
+    output logic                                 word_last,
+    output logic                                 sat_valid,
+    // Overflow of the stages
+    input  logic                                 w_overflow,
+    input  logic                                 resid_overflow,
+    input  logic                                 fix_overflow,
+    input  logic                                 norm_overflow,
+    input  logic                                 out_overflow,
+    output logic                                 overflow
+);
+
+  localparam int RECORD_W = $clog2(RECORDS);
+  localparam int TIME_W = 10;
+
+  // JOB
+  // The job's fields are registered once here, so that no stage starts from the port. They are
+  // stable long before a job's first row arrives.
+  assign clear = start || flush;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      k         <= '0;
+      nt        <= '0;
+      frobenius <= 1'b0;
+      lane_used <= '0;
+      row_used  <= '0;
+    end else begin
+      k         <= job_k;
+      nt        <= job_nt;
+      frobenius <= job_frobenius;
+      for (int j = 0; j < NSTREAM; j++) lane_used[j] <= COUNT8_W'(j) < job_k;
+      for (int a = 0; a < NANT; a++) row_used[a] <= COUNT8_W'(a) < job_nt;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lambda <= job_lambda;
+    gain   <= job_gain;
+  end
+
+  // Active antenna a drives the a-th set bit of the mask.
+  logic   [NANT-1:0][ANT_W-1:0] antenna_next;
+  wword_t                       word_mask_next;
+
+  always_comb begin
+    logic [ANT_W:0] count;
+    count = '0;
+    antenna_next = '0;
+    for (int p = 0; p < NANT; p++) begin
+      if (ant_mask[p]) begin
+        antenna_next[count[ANT_W-1:0]] = ANT_W'(p);
+        count = count + 1'b1;
+      end
+    end
+    for (int p = 0; p < NANT; p++) begin
+      for (int c = 0; c < NSTREAM; c++) begin
+        word_mask_next[WCOEF_W*(NSTREAM*p+c)+:WCOEF_W] = {WCOEF_W{ant_mask[p] && lane_used[c]}};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      antenna <= '0;
+    end else begin
+      antenna <= antenna_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    word_mask <= word_mask_next;
+  end
+
+  // Taken at the job's start, so the delay line reads known addresses between jobs.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scale_delay <= '0;
+    end else if (start) begin
+      scale_delay <= DELAY_ADDR_W'(SCALE_DELAY) + DELAY_ADDR_W'(period);
+    end
+  end
+
+  // INPUT
+  // X rows wait two cycles for the H rows read with them. A row in a flush cycle is dropped.
+  // Rows of the ring stores are written in order, so their write addresses are plain counters
+  // that the RAM pins take straight from a flop.
+  logic                row_take;
+  logic [         1:0] x_valid;
+  logic [STREAM_W-1:0] x_row      [2];
+  logic [         1:0] x_last;
+  logic [ GROUP_W-1:0] x_grp      [2];
+  logic [         1:0] x_last_grp;
+  logic [         1:0] x_identity;
+  cfp_t [ NSTREAM-1:0] x_delay    [2];
+
+  assign row_take = ginv_valid && !flush;
+  assign h_read   = row_take;
+  assign h_grp    = ginv_grp;
+  assign h_row    = ginv_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      x_valid  <= '0;
+      row_addr <= '0;
+    end else begin
+      x_valid <= {x_valid[0], row_take};
+      if (x_valid[1]) row_addr <= row_addr + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      x_row      <= '{default: '0};
+      x_last     <= '0;
+      x_grp      <= '{default: '0};
+      x_last_grp <= '0;
+      x_identity <= '0;
+    end else begin
+      x_row[0]      <= ginv_row;
+      x_last[0]     <= ginv_last;
+      x_grp[0]      <= ginv_grp;
+      x_last_grp[0] <= ginv_grp_last;
+      x_identity[0] <= ginv_identity;
+      x_row[1]      <= x_row[0];
+      x_last[1]     <= x_last[0];
+      x_grp[1]      <= x_grp[0];
+      x_last_grp[1] <= x_last_grp[0];
+      x_identity[1] <= x_identity[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    x_delay[0] <= ginv_data;
+    x_delay[1] <= x_delay[0];
+  end
+
+  assign row_valid = x_valid[1];
+  assign row_index = x_row[1];
+  assign row_last  = x_last[1];
+  assign x_data    = x_delay[1];
+
+  // GROUP RECORDS
+  // Each group's events are timed from the cycle its row 0 enters the stores. A record lives
+  // until the group's word is written, up to 18 groups at K = 1.
+  typedef struct packed {
+    logic [TIME_W-1:0]  origin;
+    logic [GROUP_W-1:0] grp;
+    logic               last;
+    logic               identity;
+  } record_t;
+
+  typedef enum logic [2:0] {
+    EVENT_W,
+    EVENT_RESID,
+    EVENT_FIX,
+    EVENT_NORM,
+    EVENT_WORD,
+    EVENT_COUNT
+  } event_e;
+
+  logic    [     TIME_W-1:0]               now;
+  record_t                                 records      [RECORDS];
+  logic    [    RECORDS-1:0]               record_valid;
+  logic    [   RECORD_W-1:0]               record_write;
+  logic    [EVENT_COUNT-1:0][RECORD_W-1:0] event_record;
+  logic    [EVENT_COUNT-1:0][  TIME_W-1:0] event_offset;
+  logic    [EVENT_COUNT-1:0]               event_due;
+  logic    [EVENT_COUNT-1:0]               event_fire;
+  logic                                    record_new;
+
+  assign record_new = x_valid[1] && x_row[1] == '0;
+
+  // Offsets are one short, so the event flops fire on the exact cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_offset <= '0;
+    end else begin
+      event_offset[EVENT_W]     <= TIME_W'(W_START - 1);
+      event_offset[EVENT_RESID] <= TIME_W'(RESID_START - 1) + TIME_W'(period);
+      event_offset[EVENT_FIX]   <= TIME_W'(FIX_START - 1) + TIME_W'(period) * 2;
+      event_offset[EVENT_NORM]  <= TIME_W'(NORM_TAKE - 1) + TIME_W'(period) * 3;
+      event_offset[EVENT_WORD]  <= TIME_W'(WORD_WRITE - 1) + TIME_W'(period) * 4;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < EVENT_COUNT; e++) begin
+      event_due[e] = record_valid[event_record[e]]
+          && now == records[event_record[e]].origin + event_offset[e];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= '0;
+    end else begin
+      now <= now + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      record_valid <= '0;
+      record_write <= '0;
+      event_record <= '0;
+      event_fire   <= '0;
+    end else begin
+      event_fire <= event_due;
+      for (int e = 0; e < EVENT_COUNT; e++) begin
+        if (event_due[e]) event_record[e] <= event_record[e] + 1'b1;
+      end
+      if (event_due[EVENT_WORD]) record_valid[event_record[EVENT_WORD]] <= 1'b0;
+      if (record_new) begin
+        record_valid[record_write] <= 1'b1;
+        record_write               <= record_write + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      records        <= '{default: '0};
+      resid_identity <= 1'b0;
+      fix_identity   <= 1'b0;
+    end else begin
+      if (record_new) begin
+        records[record_write] <= '{
+            origin: now,
+            grp: x_grp[1],
+            last: x_last_grp[1],
+            identity: x_identity[1]
+        };
+      end
+      resid_identity <= records[event_record[EVENT_RESID]].identity;
+      fix_identity   <= records[event_record[EVENT_FIX]].identity;
+    end
+  end
+
+  assign w_start     = event_fire[EVENT_W];
+  assign resid_start = event_fire[EVENT_RESID];
+  assign fix_start   = event_fire[EVENT_FIX];
+  assign norm_take   = event_fire[EVENT_NORM];
+
+  // WORD WRITE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_addr <= '0;
+      word_last <= 1'b0;
+      word_bank <= '0;
+    end else begin
+      word_addr <= records[event_record[EVENT_WORD]].grp;
+      word_last <= records[event_record[EVENT_WORD]].last;
+      word_bank <= job_bank;
+    end
+  end
+
+  assign word_valid = event_fire[EVENT_WORD];
+  assign sat_valid  = event_fire[EVENT_WORD];
+
+  // OVERFLOW
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      overflow <= 1'b0;
+    end else if (w_overflow || resid_overflow || fix_overflow || norm_overflow || out_overflow) begin
+      overflow <= 1'b1;
+    end
+  end
+
+endmodule
