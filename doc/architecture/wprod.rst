@@ -8,6 +8,45 @@ per-stream or Frobenius normalization with the output gain, rounding to Q1.11 an
 physical-antenna rows. Three stages of eight complex MACs (czf_cdot8) and a norm and scaling stage
 each take one group per P cycles and work on consecutive groups at the same time.
 
+Parts
+-----
+
+czf_wprod holds only the instances of its parts and their connections to its ports, so every gate
+of the unit is laid out with one of the parts (see the layout notes in ``syn/README.rst``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - instances
+     - contents
+   * - czf_wprod_ctl
+     - 1
+     - job registers, the H reads and the two-cycle delay of X rows, the write counter of the input
+       rings, group records and stage starts, word write, overflow flag
+   * - czf_wprod_transpose
+     - 2
+     - column stores of X and H
+   * - czf_wprod_store
+     - 4
+     - row rings of X and H, column rings of W and E (and inside czf_wprod_transpose and
+       czf_wprod_wrows)
+   * - czf_wprod_collect
+     - 2
+     - lane register and write counter of the W and E column rings
+   * - czf_wprod_wrows
+     - 1
+     - W row store
+   * - czf_wprod_w, czf_wprod_resid, czf_wprod_fix
+     - 1 each
+     - the three stages of complex MACs
+   * - czf_wprod_norm
+     - 1
+     - powers, column norms, reciprocal square root and gain
+   * - czf_wprod_out
+     - 1
+     - W' delay line, scaling, rounding and the word register
+
 Stages
 ------
 
@@ -71,9 +110,11 @@ are ``A + B P``, so a slot skipped by czf_jobctl shifts a group's events and kee
 Stores
 ------
 
-Each store is a single czf_ram_1r1w whose word holds a row of eight complex entries (400 bits), so
-it tiles onto macros. The macros have no write mask, and every write is a whole word. Read data is used in the cycle after the read, in which the stage masks it and registers it
-as the operands of its dot product (the second of its two operand cycles).
+Each store is a czf_wprod_store, a single czf_ram_1r1w whose word holds a row of eight complex
+entries (400 bits), so it tiles onto macros. The transposers and the W row store have one inside.
+The macros have no write mask, and every write is a whole word. Read data is used in the cycle after
+the read, in which the stage masks it and registers it as the operands of its dot product (the
+second of its two operand cycles).
 
 * The row stores of X and H are rings of rows. Row ``r`` of a group goes to the base plus ``r``,
   and the base moves on by K per group. Rows are written in order, so the write address is a
@@ -84,8 +125,9 @@ as the operands of its dot product (the second of its two operand cycles).
   address ``8s + j``, and the first stage reads column k of X and column a of H there. Column ``j``
   is written at ``u + K - 1 + j``, which is before its first read at ``u + 8 + j`` for every K.
 * The W and E column stores collect the lanes of a row, which arrive one a cycle, in a register of
-  seven lanes, and write the whole row with its last lane (antenna ``Nt - 1`` of W, row ``K - 1``
-  of E). Lanes at and above Nt or K carry whatever the register held, and the readers mask them.
+  seven lanes, and write the whole row with its last lane (antenna ``Nt - 1`` of W, row ``K - 1`` of
+  E) at a write counter beside the register. Lanes at and above Nt or K carry whatever the register
+  held, and the readers mask them.
 * The W row store holds ``W[a][k]`` for ``k < 7`` in an 8 x 7 register array. Row a is complete
   when ``W[a][K-1]`` leaves the first stage, and it is written in that cycle at address ``8s + a``
   of the group's slot ``s``.
