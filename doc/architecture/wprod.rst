@@ -8,6 +8,45 @@ per-stream or Frobenius normalization with the output gain, rounding to Q1.11 an
 physical-antenna rows. Three stages of eight complex MACs (czf_cdot8) and a norm and scaling stage
 each take one group per P cycles and work on consecutive groups at the same time.
 
+Parts
+-----
+
+czf_wprod holds only the instances of its parts and their connections to its ports, so every gate
+of the unit is laid out with one of the parts (see the layout notes in ``syn/README.rst``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - instances
+     - contents
+   * - czf_wprod_ctl
+     - 1
+     - job registers, the H reads and the two-cycle delay of X rows, the write counter of the input
+       rings, group records and stage starts, word write, overflow flag
+   * - czf_wprod_transpose
+     - 2
+     - column stores of X and H
+   * - czf_wprod_store
+     - 4
+     - row rings of X and H, column rings of W and E (and inside czf_wprod_transpose and
+       czf_wprod_wrows)
+   * - czf_wprod_collect
+     - 2
+     - lane register and write counter of the W and E column rings
+   * - czf_wprod_wrows
+     - 1
+     - W row store
+   * - czf_wprod_w, czf_wprod_resid, czf_wprod_fix
+     - 1 each
+     - the three stages of complex MACs
+   * - czf_wprod_norm
+     - 1
+     - powers, column norms, reciprocal square root and gain
+   * - czf_wprod_out
+     - 1
+     - W' delay line, scaling, rounding and the word register
+
 Stages
 ------
 
@@ -71,9 +110,11 @@ are ``A + B P``, so a slot skipped by czf_jobctl shifts a group's events and kee
 Stores
 ------
 
-Each store is a single czf_ram_1r1w whose word holds a row of eight complex entries (400 bits), so
-it tiles onto macros. The macros have no write mask, and every write is a whole word. Read data is used in the cycle after the read, in which the stage masks it and registers it
-as the operands of its dot product (the second of its two operand cycles).
+Each store is a czf_wprod_store, a single czf_ram_1r1w whose word holds a row of eight complex
+entries (400 bits), so it tiles onto macros. The transposers and the W row store have one inside.
+The macros have no write mask, and every write is a whole word. Read data is used in the cycle after
+the read, in which the stage masks it and registers it as the operands of its dot product (the
+second of its two operand cycles).
 
 * The row stores of X and H are rings of rows. Row ``r`` of a group goes to the base plus ``r``,
   and the base moves on by K per group. Rows are written in order, so the write address is a
@@ -84,8 +125,9 @@ as the operands of its dot product (the second of its two operand cycles).
   address ``8s + j``, and the first stage reads column k of X and column a of H there. Column ``j``
   is written at ``u + K - 1 + j``, which is before its first read at ``u + 8 + j`` for every K.
 * The W and E column stores collect the lanes of a row, which arrive one a cycle, in a register of
-  seven lanes, and write the whole row with its last lane (antenna ``Nt - 1`` of W, row ``K - 1``
-  of E). Lanes at and above Nt or K carry whatever the register held, and the readers mask them.
+  seven lanes, and write the whole row with its last lane (antenna ``Nt - 1`` of W, row ``K - 1`` of
+  E) at a write counter beside the register. Lanes at and above Nt or K carry whatever the register
+  held, and the readers mask them.
 * The W row store holds ``W[a][k]`` for ``k < 7`` in an 8 x 7 register array. Row a is complete
   when ``W[a][K-1]`` leaves the first stage, and it is written in that cycle at address ``8s + a``
   of the group's slot ``s``.
@@ -195,6 +237,67 @@ Overflow counts exactly the operations of the specification: the W products for 
 ``k < K``; the residual and correction only when X is not I; the powers and norms of the used
 columns; one root and gain multiply per column (once for Frobenius); and the scaling of every used
 entry.
+
+The word is written, and ``weight_sat_valid`` pulses, at ``u + 112 + 4P``. Both come from the same
+flop, so ``cfg.weight_sat_valid`` and ``wwrite.valid`` are high in the same single cycle, and
+``weight_sat`` in that cycle counts the saturated parts of that word.
+
+Each operation raises its overflow in the cycle its result leaves its unit, and the sticky
+``wprod_overflow`` is registered from it, so the flag is first high in the cycle after. The table
+gives that cycle for entry ``i`` of a group, numbered in the order of the stage (``i = k Nt + a``
+for the first stage, ``i = c K + k`` for the residual, ``i = c Nt + a`` for the correction, the
+powers and the scaling), and for root issue ``j`` (``j < K``, or ``j = 0`` for Frobenius).
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - issued
+     - ``wprod_overflow`` first high
+   * - W product (dot product of the first stage)
+     - read at ``u + 8 + i``
+     - ``u + 25 + i``
+   * - residual, ``T = H W`` or ``X λ``
+     - read at ``u + 24 + P + i``
+     - ``u + 41 + P + i``
+   * - residual, ``T + X λ``
+     - read at ``u + 24 + P + i``
+     - ``u + 44 + P + i``
+   * - residual, ``δ - (T + X λ)``
+     - read at ``u + 24 + P + i``
+     - ``u + 47 + P + i``
+   * - correction, ``W E``
+     - read at ``u + 46 + 2P + i``
+     - ``u + 63 + 2P + i``
+   * - correction, ``W + W E``
+     - read at ``u + 46 + 2P + i``
+     - ``u + 66 + 2P + i``
+   * - power of W' entry i
+     - W' leaves at ``u + 65 + 2P + i``
+     - ``u + 71 + 2P + i``
+   * - norm of column c
+     - last entry leaves at ``u + 64 + 2P + (c + 1) Nt``
+     - ``u + 80 + 2P + (c + 1) Nt``
+   * - sum of the norms (both modes)
+     - issued at ``u + 81 + 3P + j``
+     - ``u + 91 + 3P + j``
+   * - reciprocal square root
+     - issued at ``u + 81 + 3P + j``
+     - ``u + 99 + 3P + j``
+   * - gain multiply
+     - issued at ``u + 81 + 3P + j``
+     - ``u + 101 + 3P + j``
+   * - scaling of entry i
+     - operands at ``u + 109 + 3P + i``
+     - ``u + 112 + 3P + i``
+
+For a group with X = I the residual and the ``W E`` product never set the flag. The ``W + W E``
+add is not masked, but its operand is +0 and the sum is exact, so it cannot overflow either.
+
+The flag is cleared only by reset and by ``cfg.start``, and is low from the cycle after the start.
+A start takes priority, so an overflow reported in the start cycle itself is lost. Both start and
+flush clear the valid bits of every stage, so an operation that has not reached its overflow cycle
+by then never sets the flag.
 
 Checker
 -------
