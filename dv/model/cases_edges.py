@@ -3,9 +3,8 @@ import czf_model as model
 from cases_cover import add_job_with_layout
 from cases_recovery import commit, finish_case, setup
 from make_case import (
-    APB_CYCLES, CTRL_ABORT, FAULT_DOORBELL_FULL, FAULT_SLOT_DELAY, REG_COUNT_SLOT_DELAY, REG_CTRL, REG_FAULT,
-    REG_IRQ_STATUS, REG_JOB_GROUPS, REG_JOB_ID, REG_RESULT_CYCLES_DISPATCH, REG_RESULT_CYCLES_DOORBELL,
-    REG_RESULT_INFO, REG_RESULT_SLOT_DELAY, REPORT_BASE, REPORT_REGION, RESP_SLVERR, Case, Plan)
+    APB_CYCLES, CTRL_ABORT, FAULT_DOORBELL_FULL, REG_CTRL, REG_JOB_GROUPS, REG_JOB_ID, REPORT_BASE, REPORT_REGION,
+    RESP_SLVERR, Case, Plan)
 
 CTRL_RELEASE = (1 << 3, 1 << 4)
 RESULT_READ_COMMANDS = 6  # info, saturation, two cycle counts, slot delay, pop
@@ -157,14 +156,7 @@ def abort_error_case(seed):
         status = model.JOB_ABORTED if offset < 0 else model.JOB_AXI_ERROR
         end = abort if offset < 0 else beat
         cycles = end + model.ERR_LAT + model.PUSH_TO_IRQ
-        case.fw("wait_irq %d" % (cycles + 20))
-        case.fw("expect_job_cycles %d" % cycles)
-        case.job_error(plan, status)
-        case.read(REG_IRQ_STATUS, 1, 1)
-        case.result_read(job.tag, status, plan.bank, cycles_doorbell=cycles,
-                         cycles_dispatch=cycles - model.T_GRANT)
-        case.clear_irq()
-        case.read(REG_RESULT_INFO, 0)
+        case.error_result(plan, status, cycles + 20, cycles, bank=plan.bank, cycles_dispatch=cycles - model.T_GRANT)
 
         # owed beats drain within the contract
         case.fw("idle 400")
@@ -217,23 +209,9 @@ def shares_case(seed):
         case.fw("doorbell")
         case.grant(plan)
         case.fw("wait_irq %d" % (model.job_time(job.k, job.ngroups, job.ngroups + 8) + 2000))
-        case.finish(plan)
 
         # the job time and the counters follow the number of skipped slots that the block reports
-        case.read(REG_IRQ_STATUS, 1, 1)
-        case.read(REG_RESULT_SLOT_DELAY, 0, 0)
-        case.fw("expect_job_cycles_slots %d %d 0" % (model.job_time(job.k, job.ngroups), job.period))
-        case.fw("read_slots %x %x %d" % (REG_RESULT_CYCLES_DOORBELL, model.job_time(job.k, job.ngroups),
-                                         job.period))
-        case.fw("read_slots %x %x %d" % (REG_RESULT_CYCLES_DISPATCH, model.dispatch_time(job.k, job.ngroups),
-                                         job.period))
-        case.fw("read_slots %x 0 1" % REG_COUNT_SLOT_DELAY)
-        case.fw("read_slot_flag %x %x" % (REG_FAULT, 1 << FAULT_SLOT_DELAY))
-        case.plan_result(plan, cycles_dispatch=None, slot_delay=None)
-        case.clear_irq()
-        case.read(REG_RESULT_INFO, 0)
-        case.write(REG_COUNT_SLOT_DELAY, 0)
-        case.write(REG_FAULT, 1 << FAULT_SLOT_DELAY)
+        case.slot_result(plan, skipped=False)
         case.signal("job%d_done" % n, "fw")
         commit(case, plan, "job%d_done" % n, "job%d_used" % n)
         case.wait("job%d_used" % n, "fw")

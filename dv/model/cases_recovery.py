@@ -1,9 +1,8 @@
 import czf_model as model
 from make_case import (
-    APB_CYCLES, APB_SETUP_CYCLES, CTRL_ABORT, CTRL_FLUSH, DESC_WINDOW_BASE, DRAIN, FAULT_DOORBELL_FULL,
-    FAULT_SLOT_DELAY, REG_COUNT_SLOT_DELAY, REG_CTRL, REG_FAULT, REG_IRQ_STATUS, REG_JOB_ID, REG_LAYOUT_BASE,
-    REG_RESULT_CYCLES_DISPATCH, REG_RESULT_CYCLES_DOORBELL, REG_RESULT_INFO, REG_RESULT_SLOT_DELAY, RESP_DECERR,
-    RESP_SLVERR, Case, Plan, standard_map)
+    APB_CYCLES, APB_SETUP_CYCLES, CTRL_ABORT, CTRL_FLUSH, DESC_WINDOW_BASE, DRAIN, FAULT_DOORBELL_FULL, REG_CTRL,
+    REG_IRQ_STATUS, REG_JOB_ID, REG_LAYOUT_BASE, REG_RESULT_INFO, RESP_DECERR, RESP_SLVERR, Case, Plan,
+    standard_map)
 
 
 # SHARED STEPS
@@ -86,14 +85,8 @@ def axi_error_case(name, seed, resp, late):
     case.fw("doorbell")
     case.grant(failing)
     case.signal("failing_started", "fw")
-    job = failing.job
-    case.fw("wait_irq %d" % model.error_bound(job.k, needed))
-    case.job_error(failing, model.JOB_AXI_ERROR)
-    case.read(REG_IRQ_STATUS, 1, 1)
-    case.result_read(job.tag, model.JOB_AXI_ERROR, failing.bank, singular=None, overflow=None,
-                     weight_sat=None)
-    case.clear_irq()
-    case.read(REG_RESULT_INFO, 0)
+    case.error_result(failing, model.JOB_AXI_ERROR, model.error_bound(failing.job.k, needed), bank=failing.bank,
+                      singular=None, overflow=None, weight_sat=None)
     case.status_fields(queue=0, results=0, pending=False)
     case.signal("failing_done", "fw")
 
@@ -457,24 +450,7 @@ def slow_job(case, plan, latency, formula=True):
     job = plan.job
     longest = model.T0 + (job.ngroups + 4) * (latency[1] + 64) + model.JOB_OVERHEAD_MAX + 2 * latency[1]
     case.fw("wait_irq %d" % longest)
-    case.finish(plan)
-    case.faults |= 1 << FAULT_SLOT_DELAY
-    case.read(REG_IRQ_STATUS, 1, 1)
-    case.read(REG_RESULT_SLOT_DELAY, 0, 0)
-    if formula:
-        case.fw("expect_job_cycles_slots %d %d" % (model.job_time(job.k, job.ngroups), job.period))
-        case.fw("read_slots %x %x %d" % (REG_RESULT_CYCLES_DOORBELL, model.job_time(job.k, job.ngroups),
-                                         job.period))
-    case.fw("read_slots %x %x %d" % (REG_RESULT_CYCLES_DISPATCH, model.dispatch_time(job.k, job.ngroups),
-                                     job.period))
-    case.fw("read_slots %x 0 1" % REG_COUNT_SLOT_DELAY)
-    case.read(REG_FAULT, 1 << FAULT_SLOT_DELAY, 1 << FAULT_SLOT_DELAY)
-    case.plan_result(plan, cycles_dispatch=None, slot_delay=None)
-    case.clear_irq()
-    case.read(REG_RESULT_INFO, 0)
-    case.write(REG_COUNT_SLOT_DELAY, 0)
-    case.write(REG_FAULT, 1 << FAULT_SLOT_DELAY)
-    case.faults &= ~(1 << FAULT_SLOT_DELAY)
+    case.slot_result(plan, formula=formula)
 
 
 def slow_memory_case(seed):

@@ -384,18 +384,57 @@ class Case:
         if status == model.JOB_AXI_ERROR:
             self.faults |= 1 << FAULT_AXI_ERROR
 
+    def error_result(self, plan, status, timeout, cycles=None, **fields):
+        """Wait for a job that ends with an error status, check its result and pop it.
+
+        cycles: the exact count from the doorbell to irq, when the case knows it. fields go to
+        result_read.
+        """
+        self.fw("wait_irq %d" % timeout)
+        if cycles is not None:
+            self.fw("expect_job_cycles %d" % cycles)
+            fields.setdefault("cycles_doorbell", cycles)
+        self.job_error(plan, status)
+        self.read(REG_IRQ_STATUS, 1, 1)
+        self.result_read(plan.job.tag, status, **fields)
+        self.clear_irq()
+        self.read(REG_RESULT_INFO, 0)
+
+    def slot_result(self, plan, skipped=True, formula=True):
+        """Check a completed job by the number of group slots that the block reports as skipped.
+
+        skipped: at least one slot was skipped, so the fault bit must be set. formula: the job's
+        doorbell found the engine idle and the shadow grantable. The slot counter and fault bit are
+        cleared afterwards.
+        """
+        job = plan.job
+        cycles = model.job_time(job.k, job.ngroups)
+        self.finish(plan)
+        self.read(REG_IRQ_STATUS, 1, 1)
+        self.read(REG_RESULT_SLOT_DELAY, 0, 0)
+        if formula:
+            self.fw("expect_job_cycles_slots %d %d%s" % (cycles, job.period, "" if skipped else " 0"))
+            self.fw("read_slots %x %x %d" % (REG_RESULT_CYCLES_DOORBELL, cycles, job.period))
+        self.fw("read_slots %x %x %d" % (REG_RESULT_CYCLES_DISPATCH, model.dispatch_time(job.k, job.ngroups),
+                                         job.period))
+        self.fw("read_slots %x 0 1" % REG_COUNT_SLOT_DELAY)
+        if skipped:
+            self.read(REG_FAULT, 1 << FAULT_SLOT_DELAY, 1 << FAULT_SLOT_DELAY)
+        else:
+            self.fw("read_slot_flag %x %x" % (REG_FAULT, 1 << FAULT_SLOT_DELAY))
+        self.plan_result(plan, cycles_dispatch=None, slot_delay=None)
+        self.clear_irq()
+        self.read(REG_RESULT_INFO, 0)
+        self.write(REG_COUNT_SLOT_DELAY, 0)
+        self.write(REG_FAULT, 1 << FAULT_SLOT_DELAY)
+        self.faults &= ~(1 << FAULT_SLOT_DELAY)
+
     def failed_check(self, plan, status):
         """Doorbell a job that fails a dispatch check on an idle engine, and check its result."""
         assert model.check_job(plan.job, self.layouts, self.tsf_now, self.table.csi_max_age) == status
         self.stage(plan)
         self.fw("doorbell")
-        self.fw("wait_irq %d" % model.check_fail_time())
-        self.fw("expect_job_cycles %d" % model.check_fail_time())
-        self.job_error(plan, status)
-        self.read(REG_IRQ_STATUS, 1, 1)
-        self.result_read(plan.job.tag, status, cycles_doorbell=model.check_fail_time(), cycles_dispatch=0)
-        self.clear_irq()
-        self.read(REG_RESULT_INFO, 0)
+        self.error_result(plan, status, model.check_fail_time(), model.check_fail_time(), cycles_dispatch=0)
 
     def status_fields(self, queue=None, busy=None, results=None, banks=True, pending=True, muted=None,
                       owed=None):
