@@ -6,6 +6,7 @@ module czf_tb_cover
     input logic unit_rst_n, // reset copy of the units
 
     // APB
+    input logic [APB_ADDR_W-1:0] paddr,
     input logic                  psel,
     input logic                  penable,
     input logic                  pwrite,
@@ -96,7 +97,11 @@ module czf_tb_cover
     input logic        reads_owed,
     input logic        slot_skipped,
     input logic        group_singular,
-    input logic        weight_saturated
+    input logic        weight_saturated,
+
+    // X rows into czf_wprod
+    input logic                ginv_valid,
+    input logic [STREAM_W-1:0] ginv_row
 );
 
   default clocking cb @(posedge clk);
@@ -372,6 +377,17 @@ module czf_tb_cover
   c_axi_error_running :
   cover property (running && run_error);
 
+  c_abort_x_rows :
+  cover property (running && run_abort && ginv_valid);
+
+  covergroup cg_abort @(posedge clk);
+    x_row: coverpoint ginv_row iff (running && run_abort && ginv_valid) {
+      bins row[] = {[0 : NSTREAM - 1]};
+    }
+  endgroup
+
+  cg_abort cg_abort_inst = new();
+
   // REPORT READS
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
@@ -449,6 +465,89 @@ module czf_tb_cover
   c_irq_raised :
   cover property (running && !irq ##1 irq);
 
+  // LAYOUTS NAMED BY UNUSED USERS
+  // The staging registers and the layouts of every queued job are followed from the APB writes, so
+  // the point does not depend on how the block stores its queue.
+  localparam int QUEUE_W = $clog2(JOBQ_DEPTH + 1);
+
+  logic apb_write_done;
+  logic [APB_ADDR_W-1:0] word_address;
+  logic [NUSER-1:0][LAYOUT_W-1:0] staged_layout;
+  logic [COUNT8_W-1:0] staged_users;
+  logic [NLAYOUT-1:0] staged_used;
+  logic [NLAYOUT-1:0] staged_unused;
+  logic doorbell_queued;
+  logic [JOBQ_DEPTH-1:0][NLAYOUT-1:0] queued_used;
+  logic [JOBQ_DEPTH-1:0][NLAYOUT-1:0] queued_unused;
+  logic [QUEUE_W-1:0] queued_count;
+  logic [QUEUE_W-1:0] queued_kept;  // entries left after a take
+  logic [NLAYOUT-1:0] named_used;  // by a user of a queued job or of the job in the engine
+  logic [NLAYOUT-1:0] named_unused;  // by a USER_CFG past the user count of a queued job
+  logic [LAYOUT_W-1:0] access_layout;
+
+  assign apb_write_done = apb_done && pwrite && !pslverr;
+  assign word_address = {paddr[APB_ADDR_W-1:2], 2'b00};
+  assign doorbell_queued = apb_write_done && word_address == REG_DOORBELL;
+  assign queued_kept = (take && queued_count != '0) ? queued_count - 1'b1 : queued_count;
+
+  always_comb begin
+    staged_used   = '0;
+    staged_unused = '0;
+    for (int u = 0; u < NUSER; u++) begin
+      if (u < int'(staged_users)) staged_used[staged_layout[u]] = 1'b1;
+      else staged_unused[staged_layout[u]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!running) begin
+      staged_layout <= '0;
+      staged_users  <= COUNT8_W'(1);
+      queued_used   <= '0;
+      queued_unused <= '0;
+      queued_count  <= '0;
+    end else begin
+      if (apb_write_done && word_address == REG_JOB_MODE) begin
+        staged_users <= COUNT8_W'(pwdata[10:8]) + 1'b1;
+      end
+      if (apb_write_done && word_address >= REG_USER_BASE && word_address < REG_RESULT_INFO
+          && paddr[3:2] == 2'd3) begin
+        staged_layout[paddr[6:4]] <= pwdata[LAYOUT_W-1:0];
+      end
+      if (take && queued_count != '0) begin
+        for (int q = 0; q < JOBQ_DEPTH - 1; q++) begin
+          queued_used[q]   <= queued_used[q+1];
+          queued_unused[q] <= queued_unused[q+1];
+        end
+      end
+      if (doorbell_queued) begin
+        queued_used[queued_kept]   <= staged_used;
+        queued_unused[queued_kept] <= staged_unused;
+      end
+      queued_count <= queued_kept + QUEUE_W'(doorbell_queued);
+    end
+  end
+
+  always_comb begin
+    named_used   = '0;
+    named_unused = '0;
+    for (int q = 0; q < JOBQ_DEPTH; q++) begin
+      if (q < int'(queued_count)) begin
+        named_used   = named_used | queued_used[q];
+        named_unused = named_unused | queued_unused[q];
+      end
+    end
+    for (int u = 0; u < NUSER; u++) begin
+      if (busy && u < int'(job.users)) named_used[job.layout[u]] = 1'b1;
+    end
+  end
+
+  assign access_layout = apb_desc ? paddr[9:7] : paddr[5:3];
+
+  c_layout_write_unused_user :
+  cover property (apb_write_done && (apb_layout || apb_desc) && named_unused[access_layout]
+                  && !named_used[access_layout]);
+
   // RESET
   c_reset_mid_job :
   cover property ($fell(rst_n) && busy && running);
@@ -473,6 +572,7 @@ endmodule
 bind czf_top czf_tb_cover u_tb_cover (
     .clk              (clk),
     .rst_n            (rst_n),
+    .paddr            (paddr),
     .unit_rst_n       (u_regs.rst_n),
     .psel             (psel),
     .penable          (penable),
@@ -554,5 +654,7 @@ bind czf_top czf_tb_cover u_tb_cover (
     .reads_owed       (jobq.reads_owed),
     .slot_skipped     (jobq.slot_skipped),
     .group_singular   (jobq.group_singular),
-    .weight_saturated (jobq.weight_saturated)
+    .weight_saturated (jobq.weight_saturated),
+    .ginv_valid       (ginv.valid),
+    .ginv_row         (ginv.row)
 );
