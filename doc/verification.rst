@@ -181,6 +181,12 @@ stays unhit until one is written.
      - ``c_abort_checking``, ``c_abort_at_grant``, ``c_abort_at_last_write``,
        ``c_abort_with_error``, ``c_abort_ignored``
    * - abort
+     - ``ABORT`` while czf_wprod takes the X rows of a group, then the next job exact
+     - ``cover_abort_x_rows``, with the abort swept from the cycle before X row 0 of group 3 to the
+       cycle after row 7 (K = 8), one offset a round. Each round checks the aborted result, a PPDU
+       on the active bank, and the time and weights of the next job
+     - ``c_abort_x_rows``, ``cg_abort.x_row``
+   * - abort
      - ``FLUSH`` of queued jobs, each ending ``ABORTED``, and a doorbell after it
      - ``err_flush_queue``
      - ``c_flush_queued``, ``c_flushed_take``

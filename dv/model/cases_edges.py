@@ -1,12 +1,16 @@
 import czf_channel as ch
 import czf_model as model
 from cases_cover import add_job_with_layout
-from cases_recovery import commit, finish_case, setup
+from cases_recovery import active_ppdu, commit, finish_case, setup
 from make_case import (
     APB_CYCLES, CTRL_ABORT, FAULT_DOORBELL_FULL, REG_CTRL, REG_JOB_GROUPS, REG_JOB_ID, REPORT_BASE, REPORT_REGION,
     RESP_SLVERR, Case, Plan)
 
 CTRL_RELEASE = (1 << 3, 1 << 4)
+# The czf_wprod architecture note (section Latency) puts the first X row of a group 114 + 4P cycles
+# before the write of the group's word.
+X_ROW_LEAD = 114
+X_ROW_LEAD_PERIODS = 4
 RESULT_READ_COMMANDS = 6  # info, saturation, two cycle counts, slot delay, pop
 
 
@@ -220,9 +224,77 @@ def shares_case(seed):
     return case
 
 
+# ABORT WHILE CZF_WPROD TAKES X ROWS
+
+
+def x_rows_offset(job, group):
+    """Doorbell access cycle to the cycle in which row 0 of the group's X reaches czf_wprod."""
+    word_write = model.job_time(job.k, group + 1) - model.T_DONE
+    return word_write - X_ROW_LEAD - X_ROW_LEAD_PERIODS * job.period
+
+
+def abort_x_rows_case(seed):
+    group = 3
+    k = 8
+    offsets = range(-1, k + 1)
+    shapes = ([2, 2, 2, 2], [1] * 8, [4, 4])
+    channels = ("iid", "correlated", "unitary")
+    case = Case("cover_abort_x_rows", seed, "c_abort_x_rows, cg_abort.x_row: an abort swept from the cycle "
+                "before to the cycle after the %d X rows of group %d reaching czf_wprod, one offset a round; "
+                "each aborted job ends ABORTED %d cycles after the write with its bank EMPTY, a PPDU on the "
+                "active bank is exact, and the next job keeps the formula time and writes exact weights" % (
+                    k, group, model.ERR_LAT), [], use_cases=[5])
+    first = case.add_job(0x80, [4, 4], 3, 256, 16, 0, "iid")
+    rounds = []
+    for n in range(len(offsets)):
+        aborted = case.add_job(0x90 + n, shapes[n % 3], 6, 256, 16, 1, channels[n % 3], record=False)
+        following = case.add_job(0xA0 + n, shapes[(n + 1) % 3], 3, 256, 16, 0, channels[(n + 2) % 3])
+        assert aborted.job.k == following.job.k == k
+        rounds.append((aborted, following))
+    setup(case, [first])
+    case.run_job(first)
+    case.signal("first_done", "fw")
+    commit(case, first, "first_done", "first_used")
+    case.wait("first_used", "fw")
+
+    # cycles are counted from each doorbell's access cycle
+    previous = first
+    for n, ((aborted, following), offset) in enumerate(zip(rounds, offsets)):
+        job = aborted.job
+        assert group < job.ngroups - 1
+        abort = x_rows_offset(job, group) + offset
+        case.fw("# abort %d cycles from X row 0 of group %d" % (offset, group))
+        case.stage(aborted)
+        case.fw("doorbell")
+        case.grant(aborted)
+        case.fw("idle %d" % (abort - APB_CYCLES))
+        case.write(REG_CTRL, CTRL_ABORT)
+        cycles = abort + model.ERR_LAT + model.PUSH_TO_IRQ
+        case.error_result(aborted, model.JOB_ABORTED, cycles + 20, cycles, bank=aborted.bank, singular=None,
+                          overflow=None, weight_sat=None, cycles_dispatch=cycles - model.T_GRANT)
+        assert case.table.state[aborted.bank] == model.BANK_EMPTY
+
+        # owed beats drain within the contract, and the active bank still holds the previous weights
+        case.fw("idle 300")
+        case.status_fields(queue=0, busy=0, results=0, owed=0)
+        case.signal("aborted%d" % n, "fw")
+        active_ppdu(case, previous, "aborted%d" % n, "active%d" % n)
+        case.wait("active%d" % n, "fw")
+
+        case.run_job(following)
+        case.signal("following%d" % n, "fw")
+        commit(case, following, "following%d" % n, "used%d" % n)
+        case.wait("used%d" % n, "fw")
+        previous = following
+    case.counters()
+    case.status(idle=True)
+    return case
+
+
 def cases():
     return {
         "mem_equal_shares": shares_case,
         "cover_doorbell_at_take": doorbell_take_case,
         "cover_abort_error_sweep": abort_error_case,
+        "cover_abort_x_rows": abort_x_rows_case,
     }
