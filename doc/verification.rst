@@ -76,6 +76,12 @@ stays unhit until one is written.
      - ``c_apb_locked_layout``, ``c_apb_locked_descriptor``, ``c_apb_locked_map_write``,
        ``c_apb_locked_map_read``
    * - registers
+     - A layout that only the ``USER_CFG`` of users beyond the user count of a queued job names is
+       not locked, and the job runs without reading it
+     - ``cover_layout_unused_user``, with writes while the job is queued, waits for its grant and
+       runs, and refused writes to the layouts of its own users at the same time
+     - ``c_layout_write_unused_user``
+   * - registers
      - ``PSLVERR`` and ``BAD_ENTRY`` on an invalid descriptor entry, word unchanged
      - ``cover_registers``
      - ``c_apb_bad_entry``

@@ -1,8 +1,9 @@
 import czf_model as model
+from cases_cover import descriptor_words
 from cases_recovery import commit, finish_case, setup
 from make_case import (
-    DESC_WINDOW_BASE, DRAIN, FAULT_APB_DECODE, FAULT_LOCKED_WRITE, REG_CTRL, REG_LAYOUT_BASE, Case,
-    standard_map)
+    DESC_WINDOW_BASE, DRAIN, FAULT_APB_DECODE, FAULT_BAD_ENTRY, FAULT_LOCKED_WRITE, REG_CTRL, REG_FAULT,
+    REG_LAYOUT_BASE, REG_USER_BASE, Case, standard_map)
 
 CTRL_RELEASE = (1 << 3, 1 << 4)
 UNMAPPED = 0x3FFFC
@@ -240,9 +241,74 @@ def swap_case(seed):
     return case
 
 
+def unused_user_case(seed):
+    case = Case("cover_layout_unused_user", seed, "c_layout_write_unused_user: a job of two users is queued "
+                "behind a running one with USER_CFG 2 to 7 naming a layout that no used user names; writes "
+                "of that layout's registers and descriptor words while the job is queued, waits for its "
+                "grant and runs complete without PSLVERR and read back as written, although they leave it "
+                "with no fields, while the layouts of the job's own users refuse writes; the job ignores "
+                "the unused users and ends OK with exact weights", [])
+    running = case.add_job(0x61, [1, 1, 1], 6, 256, 16, 0, "iid", ant_mask=0x0F)
+    queued = case.add_job(0x62, [2, 1], 5, 256, 16, 1, "correlated", ant_mask=0x0F)
+    own = sorted({u.layout for u in queued.job.users})
+    unused = next(index for index in range(model.NLAYOUT) if case.layouts[index] is None)
+    case.layouts[unused] = model.LayoutRegs(list(case.layouts[own[0]].entries), 8, 64)
+    setup(case, [queued])
+
+    def rewrite(fields, header_bits, group_bits, entries):
+        base = REG_LAYOUT_BASE + 8 * unused
+        regs = model.LayoutRegs(entries, header_bits, group_bits)
+        words = [(base, fields | (header_bits << 16)), (base + 4, group_bits)]
+        words += [(DESC_WINDOW_BASE + 128 * unused + 4 * j, word) for j, word in enumerate(descriptor_words(regs))]
+        for address, value in words:
+            case.write(address, value)
+        for address, value in words:
+            case.read(address, value)
+        case.layouts[unused] = regs
+
+    # the unused users name the spare layout with four streams each, so counting them fails the checks
+    case.stage(running)
+    case.fw("doorbell")
+    case.grant(running)
+    case.stage(queued)
+    for user in range(len(queued.job.users), model.NUSER):
+        case.write(REG_USER_BASE + 16 * user + 12, unused | (3 << 4))
+    case.fw("doorbell")
+    assert model.check_job(queued.job, case.layouts) == model.JOB_OK
+
+    # queued: only the layouts of users 0 and 1 are locked
+    skips = [(2 << 14) | (width << 10) for width in range(16)]
+    rewrite(0, 0, 0, skips[1:5])
+    case.read(REG_FAULT, 0, (1 << FAULT_LOCKED_WRITE) | (1 << FAULT_BAD_ENTRY))
+    for index in own:
+        layout_write(case, index, locked=True)
+    case.status_fields(queue=1, busy=1, results=0)
+
+    # taken, and waiting for its grant while the running job's bank is READY
+    case.wait_job(running, last_doorbell=False)
+    case.status_fields(queue=0, busy=1, results=0)
+    rewrite(100, model.MAX_LAYOUT_BITS + 1, model.MAX_LAYOUT_BITS + 1, skips[5:11])
+    for index in own:
+        layout_write(case, index, locked=True)
+    case.write(REG_CTRL, CTRL_RELEASE[running.bank])
+    case.table.release(running.bank)
+    case.grant(queued)
+
+    # running
+    case.fw("idle 100")
+    case.status_fields(queue=0, busy=1, results=0)
+    rewrite(0, 0, 0, skips[11:13])
+    case.wait_job(queued, formula=False)
+    case.signal("queued_done", "fw")
+    commit(case, queued, "queued_done", "tones_done")
+    finish_case(case, "tones_done")
+    return case
+
+
 def cases():
     return {
         "lock_slots": slots_case,
         "lock_load_ppdu": load_case,
         "lock_swap_cycle": swap_case,
+        "cover_layout_unused_user": unused_user_case,
     }
