@@ -472,6 +472,7 @@ module czf_tb_cover
 
   logic apb_write_done;
   logic [APB_ADDR_W-1:0] word_address;
+  logic [APB_ADDR_W-1:0] user_offset;
   logic [NUSER-1:0][LAYOUT_W-1:0] staged_layout;
   logic [COUNT8_W-1:0] staged_users;
   logic [NLAYOUT-1:0] staged_used;
@@ -487,6 +488,7 @@ module czf_tb_cover
 
   assign apb_write_done = apb_done && pwrite && !pslverr;
   assign word_address = {paddr[APB_ADDR_W-1:2], 2'b00};
+  assign user_offset = word_address - REG_USER_BASE;
   assign doorbell_queued = apb_write_done && word_address == REG_DOORBELL;
   assign queued_kept = (take && queued_count != '0) ? queued_count - 1'b1 : queued_count;
 
@@ -511,8 +513,8 @@ module czf_tb_cover
         staged_users <= COUNT8_W'(pwdata[10:8]) + 1'b1;
       end
       if (apb_write_done && word_address >= REG_USER_BASE && word_address < REG_RESULT_INFO
-          && paddr[3:2] == 2'd3) begin
-        staged_layout[paddr[6:4]] <= pwdata[LAYOUT_W-1:0];
+          && user_offset[3:2] == 2'd3) begin
+        staged_layout[user_offset[6:4]] <= pwdata[LAYOUT_W-1:0];
       end
       if (take && queued_count != '0) begin
         for (int q = 0; q < JOBQ_DEPTH - 1; q++) begin
