@@ -76,6 +76,12 @@ stays unhit until one is written.
      - ``c_apb_locked_layout``, ``c_apb_locked_descriptor``, ``c_apb_locked_map_write``,
        ``c_apb_locked_map_read``
    * - registers
+     - A layout that only the ``USER_CFG`` of users beyond the user count of a queued job names is
+       not locked, and the job runs without reading it
+     - ``cover_layout_unused_user``, with writes while the job is queued, waits for its grant and
+       runs, and refused writes to the layouts of its own users at the same time
+     - ``c_layout_write_unused_user``
+   * - registers
      - ``PSLVERR`` and ``BAD_ENTRY`` on an invalid descriptor entry, word unchanged
      - ``cover_registers``
      - ``c_apb_bad_entry``
@@ -180,6 +186,12 @@ stays unhit until one is written.
        after an error beat that the memory gives on a cycle the firmware knows
      - ``c_abort_checking``, ``c_abort_at_grant``, ``c_abort_at_last_write``,
        ``c_abort_with_error``, ``c_abort_ignored``
+   * - abort
+     - ``ABORT`` while czf_wprod takes the X rows of a group, then the next job exact
+     - ``cover_abort_x_rows``, with the abort swept from the cycle before X row 0 of group 3 to the
+       cycle after row 7 (K = 8), one offset a round. Each round checks the aborted result, a PPDU
+       on the active bank, and the time and weights of the next job
+     - ``c_abort_x_rows``, ``cg_abort.x_row``
    * - abort
      - ``FLUSH`` of queued jobs, each ending ``ABORTED``, and a doorbell after it
      - ``err_flush_queue``
