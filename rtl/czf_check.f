@@ -1,3 +1,4 @@
+rtl/check/czf_check_reset.sv
 rtl/check/czf_ram_1p_check.sv
 rtl/check/czf_ram_1r1w_check.sv
 rtl/check/czf_ram_bind.sv

@@ -34,9 +34,25 @@ module czf_regs_queue_check
   localparam int QUEUE_W = $clog2(JOBQ_DEPTH + 1);
   localparam int TAG_W = 8;
 
+  // START
+  // Not every checker uses every flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic started;
+  logic judge;
+  logic [1:1] settled;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  czf_check_reset u_start (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started),
+      .judge  (judge),
+      .settled(settled)
+  );
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst_n !== 1'b1);
+  default disable iff (!judge);
 
   // COMPLETED TRANSFERS
   logic                  done;

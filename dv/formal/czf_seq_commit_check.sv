@@ -37,9 +37,29 @@ module czf_seq_commit_check
     input logic        [          NBANK-1:0] release_bank
 );
 
+  localparam int HISTORY = (TXV_LAT > REQUEST_STAGE) ? TXV_LAT : REQUEST_STAGE;
+
+  // START
+  // Not every checker uses every flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic started;
+  logic judge;
+  logic [HISTORY:1] settled;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  czf_check_reset #(
+      .HISTORY(HISTORY)
+  ) u_start (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started),
+      .judge  (judge),
+      .settled(settled)
+  );
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst_n !== 1'b1);
+  default disable iff (!judge);
 
   // REFERENCE BANK TABLE
   logic                                        commit;
@@ -165,7 +185,9 @@ module czf_seq_commit_check
   else $error("tone does not carry the bank committed at its PPDU start");
 
   a_tone_read_in_ppdu :
-  assert property (wread_rd_en |-> $past(s_axis_tvalid && !expect_muted, REQUEST_STAGE))
+  assert property (disable iff (!settled[REQUEST_STAGE]) wread_rd_en |-> $past(
+      s_axis_tvalid && !expect_muted, REQUEST_STAGE
+  ))
   else $error("weight read for a muted PPDU or without a tone");
 
   a_tone_read_complete :
@@ -245,7 +267,7 @@ module czf_seq_commit_check
   else $error("TX vector not answered after TXV_LAT cycles");
 
   a_txv_response_asked :
-  assert property (txv_resp_valid |-> $past(txv_valid, TXV_LAT))
+  assert property (disable iff (!settled[TXV_LAT]) txv_resp_valid |-> $past(txv_valid, TXV_LAT))
   else $error("TX-vector response without a vector");
 
   a_txv_accept_code :

@@ -43,18 +43,33 @@ module czf_givens_check
   localparam int COLUMN_SPACING = STEPS;
   localparam int COUNT_W = 16;
 
+  // START
+  // Not every checker uses every flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic started;
+  logic judge;
+  logic [1:1] settled;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  czf_check_reset u_start (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started),
+      .judge  (judge),
+      .settled(settled)
+  );
+
   // ANGLE BEATS
   logic lanes_known;
 
   assign lanes_known = !$isunknown(angle_lanes);
 
   a_lanes_known :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) angle_valid |-> lanes_known)
+  assert property (@(posedge clk) disable iff (!judge) angle_valid |-> lanes_known)
   else $error("czf_givens: unknown angle lanes in a beat");
 
   a_user_in_job :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      angle_valid |-> COUNT8_W'(angle_user) < users)
+  assert property (@(posedge clk) disable iff (!judge) angle_valid |-> COUNT8_W'(angle_user) < users)
   else $error("czf_givens: beat of user %0d in a job of %0d users", angle_user, users);
 
   // Users come in order within a group, and every group starts again at user 0.
@@ -67,8 +82,7 @@ module czf_givens_check
   end
 
   a_user_order :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || start || flush)
-      angle_valid |-> angle_user == next_user)
+  assert property (@(posedge clk) disable iff (!judge || start || flush) angle_valid |-> angle_user == next_user)
   else $error("czf_givens: beat of user %0d, expected user %0d", angle_user, next_user);
 
   // Groups end at least one period apart, which keeps one group launching at a time.
@@ -88,23 +102,21 @@ module czf_givens_check
   end
 
   a_group_spacing :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || start || flush)
-      group_done && seen_group |-> since_group >= COUNT_W'(period))
+  assert property (@(posedge clk) disable iff (!judge || start || flush) group_done && seen_group |-> since_group >= COUNT_W'(period))
   else $error("czf_givens: group ended %0d cycles after the previous one", since_group);
 
   // A group's beats all come within P cycles of its first one, and the next group starts no
   // earlier than the end of that window.
   a_group_in_window :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || start || flush) window_end |-> pending)
+  assert property (@(posedge clk) disable iff (!judge || start || flush) window_end |-> pending)
   else $error("czf_givens: group not complete %0d cycles after its first beat", period);
 
   a_window_closed :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || start || flush)
-      first_beat |-> !timing || window_end)
+  assert property (@(posedge clk) disable iff (!judge || start || flush) first_beat |-> !timing || window_end)
   else $error("czf_givens: group started inside the previous group's window");
 
   a_launch_free :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || flush) window_end |-> !launching)
+  assert property (@(posedge clk) disable iff (!judge || flush) window_end |-> !launching)
   else $error("czf_givens: group launch while the previous one was still launching");
 
   // ANGLE SETS
@@ -122,13 +134,12 @@ module czf_givens_check
   end
 
   a_angle_sets :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) sets_live <= COUNT_W'(ANGLE_SETS))
+  assert property (@(posedge clk) disable iff (!judge) sets_live <= COUNT_W'(ANGLE_SETS))
   else $error("czf_givens: %0d users' angles held, the store has %0d sets", sets_live, ANGLE_SETS);
 
   // COLUMNS
   a_first_latency :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || start || flush)
-      launch_first |-> ##FIRST_COLUMN_LAT (vcol_valid && vcol_first))
+  assert property (@(posedge clk) disable iff (!judge || start || flush) launch_first |-> ##FIRST_COLUMN_LAT(vcol_valid && vcol_first))
   else $error("czf_givens: stream 0 not %0d cycles after its launch", FIRST_COLUMN_LAT);
 
   logic [FIRST_COLUMN_LAT-1:0] launch_history;
@@ -139,24 +150,20 @@ module czf_givens_check
   end
 
   a_first_cause :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      vcol_valid && vcol_first |-> launch_history[FIRST_COLUMN_LAT-1])
+  assert property (@(posedge clk) disable iff (!judge) vcol_valid && vcol_first |-> launch_history[FIRST_COLUMN_LAT-1])
   else $error("czf_givens: stream 0 without a launch %0d cycles earlier", FIRST_COLUMN_LAT);
 
   a_first_stream :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      vcol_valid |-> vcol_first == (vcol_stream == '0))
+  assert property (@(posedge clk) disable iff (!judge) vcol_valid |-> vcol_first == (vcol_stream == '0))
   else $error("czf_givens: first flag on stream %0d", vcol_stream);
 
   a_last_stream :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      vcol_valid |-> vcol_last == (COUNT8_W'(vcol_stream) == k - COUNT8_W'(1)))
+  assert property (@(posedge clk) disable iff (!judge) vcol_valid |-> vcol_last == (COUNT8_W'(vcol_stream) == k - COUNT8_W'(1)))
   else $error("czf_givens: last flag on stream %0d of %0d", vcol_stream, k);
 
   a_column_spacing :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || flush)
-      vcol_valid && !vcol_last |-> ##COLUMN_SPACING (vcol_valid
-      && COUNT8_W'(vcol_stream) == COUNT8_W'($past(
+  assert property (@(posedge clk) disable iff (!judge || flush) vcol_valid &&
+      !vcol_last |-> ##COLUMN_SPACING(vcol_valid && COUNT8_W'(vcol_stream) == COUNT8_W'($past(
       vcol_stream, COLUMN_SPACING
   )) + COUNT8_W'(1) && vcol_grp == $past(
       vcol_grp, COLUMN_SPACING
@@ -175,14 +182,13 @@ module czf_givens_check
 
   for (genvar a = 0; a < NANT; a++) begin : g_unused_rows
     a_row_zero :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        vcol_valid && COUNT8_W'(a) >= nt |-> vcol_data[a] == '0)
+    assert property (@(posedge clk) disable iff (!judge) vcol_valid && COUNT8_W'(a) >= nt |-> vcol_data[a] == '0)
     else $error("czf_givens: antenna row %0d not zero at Nt %0d", a, nt);
   end
 
   // OVERFLOW
   a_overflow_cleared :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) start |=> !overflow)
+  assert property (@(posedge clk) disable iff (!judge) start |=> !overflow)
   else $error("czf_givens: overflow flag not cleared at job start");
 
 endmodule

@@ -40,6 +40,22 @@ module czf_gram_check
   localparam int SLOTS = 2 ** HBUF_GROUP_W;
   localparam int GAP_W = 8;
 
+  // START
+  // Not every checker uses every flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic started;
+  logic judge;
+  logic [1:1] settled;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  czf_check_reset u_start (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started),
+      .judge  (judge),
+      .settled(settled)
+  );
+
   // COLUMNS IN
   logic [GAP_W-1:0] since_column;
   logic [STREAM_W-1:0] expected_stream;
@@ -57,22 +73,19 @@ module czf_gram_check
   end
 
   a_column_gap :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || start || flush)
-      vcol_valid |-> since_column >= GAP_W'(COLUMN_GAP))
+  assert property (@(posedge clk) disable iff (!judge || start || flush) vcol_valid |-> since_column >= GAP_W'(COLUMN_GAP))
   else $error("czf_gram: column %0d cycles after the previous one", since_column);
 
   a_column_order :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || start || flush)
-      vcol_valid |-> vcol_stream == expected_stream)
+  assert property (@(posedge clk) disable iff (!judge || start || flush) vcol_valid |-> vcol_stream == expected_stream)
   else $error("czf_gram: stream %0d arrived, expected %0d", vcol_stream, expected_stream);
 
   a_column_last :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      vcol_valid |-> vcol_last == (COUNT8_W'(vcol_stream) == k - COUNT8_W'(1)))
+  assert property (@(posedge clk) disable iff (!judge) vcol_valid |-> vcol_last == (COUNT8_W'(vcol_stream) == k - COUNT8_W'(1)))
   else $error("czf_gram: last flag on stream %0d of %0d", vcol_stream, k);
 
   a_one_group_at_a_time :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || flush) start_group |-> !computing)
+  assert property (@(posedge clk) disable iff (!judge || flush) start_group |-> !computing)
   else $error("czf_gram: a group's rows are complete while the previous group is computing");
 
   // G ENTRIES
@@ -103,27 +116,23 @@ module czf_gram_check
   end
 
   a_entry_order :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || start || flush)
-      gmat_valid |-> gmat_row == next_row && gmat_col == next_col)
+  assert property (@(posedge clk) disable iff (!judge || start || flush) gmat_valid |-> gmat_row == next_row && gmat_col == next_col)
   else
     $error(
         "czf_gram: entry (%0d, %0d), expected (%0d, %0d)", gmat_row, gmat_col, next_row, next_col
     );
 
   a_entry_last :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      gmat_valid |-> gmat_last == (COUNT8_W'(gmat_row) == k - COUNT8_W'(1)
-      && COUNT8_W'(gmat_col) == k - COUNT8_W'(1)))
+  assert property (@(posedge clk) disable iff (!judge) gmat_valid |-> gmat_last ==
+      (COUNT8_W'(gmat_row) == k - COUNT8_W'(1) && COUNT8_W'(gmat_col) == k - COUNT8_W'(1)))
   else $error("czf_gram: last flag on entry (%0d, %0d) at K %0d", gmat_row, gmat_col, k);
 
   a_entries_back_to_back :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || flush)
-      gmat_valid && !gmat_last |=> gmat_valid && gmat_grp == entry_grp)
+  assert property (@(posedge clk) disable iff (!judge || flush) gmat_valid && !gmat_last |=> gmat_valid && gmat_grp == entry_grp)
   else $error("czf_gram: gap or group change inside group %0d", entry_grp);
 
   a_last_entry_latency :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || start || flush)
-      vcol_valid && vcol_last |-> ##LAST_ENTRY_LAT (gmat_valid && gmat_last))
+  assert property (@(posedge clk) disable iff (!judge || start || flush) vcol_valid && vcol_last |-> ##LAST_ENTRY_LAT(gmat_valid && gmat_last))
   else $error("czf_gram: last entry not %0d cycles after the last column", LAST_ENTRY_LAT);
 
   logic [LAST_ENTRY_LAT-1:0] last_column_history;
@@ -134,8 +143,7 @@ module czf_gram_check
   end
 
   a_last_entry_cause :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      gmat_valid && gmat_last |-> last_column_history[LAST_ENTRY_LAT-1])
+  assert property (@(posedge clk) disable iff (!judge) gmat_valid && gmat_last |-> last_column_history[LAST_ENTRY_LAT-1])
   else $error("czf_gram: last entry without a last column %0d cycles earlier", LAST_ENTRY_LAT);
 
   // H SKEW BUFFER
@@ -156,21 +164,20 @@ module czf_gram_check
   end
 
   a_hrow_resident :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      hrow_rd_en |-> slot_used[hrow_rd_grp[HBUF_GROUP_W-1:0]]
-      && slot_grp[hrow_rd_grp[HBUF_GROUP_W-1:0]] == hrow_rd_grp)
+  assert property (@(posedge clk) disable iff (!judge) hrow_rd_en |-> slot_used[hrow_rd_grp[HBUF_GROUP_W-1:0]] &&
+      slot_grp[hrow_rd_grp[HBUF_GROUP_W-1:0]] == hrow_rd_grp)
   else
     $error(
         "czf_gram: H of group %0d row %0d read after its slot was reused", hrow_rd_grp, hrow_rd_row
     );
 
   a_hrow_row :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) hrow_rd_en |-> COUNT8_W'(hrow_rd_row) < k)
+  assert property (@(posedge clk) disable iff (!judge) hrow_rd_en |-> COUNT8_W'(hrow_rd_row) < k)
   else $error("czf_gram: H row %0d read at K %0d", hrow_rd_row, k);
 
   // OVERFLOW
   a_overflow_cleared :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) start |=> !overflow)
+  assert property (@(posedge clk) disable iff (!judge) start |=> !overflow)
   else $error("czf_gram: overflow flag not cleared at job start");
 
 endmodule

@@ -54,9 +54,25 @@ module czf_jobctl_check
     input logic               write_last
 );
 
+  // START
+  // Not every checker uses every flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic started;
+  logic judge;
+  logic [1:1] settled;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  czf_check_reset u_start (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started),
+      .judge  (judge),
+      .settled(settled)
+  );
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst_n !== 1'b1);
+  default disable iff (!judge);
 
   // CHECKER STATE
   // One job is in the engine from its take to its push, and it owns the shadow from its grant to
@@ -212,13 +228,13 @@ module czf_jobctl_check
   assert property (grant_taken |=> start);
 
   a_start_only_after_grant :
-  assert property (start |-> $past(grant_taken));
+  assert property (disable iff (!settled[1]) start |-> $past(grant_taken));
 
   a_job_bank_is_grant :
   assert property (grant_taken |=> job.bank == $past(grant_bank));
 
   a_job_stable_running :
-  assert property (own_bank && $past(own_bank) |-> $stable(job));
+  assert property (disable iff (!settled[1]) own_bank && $past(own_bank) |-> $stable(job));
 
   // GROUP TOKENS
   a_token_on_slot :

@@ -10,17 +10,13 @@ module czf_ram_1p_check #(
 );
 
   // START
-  // The wrapper has no reset, so checking starts once every input has been known (see the
-  // two-port check).
-  logic started;
+  // The wrapper has no reset of its own, so checking follows the reset of the unit that holds it.
+  // The start flags of that unit are bound into it as u_ram_start and found upwards by name.
+  logic judge;
 
-  initial started = 1'b0;
+  assign judge = u_ram_start.judge;
 
-  always @(posedge clk) begin
-    if (!$isunknown({en, we, addr})) started <= 1'b1;
-  end
-
-  default disable iff (!started); a_known_access :
+  default disable iff (!judge); a_known_access :
   assert property (@(posedge clk) en |-> !$isunknown({we, addr}))
   else $error("czf_ram_1p: unknown write enable or address on an enabled access");
 

@@ -11,18 +11,13 @@ module czf_ram_1r1w_check #(
 );
 
   // START
-  // The wrapper has no reset. Free-running rings drive it with unknown addresses in the first
-  // cycles of a four-state run, before the reset reaches their counters, so checking starts once
-  // every input has been known.
-  logic started;
+  // The wrapper has no reset of its own, so checking follows the reset of the unit that holds it.
+  // The start flags of that unit are bound into it as u_ram_start and found upwards by name.
+  logic judge;
 
-  initial started = 1'b0;
+  assign judge = u_ram_start.judge;
 
-  always @(posedge clk) begin
-    if (!$isunknown({re, we, raddr, waddr})) started <= 1'b1;
-  end
-
-  default disable iff (!started); a_known_read :
+  default disable iff (!judge); a_known_read :
   assert property (@(posedge clk) re |-> !$isunknown(raddr))
   else $error("czf_ram_1r1w: unknown read address");
 

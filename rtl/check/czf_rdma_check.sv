@@ -41,41 +41,54 @@ module czf_rdma_check
   localparam int PAGE_BEATS = 256;
   localparam int MIN_SLICE = 2 * MAX_BURST;
 
+  // START
+  // Not every checker uses every flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic started;
+  logic judge;
+  logic [1:1] settled;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  czf_check_reset u_start (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started),
+      .judge  (judge),
+      .settled(settled)
+  );
+
   // ADDRESS CHANNEL
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) arvalid && !arready |=> arvalid && $stable(
+  assert property (@(posedge clk) disable iff (!judge) arvalid && !arready |=> arvalid && $stable(
       araddr
   ) && $stable(
       arlen
   ));
 
   a_ar_aligned :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) arvalid |-> araddr[3:0] == '0);
+  assert property (@(posedge clk) disable iff (!judge) arvalid |-> araddr[3:0] == '0);
 
   a_ar_length :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) arvalid |-> arlen < 8'(MAX_BURST));
+  assert property (@(posedge clk) disable iff (!judge) arvalid |-> arlen < 8'(MAX_BURST));
 
   a_ar_page :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      arvalid |-> 9'(araddr[11:4]) + 9'(arlen) < 9'(PAGE_BEATS));
+  assert property (@(posedge clk) disable iff (!judge) arvalid |-> 9'(araddr[11:4]) + 9'(arlen) < 9'(PAGE_BEATS));
 
   a_no_issue_stopped :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) stopped && !arvalid |=> !arvalid);
+  assert property (@(posedge clk) disable iff (!judge) stopped && !arvalid |=> !arvalid);
 
   // OUTSTANDING BURSTS
   a_outstanding_limit :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) outstanding <= COUNT_W'(MAX_OUTSTANDING));
+  assert property (@(posedge clk) disable iff (!judge) outstanding <= COUNT_W'(MAX_OUTSTANDING));
 
   a_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      burst_push |-> outstanding < COUNT_W'(MAX_OUTSTANDING));
+  assert property (@(posedge clk) disable iff (!judge) burst_push |-> outstanding < COUNT_W'(MAX_OUTSTANDING));
 
   a_rready_when_owed :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) outstanding != '0 |-> rready);
+  assert property (@(posedge clk) disable iff (!judge) outstanding != '0 |-> rready);
 
   a_beat_owed :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      rvalid && rready |-> outstanding != '0 || burst_push);
+  assert property (@(posedge clk) disable iff (!judge) rvalid && rready |-> outstanding != '0 || burst_push);
 
   // The memory's RLAST must match the beat count kept against ARLEN.
   logic rlast_seen;
@@ -83,37 +96,32 @@ module czf_rdma_check
   always_ff @(posedge clk) rlast_seen <= rlast;
 
   a_rlast_count :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) beat_take |-> rlast_seen == beat_last);
+  assert property (@(posedge clk) disable iff (!settled[1]) beat_take |-> rlast_seen == beat_last);
 
   a_idle :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) idle |-> outstanding == '0 && !arvalid);
+  assert property (@(posedge clk) disable iff (!judge) idle |-> outstanding == '0 && !arvalid);
 
   a_error_pulse :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) error |=> !error);
+  assert property (@(posedge clk) disable iff (!judge) error |=> !error);
 
   // BUFFER RESERVATION AND SLICES
   for (genvar u = 0; u < NUSER; u++) begin : g_user
     a_reserved_fits :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        plan_done && !stopped && COUNT8_W'(u) < users |->
-        resv[u] - freed[u] <= STREAM_WORD_W'(size[u]));
+    assert property (@(posedge clk) disable iff (!judge) plan_done && !stopped &&
+        COUNT8_W'(u) < users |-> resv[u] - freed[u] <= STREAM_WORD_W'(size[u]));
 
     a_level_reserved :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        plan_done && !stopped && COUNT8_W'(u) < users |-> level[u] <= resv[u]);
+    assert property (@(posedge clk) disable iff (!judge) plan_done && !stopped && COUNT8_W'(u) < users |-> level[u] <= resv[u]);
 
     a_freed_written :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        plan_done && !stopped && COUNT8_W'(u) < users |-> freed[u] <= level[u]);
+    assert property (@(posedge clk) disable iff (!judge) plan_done && !stopped && COUNT8_W'(u) < users |-> freed[u] <= level[u]);
 
     a_slice_min :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        plan_done && COUNT8_W'(u) < users |-> size[u] >= SLICE_W'(MIN_SLICE) && !size[u][0]);
+    assert property (@(posedge clk) disable iff (!judge) plan_done && COUNT8_W'(u) < users |-> size[u] >= SLICE_W'(MIN_SLICE) && !size[u][0]);
 
     if (u + 1 < NUSER) begin : g_next
       a_slices_apart :
-      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-          plan_done && COUNT8_W'(u + 1) < users |->
+      assert property (@(posedge clk) disable iff (!judge) plan_done && COUNT8_W'(u + 1) < users |->
           (ROW_W + 1)'(base_row[u]) + (ROW_W + 1)'(size[u] >> 1) <= (ROW_W + 1)'(base_row[u+1]));
     end
   end
@@ -128,15 +136,13 @@ module czf_rdma_check
   end
 
   a_slices_fit :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      plan_done |-> size_sum <= (SLICE_W + USER_W)'(REPORT_WORDS));
+  assert property (@(posedge clk) disable iff (!judge) plan_done |-> size_sum <= (SLICE_W + USER_W)'(REPORT_WORDS));
 
   a_write_in_slice :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      write_now |-> SLICE_W'(write_slot[write_user]) < size[write_user]);
+  assert property (@(posedge clk) disable iff (!judge) write_now |-> SLICE_W'(write_slot[write_user]) < size[write_user]);
 
   a_start_idle :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) start |-> idle);
+  assert property (@(posedge clk) disable iff (!judge) start |-> idle);
 
 endmodule
 

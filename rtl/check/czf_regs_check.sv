@@ -78,15 +78,31 @@ module czf_regs_check
     input logic               irq
 );
 
+  // START
+  // Not every checker uses every flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic started;
+  logic judge;
+  logic [1:1] settled;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  czf_check_reset u_start (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started),
+      .judge  (judge),
+      .settled(settled)
+  );
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst_n !== 1'b1);
+  default disable iff (!judge);
 
   localparam int QUEUE_W = 3;
 
   // APB
   a_no_ready_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !pready && !pslverr);
+  assert property (disable iff (!started) !rst_n |-> !pready && !pslverr);
 
   a_ready_in_access :
   assert property (pready |-> psel && penable);
@@ -98,7 +114,7 @@ module czf_regs_check
   assert property (pslverr |-> (prdata == '0));
 
   a_setup_before_access :
-  assert property (psel && penable |-> $past(psel));
+  assert property (disable iff (!settled[1]) psel && penable |-> $past(psel));
 
   a_request_stable :
   assert property (psel && penable && !pready |=> psel && penable && $stable(
@@ -119,10 +135,14 @@ module czf_regs_check
   assert property (access && !desc_area && !tmap_area |-> pready);
 
   a_tmap_read_wait :
-  assert property (access && tmap_area && !pwrite && !$past(access) |-> ##[0:2] pready);
+  assert property (disable iff (!settled[1]) access && tmap_area && !pwrite && !$past(
+      access
+  ) |-> ##[0:2] pready);
 
   a_desc_read_wait :
-  assert property (access && desc_area && !pwrite && !$past(access) |-> ##[0:2] pready);
+  assert property (disable iff (!settled[1]) access && desc_area && !pwrite && !$past(
+      access
+  ) |-> ##[0:2] pready);
 
   // JOB QUEUE
   a_queue_bound :
@@ -212,22 +232,22 @@ module czf_regs_check
   // TABLE LOCKS
   for (genvar s = 0; s < NSLOT; s++) begin : g_slot
     a_locked_slot_unwritten :
-    assert property (slot_en[s] && slot_we[s] |-> !$past(slot_lock[s]));
+    assert property (disable iff (!settled[1]) slot_en[s] && slot_we[s] |-> !$past(slot_lock[s]));
   end
 
   for (genvar l = 0; l < NLAYOUT; l++) begin : g_layout
     a_locked_layout_unchanged :
-    assert property ($past(layout_lock[l]) |-> $stable(layout_cfg[l]));
+    assert property (disable iff (!settled[1]) $past(layout_lock[l]) |-> $stable(layout_cfg[l]));
   end
 
   logic [NLAYOUT-1:0] layout_lock_before;
   always_ff @(posedge clk) layout_lock_before <= layout_lock;
 
   a_locked_desc_unwritten :
-  assert property (desc_write |-> !layout_lock_before[desc_wlayout]);
+  assert property (disable iff (!settled[1]) desc_write |-> !layout_lock_before[desc_wlayout]);
 
   a_locked_tmap_refused :
-  assert property (access && tmap_area && slot_lock[tmap_slot] && !$past(
+  assert property (disable iff (!settled[1]) access && tmap_area && slot_lock[tmap_slot] && !$past(
       access
   ) |-> pready && pslverr);
 
@@ -259,7 +279,9 @@ module czf_regs_check
     ) |-> 32'(field_bits[l]) == expected_field_bits[l]);
 
     a_field_bits_before_check :
-    assert property (layout_lock[l] && $past(layout_lock[l]) |-> !sum_pending[l]);
+    assert property (disable iff (!settled[1]) layout_lock[l] && $past(
+        layout_lock[l]
+    ) |-> !sum_pending[l]);
 
     a_overlong_flag :
     assert property (!$isunknown(

@@ -42,10 +42,29 @@ module czf_seq_check
 );
 
   localparam int WREAD_LAT = SEQ_STAGES - REQUEST_STAGE;
+  localparam int HISTORY = (TXV_LAT > SEQ_STAGES) ? TXV_LAT : SEQ_STAGES;
+
+  // START
+  // Not every checker uses every flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic started;
+  logic judge;
+  logic [HISTORY:1] settled;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  czf_check_reset #(
+      .HISTORY(HISTORY)
+  ) u_start (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started),
+      .judge  (judge),
+      .settled(settled)
+  );
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst_n !== 1'b1);
+  default disable iff (!judge);
 
   function automatic logic legal_step(input bank_state_e from, input bank_state_e to);
     unique case (from)
@@ -89,7 +108,7 @@ module czf_seq_check
   else $error("TX vector without a response after TXV_LAT cycles");
 
   a_txv_asked :
-  assert property (txv_resp_valid |-> $past(txv_valid, TXV_LAT))
+  assert property (disable iff (!settled[TXV_LAT]) txv_resp_valid |-> $past(txv_valid, TXV_LAT))
   else $error("TX-vector response without a vector TXV_LAT cycles earlier");
 
   a_txv_accept_code :
@@ -191,18 +210,20 @@ module czf_seq_check
   assert property (s_axis_tvalid && !ppdu_start && seen_tone |-> tone_cfg == last_cfg)
   else $error("configuration changed inside a PPDU");
 
-  // The antecedent takes the sampled reset too, because a simulator may evaluate the disable
-  // condition after the reset has been released in the same edge.
   a_tone_latency :
-  assert property (s_axis_tvalid && rst_n |-> ##SEQ_STAGES tone_valid)
+  assert property (s_axis_tvalid |-> ##SEQ_STAGES tone_valid)
   else $error("tone lost on its way to czf_tone");
 
   a_tone_origin :
-  assert property (tone_valid |-> $past(s_axis_tvalid, SEQ_STAGES))
+  assert property (disable iff (!settled[SEQ_STAGES]) tone_valid |-> $past(
+      s_axis_tvalid, SEQ_STAGES
+  ))
   else $error("tone at czf_tone without an input tone");
 
   a_lookup_stage :
-  assert property (tmap_rd_en |-> $past(s_axis_tvalid, LOOKUP_STAGE))
+  assert property (disable iff (!settled[LOOKUP_STAGE]) tmap_rd_en |-> $past(
+      s_axis_tvalid, LOOKUP_STAGE
+  ))
   else $error("tone-map read without a tone");
 
   a_lookup_locked :
@@ -210,7 +231,9 @@ module czf_seq_check
   else $error("tone-map read from a slot that is not locked");
 
   a_request_stage :
-  assert property (wread_rd_en |-> $past(s_axis_tvalid, REQUEST_STAGE))
+  assert property (disable iff (!settled[REQUEST_STAGE]) wread_rd_en |-> $past(
+      s_axis_tvalid, REQUEST_STAGE
+  ))
   else $error("weight read without a tone");
 
   a_request_bank :
@@ -222,7 +245,9 @@ module czf_seq_check
   else $error("weight word read for a tone that is zeroed");
 
   a_weights_present :
-  assert property (tone_valid && !tone_zero |-> $past(wread_rd_en, WREAD_LAT))
+  assert property (disable iff (!settled[WREAD_LAT]) tone_valid && !tone_zero |-> $past(
+      wread_rd_en, WREAD_LAT
+  ))
   else $error("tone multiplied without a weight read");
 
   // The lane map must be one-to-one, because the lane select ORs the lanes of a column.
@@ -237,7 +262,7 @@ module czf_seq_check
   endfunction
 
   a_lane_map :
-  assert property (tone_valid && !tone_zero |-> columns_distinct(
+  assert property (disable iff (!settled[SEQ_STAGES]) tone_valid && !tone_zero |-> columns_distinct(
       $past(tone_cfg.lane_enable, SEQ_STAGES), $past(tone_cfg.lane_column, SEQ_STAGES)
   ))
   else $error("two lanes feed one column");

@@ -19,13 +19,31 @@ module czf_tone_check
     input logic                   m_axis_tlast
 );
 
+  // START
+  // Not every checker uses every flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic started;
+  logic judge;
+  logic [STAGES:1] settled;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  czf_check_reset #(
+      .HISTORY(STAGES)
+  ) u_start (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started),
+      .judge  (judge),
+      .settled(settled)
+  );
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst_n !== 1'b1);
+  default disable iff (!settled[STAGES]);
 
   // LATENCY AND PASS-THROUGH
   a_latency :
-  assert property (tone_valid |-> ##STAGES m_axis_tvalid)
+  assert property (disable iff (!judge) tone_valid |-> ##STAGES m_axis_tvalid)
   else $error("tone lost in czf_tone");
 
   a_origin :

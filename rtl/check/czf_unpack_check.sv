@@ -38,22 +38,35 @@ module czf_unpack_check
     input logic        [   NUSER-1:0][STREAM_WORD_W-1:0] freed
 );
 
+  // START
+  // Not every checker uses every flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic started;
+  logic judge;
+  logic [1:1] settled;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  czf_check_reset u_start (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started),
+      .judge  (judge),
+      .settled(settled)
+  );
+
   // GROUP TOKENS
   a_token_ready :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      grp_valid && job_active |-> grp_data_ready && part_valid);
+  assert property (@(posedge clk) disable iff (!judge) grp_valid && job_active |-> grp_data_ready && part_valid);
 
   a_token_in_job :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) grp_valid |-> job_active);
+  assert property (@(posedge clk) disable iff (!judge) grp_valid |-> job_active);
 
   a_token_fits_period :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      grp_valid && job_active |-> !seq_valid || seq_end);
+  assert property (@(posedge clk) disable iff (!judge) grp_valid && job_active |-> !seq_valid || seq_end);
 
   // Report data only grows, so the flag falls only after a token.
   a_ready_holds :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      grp_data_ready && !grp_valid && !start && !flush |=> grp_data_ready);
+  assert property (@(posedge clk) disable iff (!judge) grp_data_ready && !grp_valid && !start && !flush |=> grp_data_ready);
 
   // ANGLE BEATS
   logic [USER_W-1:0] next_user;
@@ -67,62 +80,49 @@ module czf_unpack_check
   end
 
   a_beat_order :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      beat_valid |-> beat_user == next_user && COUNT8_W'(beat_user) < users);
+  assert property (@(posedge clk) disable iff (!judge) beat_valid |-> beat_user == next_user && COUNT8_W'(beat_user) < users);
 
   for (genvar s = 0; s < 2; s++) begin : g_slot
     a_index_odd_code :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        beat_valid && angle_valid[s] |-> index[s] != '0);
+    assert property (@(posedge clk) disable iff (!judge) beat_valid && angle_valid[s] |-> index[s] != '0);
 
     a_psi_range :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        beat_valid && angle_valid[s] && is_psi[s] |-> index[s][ANGLE_INDEX_W-1-:2] == '0);
+    assert property (@(posedge clk) disable iff (!judge) beat_valid && angle_valid[s] && is_psi[s] |-> index[s][ANGLE_INDEX_W-1-:2] == '0);
   end
 
   // Wider angle codes would not fit the index, and the table refuses them on write.
   a_phi_width0 :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      field_valid && field_kind0 == FIELD_PHI |-> field_width0_m1 < 4'(PHI_MAX_WIDTH));
+  assert property (@(posedge clk) disable iff (!judge) field_valid && field_kind0 == FIELD_PHI |-> field_width0_m1 < 4'(PHI_MAX_WIDTH));
 
   a_psi_width0 :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      field_valid && field_kind0 == FIELD_PSI |-> field_width0_m1 < 4'(PSI_MAX_WIDTH));
+  assert property (@(posedge clk) disable iff (!judge) field_valid && field_kind0 == FIELD_PSI |-> field_width0_m1 < 4'(PSI_MAX_WIDTH));
 
   a_phi_width1 :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      field_valid && field_second && field_kind1 == FIELD_PHI |->
-      field_width1_m1 < 4'(PHI_MAX_WIDTH));
+  assert property (@(posedge clk) disable iff (!judge) field_valid && field_second &&
+      field_kind1 == FIELD_PHI |-> field_width1_m1 < 4'(PHI_MAX_WIDTH));
 
   a_psi_width1 :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      field_valid && field_second && field_kind1 == FIELD_PSI |->
-      field_width1_m1 < 4'(PSI_MAX_WIDTH));
+  assert property (@(posedge clk) disable iff (!judge) field_valid && field_second &&
+      field_kind1 == FIELD_PSI |-> field_width1_m1 < 4'(PSI_MAX_WIDTH));
 
   a_no_reserved_type :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      field_valid |-> field_kind0 != FIELD_RSVD &&
-      (!field_second || field_kind1 != FIELD_RSVD));
+  assert property (@(posedge clk) disable iff (!judge) field_valid |-> field_kind0 != FIELD_RSVD && (!field_second || field_kind1 != FIELD_RSVD));
 
   // BUFFER READS AND RELEASES
   for (genvar b = 0; b < 2; b++) begin : g_bank
     a_read_in_slice :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        rd_en[b] |-> rd_row[b] >= base_row[read_user] &&
-        (ROW_W + 1)'(rd_row[b]) < (ROW_W + 1)'(base_row[read_user]) +
-        (ROW_W + 1)'(size[read_user] >> 1));
+    assert property (@(posedge clk) disable iff (!judge) rd_en[b] |-> rd_row[b] >= base_row[read_user] && (ROW_W + 1)'(rd_row[b]) <
+        (ROW_W + 1)'(base_row[read_user]) + (ROW_W + 1)'(size[read_user] >> 1));
   end
 
   for (genvar u = 0; u < NUSER; u++) begin : g_user
     a_freed_monotonic :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        job_active && !start && !flush |=> freed[u] >= $past(
+    assert property (@(posedge clk) disable iff (!judge) job_active && !start && !flush |=> freed[u] >= $past(
         freed[u]
     ) || !job_active);
 
     a_freed_present :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        job_active && part_valid && COUNT8_W'(u) < users |-> freed[u] <= level[u]);
+    assert property (@(posedge clk) disable iff (!judge) job_active && part_valid && COUNT8_W'(u) < users |-> freed[u] <= level[u]);
   end
 
 endmodule

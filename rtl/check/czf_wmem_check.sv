@@ -21,9 +21,25 @@ module czf_wmem_check
     input logic               write_dropped
 );
 
+  // START
+  // Not every checker uses every flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic started;
+  logic judge;
+  logic [1:1] settled;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  czf_check_reset u_start (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started),
+      .judge  (judge),
+      .settled(settled)
+  );
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst_n !== 1'b1); a_write_shadow :
+  default disable iff (!judge); a_write_shadow :
   assert property (write_valid |-> write_bank != active_bank)
   else $error("weight write to the active bank %0d at group %0d", write_bank, write_addr);
 
@@ -41,7 +57,7 @@ module czf_wmem_check
   else $error("dropped write not reported");
 
   a_drop_reason :
-  assert property (write_dropped |-> $past(write_valid))
+  assert property (disable iff (!settled[1]) write_dropped |-> $past(write_valid))
   else $error("drop reported without a write");
 
   a_read_registered :

@@ -49,9 +49,25 @@ module czf_wprod_check
     input logic                           overflow
 );
 
+  // START
+  // Not every checker uses every flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic started;
+  logic judge;
+  logic [1:1] settled;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  czf_check_reset u_start (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started),
+      .judge  (judge),
+      .settled(settled)
+  );
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst_n !== 1'b1 || clear);
+  default disable iff (!judge || clear);
 
   // X ROWS
   a_row_range :
@@ -181,7 +197,7 @@ module czf_wprod_check
   assert property (weight_sat_valid |-> weight_sat <= 8'd128);
 
   a_overflow_cleared :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) start |=> !overflow);
+  assert property (@(posedge clk) disable iff (!judge) start |=> !overflow);
 
 endmodule
 

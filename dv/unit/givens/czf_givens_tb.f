@@ -11,5 +11,6 @@ rtl/czf_givens_rotor.sv
 rtl/czf_givens_pe.sv
 rtl/czf_givens_collect.sv
 rtl/czf_givens.sv
+rtl/check/czf_check_reset.sv
 rtl/check/czf_givens_check.sv
 dv/unit/givens/czf_givens_tb.sv

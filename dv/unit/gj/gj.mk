@@ -7,7 +7,7 @@ GJ_COUNT ?= 400
 GJ_RTL_FILES := $(shell sed -e 's/\#.*//' rtl/czf_arith.f rtl/czf_ram.f rtl/czf_ram_models.f) \
   rtl/if/czf_jobcfg_if.sv rtl/if/czf_gmat_if.sv rtl/if/czf_ginv_if.sv \
   rtl/czf_gj_pe.sv rtl/czf_gj_load.sv rtl/czf_gj_array.sv rtl/czf_gj_pivot.sv rtl/czf_gj_drain.sv \
-  rtl/czf_gj.sv rtl/check/czf_gj_check.sv
+  rtl/czf_gj.sv rtl/check/czf_check_reset.sv rtl/check/czf_gj_check.sv
 GJ_TB_FILES := $(GJ_RTL_FILES) dv/unit/gj/czf_gj_tb.sv
 GJ_MODEL := dv/model/gen_unit_vectors.py dv/model/czf_model.py dv/model/czf_float.py
 
