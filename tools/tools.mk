@@ -9,6 +9,10 @@ LAYPNR ?= /usr/local/bin/laypnr
 # $(call sim_run,ARGS,TOP,SEED): compile and run at once in the event simulator
 sim_run = $(POPPY) sim $(1) --top $(2) --seed $(3)
 
+# $(call sim_run_random,ARGS,TOP,SEED,START_SEED,MODULE): sim_run with every instance of MODULE,
+# and all below it, starting from two-state values drawn from START_SEED
+sim_run_random = $(POPPY) sim $(1) --top $(2) --seed $(3) --two-state=random:$(4) --two-state-module $(5)
+
 # $(call sim_gate_run,ARGS,TOP,SEED): a netlist with the kit's cell models, timing checks and
 # path delays off, from unknown register values
 SIM_GATE_THREADS ?= 3
