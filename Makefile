@@ -68,7 +68,8 @@ include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 include dv/cov/coverage.mk
 
-test: test-model test-arith test-givens test-gj test-top test-top-sim accuracy
+test: test-model test-arith test-givens test-gj test-top test-top-sim test-top-random test-top-random-sim \
+  accuracy
 
 clean:
 	rm -rf $(BUILD)
