@@ -57,6 +57,13 @@ stays unhit until one is written.
      - Reset in mid-job and mid-PPDU, with reads outstanding, then the next job exact
      - ``reset_mid_job_ppdu``
      - ``c_reset_mid_job``, ``c_reset_mid_ppdu``, ``c_reset_reads_owed``
+   * - reset
+     - From random initial values, the first reset returns every unit to its reset state, and
+       every case then runs as from zero (see Random start below)
+     - ``make test-top-random`` and ``make test-top-random-sim``: ``ppdu_random_200``,
+       ``job_u4s2_g1024``, ``ppdu_mode_switch``, ``reset_mid_job_ppdu``, ``reset_first_cycle``,
+       ``err_slverr_mid_job`` and ``err_abort_slow``, each from two random starts
+     - none (cover points are sampled in the runs from zero)
    * - registers
      - Register map, reset values, read-only and write-one-to-clear registers, ``STATUS``
      - every case (preamble and result reads)
@@ -309,6 +316,91 @@ stays unhit until one is written.
      - Mode switches between PPDUs at the minimum gap with no change in ``L`` (use case 4)
      - ``ppdu_mode_switch``
      - ``cg_commit.swap``
+
+Random start
+------------
+
+The cases of ``test-top`` and ``test-top-sim`` start from zero. The requirements also ask for tests
+from a random initial state, so a set of cases that reaches every unit runs from random initial
+values, twice in each simulator. The set is named once, in ``TOP_RANDOM_CASES`` of ``dv/tb/tb.mk``,
+and the two seeds in ``TOP_RANDOM_STARTS``. ``make test-top-random`` runs it in Verilator, on the
+testbench build of ``test-top``, with every variable that has no initial value drawn from the seed
+at run time. ``make test-top-random-sim`` runs it in the event simulator, with czf_top and
+everything below it started from two-state values drawn from the seed. The testbench's models start
+as written in both. How the runs are made is described in the testbench notes (Top-level testbench,
+section Random start). Every check of the testbench and every assertion is the same as in a run from
+zero, and Verilator's error limit is not raised.
+
+Checkers at power-up
+~~~~~~~~~~~~~~~~~~~~
+
+A random start leaves every register of a unit random until the unit's reset first asserts, its
+reset copy in czf_top included. A checker must not judge the unit before then and must judge it
+fully from the next cycle on. Every bound checker, and the two checkers of ``dv/formal`` that
+the simulator runs, therefore takes its start from ``czf_check_reset``, bound with the unit's own
+reset:
+
+* ``judge`` is high in every cycle out of reset after the cycle in which the reset first asserted.
+  It is the disable condition of every assertion.
+* ``settled[k]`` adds that the cycle ``k`` back also followed that reset. It disables the
+  assertions that look ``k`` cycles back, through ``$past``, ``$stable`` or a register of the
+  checker that holds the previous cycle's value, so that none compares with a value from before
+  the reset.
+* ``started`` is high from the cycle after the first reset asserted, in reset too. It disables
+  only ``a_no_ready_in_reset`` of czf_regs_check, which checks the outputs in reset.
+
+The flags are simulation-only, are cleared by an initial block and change on the falling clock
+edge, so at a rising edge they hold the value of the cycle that ends there, whether the simulator
+reads the disable condition sampled or current. Before, the event simulator read the reset current
+in ``disable iff``, which judged the last cycle of every reset and not the cycle before it. Both
+simulators now judge exactly the cycles out of reset.
+
+The RAM wrappers have no reset. Their access checks follow the unit that holds the wrapper:
+``czf_check_reset`` is bound into every such unit as ``u_ram_start``, and the checks read its
+``judge`` through an upward name. They used to start once their inputs had been known, which
+judges a random start from its first cycle.
+
+The reset copies of czf_top start random like any register, so one unit's copy can be low in cycle
+0 and high in cycle 1, before ``rst_n`` reaches every copy in cycle 2. That unit is judged in
+cycle 1, after its first reset, while units around it may not have been reset yet. An assertion
+that reads their outputs in that cycle judges them early. No assertion fired there in the runs
+below, in which several units took such a one-cycle reset.
+
+Results
+~~~~~~~
+
+The runs below used case seed 1 and the starts 2 and 5, on two cores (``JOBS=2``) of a shared
+machine. Every check of every run passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - target
+     - runs
+     - result
+     - wall time
+   * - ``make test-top-random``
+     - 7 cases from 2 starts
+     - 14 passed, 0 failed
+     - 52 s, generation included
+   * - ``make test-top-random-sim``
+     - the same 14
+     - 14 passed, 0 failed
+     - 3 min 6 s, the Verilator runs included
+
+In the event simulator both starts drew the shared reset stage high and several unit copies low in
+cycle 0 (czf_regs among them from start 5), so those units took a one-cycle reset in cycle 0 and
+were judged in cycle 1. Which units took one in the Verilator runs was not recorded.
+
+The runs can fail. With the checkers as they were before this start rule, case ``job_u2s4_g1``
+from a random start fired assertions in cycle 0 in both simulators (czf_gram ``a_hrow_resident``
+and czf_givens ``a_angle_sets`` in Verilator, czf_regs ``a_valid_count`` and others in the event
+simulator). A copy of the RTL in which the result count of czf_regs_jobs was not reset failed
+``reset_first_cycle`` in the event simulator from start 5 in cycle 1 (``a_result_bound``,
+``a_result_space``, ``a_result_count_bound``). From start 2 it passed, because the count was drawn
+as 0, so two starts find such a fault only by chance. The copy was not run from zero, where the
+count starts at its reset value.
 
 Accuracy
 --------
