@@ -324,6 +324,8 @@ class WeightResult:
     flagged: np.ndarray
     overflow: np.ndarray
     saturated: np.ndarray  # saturated parts per group
+    sources: dict = None  # overflow of steps 3 to 6 per group, by source
+    operations: dict = None  # overflow of each operation of steps 3 to 6 that counts, by entry
 
 
 def weights(h, k, nt, lam=0, threshold=0, gain=fp.FP_ONE, su=False, frobenius=False):
@@ -342,13 +344,51 @@ def weights(h, k, nt, lam=0, threshold=0, gain=fp.FP_ONE, su=False, frobenius=Fa
     eye = identity(groups, k)
     x = (np.where(use_identity[:, None, None], eye[0], x[0]),
          np.where(use_identity[:, None, None], eye[1], x[1]))
+
+    result = weight_product(h, x, use_identity, k, nt, lam, gain, frobenius)
+    result.flagged = flagged
+    result.overflow = result.overflow | overflow
+    return result
+
+
+# Overflow sources of steps 3 to 6, in the order of the stages that raise them.
+OVERFLOW_SOURCES = ("product", "residual", "correction", "norm", "output")
+OPERATION_SOURCES = {
+    "product": "product",
+    "residual_product": "residual",
+    "residual_sum": "residual",
+    "residual_difference": "residual",
+    "correction_product": "correction",
+    "correction_sum": "correction",
+    "power": "norm",
+    "norm": "norm",
+    "total": "norm",
+    "root": "norm",
+    "gain": "norm",
+    "output": "output",
+}
+
+
+def weight_product(h, x, use_identity, k, nt, lam=0, gain=fp.FP_ONE, frobenius=False):
+    """Steps 3 to 6 for H (groups, 8, 8) and X (groups, k, k) with use_identity per group.
+
+    The overflow of each group is also split by source: the W products, the residual, the
+    correction, the powers, norms, roots and gain multiplies, and the scaling of the entries.
+    The flags of each counted operation are kept by entry: [a][k] for the W products, [k][c] for
+    the residual, [a][c] for the correction, the powers and the scaling, [c] for the column norms,
+    roots and gain multiplies, and one flag a group for the Frobenius sum.
+    """
+    groups = h[0].shape[0]
     x8 = pad_square(x)
+    sources = {name: np.zeros(groups, dtype=bool) for name in OVERFLOW_SOURCES}
 
     # W = H^H X
     hh = (h[0].transpose(0, 2, 1)[:, :, None, :], h[1].transpose(0, 2, 1)[:, :, None, :])
     xt = (x8[0].transpose(0, 2, 1)[:, None, :, :], x8[1].transpose(0, 2, 1)[:, None, :, :])
     w, o = fp.cdot8(xt, hh, conj_b=True)
-    overflow |= o.any(axis=(1, 2))
+    active = np.zeros((8, 8), dtype=bool)
+    active[:nt, :k] = True
+    operations = {"product": o & active}
 
     # residual correction
     t, o1 = fp.cdot8((h[0][:, :, None, :], h[1][:, :, None, :]),
@@ -364,13 +404,14 @@ def weights(h, k, nt, lam=0, threshold=0, gain=fp.FP_ONE, su=False, frobenius=Fa
     correction, o5 = fp.cdot8((w[0][:, :, None, :], w[1][:, :, None, :]),
                               (e[0].transpose(0, 2, 1)[:, None, :, :], e[1].transpose(0, 2, 1)[:, None, :, :]))
     corrected, o6 = fp.cadd(w, correction)
-    correct_overflow = ((o1 | o2 | o3 | o4) & live).any(axis=(1, 2))
-    active = np.zeros((8, 8), dtype=bool)
-    active[:nt, :k] = True
-    correct_overflow |= ((o5 | o6) & active).any(axis=(1, 2))
+    counted = ~use_identity[:, None, None]
+    operations["residual_product"] = (o1 | o2) & live & counted
+    operations["residual_sum"] = o3 & live & counted
+    operations["residual_difference"] = o4 & live & counted
+    operations["correction_product"] = o5 & active & counted
+    operations["correction_sum"] = o6 & active & counted
     skip = use_identity[:, None, None]
     w = (np.where(skip, w[0], corrected[0]), np.where(skip, w[1], corrected[1]))
-    overflow |= ~use_identity & correct_overflow
 
     # normalisation
     rr, o1 = fp.mul(w[0], w[0])
@@ -378,29 +419,41 @@ def weights(h, k, nt, lam=0, threshold=0, gain=fp.FP_ONE, su=False, frobenius=Fa
     power, o3 = fp.add(rr, ii)
     norm, o4 = fp.sum8(power.transpose(0, 2, 1))
     used = np.arange(8) < k
-    overflow |= ((o1 | o2 | o3) & active).any(axis=(1, 2)) | (o4 & used).any(axis=-1)
+    operations["power"] = (o1 | o2 | o3) & active
+    operations["norm"] = o4 & used
+    first = np.arange(8) == 0
     if frobenius:
         total, o = fp.sum8(np.where(used, norm, 0))
-        overflow |= o
+        operations["total"] = o
         root, o = fp.rsqrt(total)
-        overflow |= o
+        operations["root"] = o[:, None] & first
         root = np.repeat(root[:, None], 8, axis=1)
+        scale, o = fp.mul(root, np.int64(gain))
+        operations["gain"] = o & first
     else:
+        operations["total"] = np.zeros(groups, dtype=bool)
         root, o = fp.rsqrt(norm)
-        overflow |= (o & used).any(axis=-1)
-    scale, o = fp.mul(root, np.int64(gain))
-    overflow |= (o & used).any(axis=-1)
+        operations["root"] = o & used
+        scale, o = fp.mul(root, np.int64(gain))
+        operations["gain"] = o & used
 
     # Q1.11
     scaled, o = fp.cscale(w, scale[:, None, :])
-    overflow |= (o & active).any(axis=(1, 2))
+    operations["output"] = o & active
     qi, sat_i = fp.to_q11(scaled[0])
     qq, sat_q = fp.to_q11(scaled[1])
     qi = np.where(active, qi, 0)
     qq = np.where(active, qq, 0)
     saturated = ((sat_i & active).sum(axis=(1, 2)) + (sat_q & active).sum(axis=(1, 2)))
     q11 = np.stack([qi, qq], axis=-1)
-    return WeightResult(q11, w, scale, x, flagged, overflow, saturated)
+    for name, flags in operations.items():
+        source = OPERATION_SOURCES[name]
+        sources[source] |= flags.reshape(groups, -1).any(axis=-1)
+    overflow = np.zeros(groups, dtype=bool)
+    for name in OVERFLOW_SOURCES:
+        overflow |= sources[name]
+    return WeightResult(q11, w, scale, x, np.zeros(groups, dtype=bool), overflow, saturated,
+                        sources, operations)
 
 
 def stack_h(vs):
