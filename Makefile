@@ -61,6 +61,7 @@ include dv/model/model.mk
 include dv/unit/arith/arith.mk
 include dv/unit/givens/givens.mk
 include dv/unit/gj/gj.mk
+include dv/unit/wprod/wprod.mk
 include dv/tb/tb.mk
 include dv/model/accuracy_rtl.mk
 include dv/gate/gate.mk
@@ -68,7 +69,7 @@ include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 include dv/cov/coverage.mk
 
-test: test-model test-arith test-givens test-gj test-top test-top-sim accuracy
+test: test-model test-arith test-givens test-gj test-wprod test-top test-top-sim accuracy
 
 clean:
 	rm -rf $(BUILD)
