@@ -22,11 +22,13 @@ BENCHES = {
     "arith": "build/arith/verilator/czf_arith_tb",
     "givens": "build/givens/verilator/czf_givens_tb",
     "gj": "build/gj/verilator/czf_gj_tb",
+    "wprod": "build/wprod/verilator/czf_wprod_tb",
 }
 VECTOR_TARGETS = {
     "arith": "build/arith/vectors/fadd.txt",
     "givens": "build/givens/vectors/givens.txt",
     "gj": "build/gj/vectors/gj.txt",
+    "wprod": "build/wprod/vectors/wprod.txt",
 }
 
 # Optimization is off for mutant builds: a build costs a quarter of the CPU time and every test
