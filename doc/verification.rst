@@ -13,7 +13,9 @@ The hardest units also have testbenches of their own, each fed with vectors from
 
 * the float units of czf_arith (``make test-arith``);
 * czf_givens, the reconstruction of V (``make test-givens``);
-* czf_gj, the interleaved Gauss-Jordan array (``make test-gj``).
+* czf_gj, the interleaved Gauss-Jordan array (``make test-gj``);
+* czf_wprod, the weight product, correction, normalization and word assembly
+  (``make test-wprod``).
 
 SymbiYosys proves the properties that random simulation reaches least often: bank-commit
 atomicity, the TX-vector response and the order and bounds of the job queue and the result FIFO
@@ -220,6 +222,23 @@ stays unhit until one is written.
        with saturation counts
      - every job case through its probe PPDU
      - ``c_weight_saturated``, ``cg_job.frobenius``
+   * - numerics
+     - Every weight word and saturation count of czf_wprod on its exact cycle, for K and Nt from
+       1 to 8, per-stream and Frobenius, λ = 0 and λ > 0, gains that saturate, matched-filter
+       groups and SU jobs, with groups at the shortest period P and skipped slots
+     - czf_wprod unit testbench
+     - none
+   * - numerics
+     - Float overflow of each source of czf_wprod (W product, residual, correction, the powers,
+       norms, root and gain, and the scaling), each group raising one source, with
+       ``wprod_overflow`` low before the cycle of the unit note and high from it
+     - czf_wprod unit testbench, ten overflow groups
+     - none
+   * - abort
+     - A flush in the middle of a group drops every group in flight, and the next job's words are
+       exact
+     - czf_wprod unit testbench
+     - none
    * - numerics
      - Inter-stream leakage below -40 dB at the 99th percentile (use case 3)
      - ``make accuracy`` on the model, ``make accuracy-rtl`` on the RTL's weights of the same
