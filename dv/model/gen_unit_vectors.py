@@ -346,6 +346,7 @@ OVERFLOW_CASES = (
 
 
 def overflow_job(rng, case):
+    """Two matched-filter groups, the case and one more."""
     k = case["k"]
     nt = case["nt"]
     gain = case.get("gain", 1.0)
@@ -398,6 +399,13 @@ def wprod_lines(rng, count):
         total += len(job.groups)
     for case in OVERFLOW_CASES:
         jobs.append(overflow_job(rng, case))
+    # the same groups flushed in row 1 of the group after the overflow, before it reaches the flag
+    for case in OVERFLOW_CASES:
+        if case["k"] >= 2:
+            job = overflow_job(rng, case)
+            job.flush_group = 3
+            job.flush_row = 1
+            jobs.append(job)
     lines = []
     for job in jobs:
         lines += job.lines()

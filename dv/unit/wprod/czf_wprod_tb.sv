@@ -63,7 +63,7 @@ module czf_wprod_tb;
     bit              bank;
     int              flush_group;
     int              flush_row;
-    int              first;                       // index of its first group
+    int              first;        // index of its first group
     int              count;
   } job_t;
 
@@ -154,7 +154,7 @@ module czf_wprod_tb;
     longint unsigned due;
   } write_t;
 
-  write_t          writes         [$];
+  write_t          writes           [$];
   int              passed;
   int              failed;
   int              job_failures;
@@ -266,8 +266,8 @@ module czf_wprod_tb;
             end
           end else if (cfg.wprod_overflow !== 1'b0) begin
             fail(overflow_due >= 0 ? $sformatf(
-                 "wprod_overflow high, due from cycle %0d", overflow_due) :
-                 "wprod_overflow high, no overflow in the job");
+                 "wprod_overflow high, due from cycle %0d", overflow_due
+                 ) : "wprod_overflow high, no overflow in the job");
             overflow_wrong = 1'b1;
           end
         end
@@ -278,7 +278,7 @@ module czf_wprod_tb;
   // H BUFFER
   // czf_gram's skew buffer as czf_wprod sees it: H rows by group, read data two cycles after the
   // read. A read must come with the X row of the same group and row, except in a flush cycle.
-  cfp_t [NANT-1:0] h_store[MAX_GROUPS][NSTREAM];
+  cfp_t [NANT-1:0] h_store[  MAX_GROUPS] [NSTREAM];
   cfp_t [NANT-1:0] h_pipe [H_READ_LAT-1];
 
   initial begin
@@ -314,24 +314,24 @@ module czf_wprod_tb;
   endtask
 
   task automatic start_job(input job_t job);
-    cfg.job              <= '0;
-    cfg.job.ant_mask     <= job.mask;
-    cfg.job.nt           <= COUNT8_W'(job.nt);
-    cfg.job.users        <= COUNT8_W'(1);
-    cfg.job.k            <= COUNT8_W'(job.k);
-    cfg.job.period       <= PERIOD_W'(8 * job.k);
-    cfg.job.su           <= job.su;
-    cfg.job.frobenius    <= job.frobenius;
-    cfg.job.ngroups      <= NGROUPS_W'(job.count);
-    cfg.job.lambda       <= job.lambda;
-    cfg.job.threshold    <= FP_ONE;
-    cfg.job.gain         <= job.gain;
-    cfg.job.bank         <= job.bank;
-    cfg.job.nc[0]        <= 3'(job.k > MAX_NC ? MAX_NC : job.k);
-    cfg.start            <= 1'b1;
+    cfg.job           <= '0;
+    cfg.job.ant_mask  <= job.mask;
+    cfg.job.nt        <= COUNT8_W'(job.nt);
+    cfg.job.users     <= COUNT8_W'(1);
+    cfg.job.k         <= COUNT8_W'(job.k);
+    cfg.job.period    <= PERIOD_W'(8 * job.k);
+    cfg.job.su        <= job.su;
+    cfg.job.frobenius <= job.frobenius;
+    cfg.job.ngroups   <= NGROUPS_W'(job.count);
+    cfg.job.lambda    <= job.lambda;
+    cfg.job.threshold <= FP_ONE;
+    cfg.job.gain      <= job.gain;
+    cfg.job.bank      <= job.bank;
+    cfg.job.nc[0]     <= 3'(job.k > MAX_NC ? MAX_NC : job.k);
+    cfg.start         <= 1'b1;
     @(posedge clk);
-    cfg.start    <= 1'b0;
-    start_cycle  = cycle;
+    cfg.start <= 1'b0;
+    start_cycle = cycle;
     overflow_due = -1;
     overflow_wrong = 1'b0;
   endtask
@@ -371,24 +371,32 @@ module czf_wprod_tb;
           void'(writes.pop_back());
           words_dropped++;
         end
+
+        // An overflow that is not yet on the flag never sets it. The cycle right after the flush
+        // is left open by the unit note, so the vectors must avoid it.
+        if (overflow_due == longint'(cycle) + 1) begin
+          fail("an overflow is due in the cycle after the flush");
+        end else if (overflow_due > longint'(cycle)) begin
+          overflow_due = -1;
+        end
         return;
       end
       @(posedge clk);
     end
     idle();
     writes.push_back('{index: index, job_index: job_index, grp: n, last: n == job.count - 1,
-                     bank: job.bank,
-                     due: row0 + longint'(word_lag)});
+                     bank: job.bank, due: row0 + longint'(word_lag)});
     rise = row0 + longint'(rise_lag);
     if (g.rise >= 0 && (overflow_due < 0 || rise < overflow_due)) overflow_due = rise;
   endtask
 
   // Groups go out one a slot of P cycles, the shortest period, with an empty slot now and then as
-  // when czf_jobctl skips one.
+  // when czf_jobctl skips one. A job that is flushed skips none, so that the vectors know where
+  // the flush falls.
   task automatic run_job(input int job_index);
-    job_t    job;
-    int      period;
-    longint  slot;
+    job_t   job;
+    int     period;
+    longint slot;
     job = jobs[job_index];
     period = 8 * job.k;
     job_failures = 0;
@@ -396,7 +404,7 @@ module czf_wprod_tb;
     repeat (START_GAP + $urandom_range(0, 16)) @(posedge clk);
     slot = longint'(cycle);
     for (int n = 0; n < job.count; n++) begin
-      if (n > 0 && $urandom_range(0, 7) == 0) slot += longint'(period);
+      if (n > 0 && job.flush_group < 0 && $urandom_range(0, 7) == 0) slot += longint'(period);
       while (longint'(cycle) < slot) @(posedge clk);
       send_group(job_index, n);
       if (n == job.flush_group) break;
