@@ -231,8 +231,9 @@ stays unhit until one is written.
    * - numerics
      - Float overflow of each source of czf_wprod (W product, residual, correction, the powers,
        norms, root and gain, and the scaling), each group raising one source, with
-       ``wprod_overflow`` low before the cycle of the unit note and high from it
-     - czf_wprod unit testbench, ten overflow groups
+       ``wprod_overflow`` low before the cycle of the unit note and high from it, and low when a
+       flush comes before that cycle
+     - czf_wprod unit testbench, ten overflow groups and eight of them flushed
      - none
    * - abort
      - A flush in the middle of a group drops every group in flight, and the next job's words are
