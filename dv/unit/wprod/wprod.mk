@@ -37,7 +37,7 @@ $(WPROD_BUILD)/verilator/czf_wprod_tb: $(WPROD_TB_FILES) $(RTL_F) $(CHECK_F)
 	  || { tail -n 40 $(WPROD_BUILD)/verilator.log; exit 1; }
 
 test-wprod-verilator: $(WPROD_BUILD)/verilator/czf_wprod_tb $(WPROD_VECTORS)/wprod.txt | $(LOGS)
-	$< +vectors=$(WPROD_VECTORS)/wprod.txt +seed=$(WPROD_SEED) 2>&1 | tee $(LOGS)/test_wprod_verilator.log
+	$< +verilator+quiet +vectors=$(WPROD_VECTORS)/wprod.txt +seed=$(WPROD_SEED) 2>&1 | tee $(LOGS)/test_wprod_verilator.log
 
 test-wprod-sim: $(WPROD_VECTORS)/wprod.txt | $(LOGS)
 	$(call sim_run,$(WPROD_TB_FILES) +vectors=$(WPROD_VECTORS)/wprod.txt +seed=$(WPROD_SEED),czf_wprod_tb,$(WPROD_SEED)) \
