@@ -10,7 +10,7 @@ WPROD_COUNT ?= 1500
 WPROD_RTL_FILES := $(shell sed -e 's/\#.*//' $(RTL_F) | \
   grep -E '^rtl/(czf_pkg\.sv|arith/|ram/|if/|czf_wprod)') \
   $(shell sed -e 's/\#.*//' $(MODELS_F)) \
-  $(shell sed -e 's/\#.*//' $(CHECK_F) | grep -E '/czf_(ram|wprod)_')
+  $(shell sed -e 's/\#.*//' $(CHECK_F) | grep -E '/czf_(check|ram|wprod)_')
 WPROD_TB_FILES := $(WPROD_RTL_FILES) dv/unit/wprod/czf_wprod_tb.sv
 WPROD_MODEL := dv/model/gen_unit_vectors.py dv/model/czf_model.py dv/model/czf_float.py \
   dv/model/czf_channel.py
