@@ -7,12 +7,14 @@ MUTANT_OUT ?= $(BUILD)/mutants
 MUTANT_JOBS ?= $(shell n=$(JOBS); echo $$(( n >= 6 ? 3 : (n >= 4 ? 2 : 1) )))
 MUTANT_BUILD_TIMEOUT ?= $(shell n=$(JOBS); t=$$(( 9600 / n )); echo $$(( t > 1200 ? t : 1200 )))
 MUTANT_TEST_TIMEOUT ?= $(shell n=$(JOBS); t=$$(( 4800 / n )); echo $$(( t > 600 ? t : 600 )))
+MUTANT_PROOF_TIMEOUT ?= $(shell n=$(JOBS); t=$$(( 7200 / n )); echo $$(( t > 900 ? t : 900 )))
 MUTANT_UNITS ?=
 MUTANT_IDS ?=
 
 MUTANT_ARGS = --table $(MUTANT_TABLE) --out $(MUTANT_OUT) --jobs $(MUTANT_JOBS) \
   --make-jobs $(JOBS) --seed $(SEED) --verilator "$(VERILATOR)" \
   --build-timeout $(MUTANT_BUILD_TIMEOUT) --test-timeout $(MUTANT_TEST_TIMEOUT) \
+  --proof-timeout $(MUTANT_PROOF_TIMEOUT) \
   $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS)) \
   $(if $(strip $(MUTANT_IDS)),--ids $(MUTANT_IDS))
 

@@ -3,7 +3,9 @@ import argparse
 import concurrent.futures
 import os
 import re
+import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -97,8 +99,10 @@ CLEAN_ENVIRONMENT = {key: value for key, value in os.environ.items()
                      if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
 
 
-def run(command, cwd, log_path, timeout):
-    """Runs a command into a log; returns (exit status, seconds) or (None, seconds) on time-out."""
+def run(command, cwd, log_path, timeout, grace=0):
+    """Runs a command into a log; returns (exit status, seconds) or (None, seconds) on time-out.
+    With a grace period the command is sent SIGTERM first, so that it can end children that run
+    in process groups of their own."""
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as handle:
         process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
@@ -106,7 +110,16 @@ def run(command, cwd, log_path, timeout):
         try:
             status = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, 9)
+            if grace:
+                os.killpg(process.pid, signal.SIGTERM)
+                try:
+                    process.wait(timeout=grace)
+                except subprocess.TimeoutExpired:
+                    pass
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
             process.wait()
             status = None
     return status, time.monotonic() - start
@@ -309,6 +322,52 @@ def survey(args, out):
     return 0
 
 
+# EQUIVALENCE PROOFS
+# A survivor listed in equivalent.tsv is proved on its own copy, the folder its test ran from.
+# Only the prover's exit status and its own result line of this run decide, never the table.
+PROOF_SCRIPT = "dv/mutants/equiv/equiv.py"
+PROOF_GRACE = 30
+
+
+def proof_command(mutant_id, recorded, directory, timeout):
+    """The recorded command with the copy, a work folder and the time limit added, or a reason
+    why it cannot be run."""
+    try:
+        words = shlex.split(recorded)
+    except ValueError as error:
+        return None, f"unreadable command: {error}"
+    if PROOF_SCRIPT not in words:
+        return None, f"the command is not a run of {PROOF_SCRIPT}"
+    position = words.index(PROOF_SCRIPT)
+    arguments = words[position + 1:]
+    if not arguments or arguments[0] != mutant_id:
+        return None, f"the command does not prove {mutant_id}"
+    if any(word.split("=")[0] in ("--copy", "--out", "--timeout", "--table") for word in arguments):
+        return None, "the command sets --copy, --out, --timeout or --table, which the runner gives"
+    command = [sys.executable, str(ROOT / PROOF_SCRIPT)] + arguments + [
+        "--copy", str(directory), "--out", str(directory / "equiv"), "--timeout", str(timeout)]
+    return command, ""
+
+
+def prove(row, recorded, directory, table, timeout):
+    """Runs the proof on the mutant's copy; returns (proved, detail)."""
+    command, problem = proof_command(row["id"], recorded, directory, timeout)
+    if command is None:
+        return False, f"proof not run: {problem}"
+    command += ["--table", str(table)]
+    log_path = directory / "proof.log"
+    status, seconds = run(command, ROOT, log_path, timeout + 2 * PROOF_GRACE, grace=PROOF_GRACE)
+    text = log_path.read_text(encoding="utf-8", errors="replace")
+    results = re.findall(rf"^{re.escape(row['id'])}: (PASS|FAIL|UNKNOWN|TIMEOUT|ERROR) in \d+ s$",
+                         text, re.MULTILINE)
+    if status is None:
+        return False, f"proof TIMEOUT after {seconds:.0f} s (runner limit), see {log_path}"
+    result = results[-1] if results else "no result line"
+    if status == 0 and result == "PASS":
+        return True, f"proof PASS in {seconds:.0f} s: {recorded}"
+    return False, f"proof {result} (exit {status}) in {seconds:.0f} s, see {log_path}"
+
+
 # WAIVERS AND EQUIVALENCE RECORDS
 def read_records(path, fields):
     records = {}
@@ -335,6 +394,8 @@ def main():
                         help="cycle watchdog of the top-level testbench")
     parser.add_argument("--build-timeout", type=int, default=1200)
     parser.add_argument("--test-timeout", type=int, default=600)
+    parser.add_argument("--proof-timeout", type=int, default=1800,
+                        help="wall-clock limit of one equivalence proof")
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
     parser.add_argument("--waivers", default=str(HERE / "waivers.txt"))
     parser.add_argument("--equivalent", default=str(HERE / "equivalent.tsv"))
@@ -358,7 +419,7 @@ def main():
         log("0 passed, 1 failed")
         return 1
     waivers = read_records(Path(args.waivers), 2)
-    equivalent = read_records(Path(args.equivalent), 3)
+    equivalent = read_records(Path(args.equivalent), 2)
     open_rows = read_records(Path(args.open), 2)
     verilator = f"{args.verilator} -Wno-fatal"
 
@@ -416,6 +477,17 @@ def main():
         outcome, detail, seconds = run_test(directory / BENCHES[bench], row["test"], base,
                                             args.seed, args.max_cycles, directory / "test.log",
                                             args.test_timeout)
+        if outcome == "survived" and row["id"] in equivalent:
+            record = equivalent[row["id"]]
+            if len(record) != 1:
+                problem = ", proof not run: its record must hold the id and the command only"
+                return row, outcome, moved + detail + problem, build_seconds + seconds
+            proved, proof_detail = prove(row, record[0], directory, Path(args.table).resolve(),
+                                         args.proof_timeout)
+            log(f"  {row['id']} {proof_detail}")
+            if proved:
+                return row, "equivalent", moved + proof_detail, build_seconds + seconds
+            detail += ", " + proof_detail
         return row, outcome, moved + detail, build_seconds + seconds
 
     results = []
@@ -434,12 +506,11 @@ def main():
             verdict = "killed-but-open"
             detail = "take it off the open list"
             failed += 1
-        elif outcome == "killed":
+        elif outcome in ("killed", "equivalent"):
             passed += 1
-        elif outcome == "survived" and equivalent.get(row["id"], [""])[-1].strip() == "PASS":
-            verdict = "equivalent"
-            detail = " ".join(equivalent[row["id"]])
-            passed += 1
+        elif outcome == "survived" and row["id"] in equivalent:
+            # Its proof failed, timed out, was undecided or did not run.
+            failed += 1
         elif outcome == "survived" and row["id"] in waivers:
             verdict = "waived"
             detail = " ".join(waivers[row["id"]])

@@ -7,6 +7,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
@@ -14,7 +15,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent))
 sys.dont_write_bytecode = True
 import draw  # noqa: E402
-from run import locate  # noqa: E402
+from run import locate, squeeze  # noqa: E402
 
 # UNITS
 # Harness and sources of each unit, in read order. RAM wrappers are the abstract ones here.
@@ -123,8 +124,34 @@ def apply_mutant(row, directory):
     return number
 
 
+def check_copy(row, copy, sources):
+    """The line of the copy that holds the mutant. Every other line of the sources must be as in
+    the RTL, so that a copy without the fault, or with more than one, is never proved."""
+    if row["file"] not in sources:
+        raise SystemExit(f"{row['id']}: {row['file']} is not read by the {row['unit']} harness")
+    changed = []
+    for relative in sources:
+        if not relative.startswith("rtl/"):
+            continue
+        if not (copy / relative).exists():
+            raise SystemExit(f"{row['id']}: {copy / relative} is missing")
+        gold = (ROOT / relative).read_text(encoding="utf-8").splitlines()
+        gate = (copy / relative).read_text(encoding="utf-8").splitlines()
+        if len(gold) != len(gate):
+            raise SystemExit(f"{row['id']}: {relative} has a different line count in the copy")
+        changed += [(relative, n, b) for n, (a, b) in enumerate(zip(gold, gate), start=1)
+                    if a != b]
+    if len(changed) != 1:
+        raise SystemExit(f"{row['id']}: the copy differs from the RTL on {len(changed)} lines, "
+                         f"not on the one line of the mutant")
+    relative, number, text = changed[0]
+    if relative != row["file"] or squeeze(text) != squeeze(row["new"]):
+        raise SystemExit(f"{row['id']}: the changed line {relative}:{number} is not the mutant")
+    return number
+
+
 # ONE DESIGN
-def flatten(name, top, sources, work):
+def flatten(name, top, sources, work, deadline):
     """Flattens one design and exposes its registers and RAM ports; returns its port list."""
     script = "\n".join([
         f"read_slang --top {top} {' '.join(str(s) for s in sources)}",
@@ -140,8 +167,12 @@ def flatten(name, top, sources, work):
         f"write_json {work / (name + '.json')}",
     ]) + "\n"
     (work / f"{name}.ys").write_text(script, encoding="utf-8")
-    status = subprocess.run(["yosys", "-q", "-l", str(work / f"{name}.log"), "-s",
-                             str(work / f"{name}.ys")], capture_output=True, text=True)
+    try:
+        status = subprocess.run(["yosys", "-q", "-l", str(work / f"{name}.log"), "-s",
+                                 str(work / f"{name}.ys")], capture_output=True, text=True,
+                                timeout=max(1.0, deadline - time.monotonic()))
+    except subprocess.TimeoutExpired:
+        return None
     if status.returncode != 0:
         raise SystemExit(f"yosys failed on the {name} design, see {work / (name + '.log')}")
     design = json.loads((work / f"{name}.json").read_text(encoding="utf-8"))
@@ -240,12 +271,37 @@ def sby_file(work, depth):
     (work / "equiv.sby").write_text(text, encoding="utf-8")
 
 
+# SOLVERS
+# The solvers run in a process group of their own, so that a time-out ends all of them. The
+# mutant runner stops this script with SIGTERM, which must end that group as well.
+SOLVERS = []
+
+
+def end_solvers(signum, frame):
+    for process in SOLVERS:
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    raise SystemExit(f"stopped by signal {signum}")
+
+
+def finish(mutant_id, status, start):
+    """The result line, which the mutant runner reads along with the exit status."""
+    log(f"{mutant_id}: {status} in {time.monotonic() - start:.0f} s")
+    return 0 if status == "PASS" else 1
+
+
 def main():
     parser = argparse.ArgumentParser(description="Prove a mutant equal to the RTL at its unit ports.")
     parser.add_argument("id", help="mutant id from the table")
     parser.add_argument("--table", default=str(HERE.parent / "mutants.tsv"))
     parser.add_argument("--out", default=str(ROOT / "build/equiv"))
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--copy",
+                        help="a tree whose rtl/ already holds the mutant, such as the mutant "
+                             "runner's build/mutants/ID, proved instead of a copy made here")
+    parser.add_argument("--timeout", type=int, default=1800,
+                        help="wall-clock seconds for the whole run, flattening included")
     parser.add_argument("--strict", action="store_true",
                         help="compare every output in every cycle, valid or not")
     parser.add_argument("--invariant", action="store_true",
@@ -253,6 +309,9 @@ def main():
     parser.add_argument("--depth", type=int, default=2,
                         help="induction depth of a proof with an invariant")
     args = parser.parse_args()
+    start = time.monotonic()
+    deadline = start + args.timeout
+    signal.signal(signal.SIGTERM, end_solvers)
 
     rows = [r for r in draw.read_table(Path(args.table)) if r["id"] == args.id]
     if not rows:
@@ -266,12 +325,20 @@ def main():
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    number = apply_mutant(row, work / "mutant")
+    if args.copy:
+        copy = Path(args.copy).resolve()
+    else:
+        copy = work / "mutant"
+        apply_mutant(row, copy)
+    number = check_copy(row, copy, sources)
     log(f"{row['id']}: {row['file']}:{number} {row['old']} => {row['new']}")
+    log(f"  mutant read from {copy / 'rtl'}")
 
-    gold_ports = flatten("gold", top, [ROOT / s for s in sources], work)
-    mutant_sources = [work / "mutant" / s if s.startswith("rtl/") else ROOT / s for s in sources]
-    gate_ports = flatten("gate", top, mutant_sources, work)
+    gold_ports = flatten("gold", top, [ROOT / s for s in sources], work, deadline)
+    mutant_sources = [copy / s if s.startswith("rtl/") else ROOT / s for s in sources]
+    gate_ports = flatten("gate", top, mutant_sources, work, deadline)
+    if gold_ports is None or gate_ports is None:
+        return finish(row["id"], "TIMEOUT", start)
     if gold_ports != gate_ports:
         missing = sorted(set(gold_ports) ^ set(gate_ports))
         raise SystemExit(f"the designs expose different ports: {' '.join(missing[:8])}")
@@ -284,20 +351,29 @@ def main():
         log(f"  invariant: registers equal, {invariant[0]} except while {invariant[1]}")
     sby_file(work, args.depth if invariant else 0)
 
-    # The solvers run in their own process group, so a time-out ends all of them.
     process = subprocess.Popen(["sby", "-f", "-d", str(work / "proof"), str(work / "equiv.sby")],
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                start_new_session=True)
+    SOLVERS.append(process)
     try:
-        output, _ = process.communicate(timeout=args.timeout)
-        result = process
+        output, _ = process.communicate(timeout=max(1.0, deadline - time.monotonic()))
+        timed_out = False
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         output, _ = process.communicate()
-        result = None
+        timed_out = True
     (work / "sby.log").write_text(output, encoding="utf-8")
-    status = (work / "proof" / "status").read_text().split()[0] if (
-        work / "proof" / "status").exists() else "TIMEOUT" if result is None else "ERROR"
+    status_file = work / "proof" / "status"
+    words = status_file.read_text().split() if status_file.exists() else []
+    if timed_out:
+        status = "TIMEOUT"
+    elif not words:
+        status = "ERROR"
+    else:
+        status = words[0]
+    # A PASS counts only with the prover's own exit status of zero.
+    if status == "PASS" and process.returncode != 0:
+        status = "ERROR"
     for line in output.splitlines():
         if "Assert failed" in line or "failed assertion" in line:
             log("  " + line.split("summary:")[-1].strip())
@@ -305,8 +381,7 @@ def main():
             if match:
                 source = (work / "miter.v").read_text().splitlines()[int(match.group(1)) - 1]
                 log("  " + source.strip())
-    log(f"{row['id']}: {status}")
-    return 0 if status == "PASS" else 1
+    return finish(row["id"], status, start)
 
 
 if __name__ == "__main__":
