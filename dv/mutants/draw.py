@@ -717,6 +717,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="czf-mutants-1",
                         help="label of the random source; a later draw uses a new one")
+    parser.add_argument("--class", dest="klass", choices=("control", "datapath"),
+                        help="draw the whole count from this class instead of half from each")
     parser.add_argument("--survey", help="coverage survey folder written by run.py --survey")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
     args = parser.parse_args()
@@ -744,7 +746,12 @@ def main():
             print(f"{relative}:{number}\t{unit}\t{klass}\t{','.join(sites)}\t{text.strip()}")
         return 0
 
-    control_count = args.count // 2
+    if args.klass == "control":
+        control_count = args.count
+    elif args.klass == "datapath":
+        control_count = 0
+    else:
+        control_count = args.count // 2
     shares = {}
     for klass, count in (("control", control_count), ("datapath", args.count - control_count)):
         weights = {unit: len(items) for (unit, k), items in strata.items() if k == klass}
@@ -807,9 +814,10 @@ def main():
             row["id"] = f"m{next_id:03d}"
             next_id += 1
         if rows:
+            class_note = f" {args.klass} only" if args.klass else ""
             survey_note = " with coverage survey" if survey else ""
             handle.write(f"# draw {args.seed}: {rows[0]['id']} to {rows[-1]['id']}"
-                         f"{survey_note}\n")
+                         f"{class_note}{survey_note}\n")
         for row in rows:
             handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
             print("\t".join(row[column] for column in COLUMNS))
