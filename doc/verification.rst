@@ -472,3 +472,23 @@ which returns from the function. Verilator 5.052 does not count such an arm, so 
 however often they run. ``cg_txv.code`` samples the response code and hits all seven codes. They
 are not excluded, so the figure is the one that Verilator reports. ``mem_equal_shares`` reaches
 the equal-share lines of czf_rdma_plan, and ``dv/cov/open_points.txt`` lists no point.
+
+Mutation tests
+--------------
+
+We check that the tests catch faults by planting one-line faults in the RTL (``make mutants``,
+whose notes in ``dv/mutants`` give the details). Each row of ``dv/mutants/mutants.tsv`` names the line,
+the fault and the test that must fail. The runner applies the row to a copy of the RTL, builds the
+test from that copy and runs it, and never changes the RTL itself.
+
+The table holds 32 rows, 16 in control logic and 16 in the datapath. The lines are drawn by
+``draw.py`` with a seeded shuffle, and each fault comes from a fixed list of operators. Draws only
+append rows, the table is committed before its new rows run, and a row leaves the table only when
+it no longer builds or its line is gone.
+
+A survivor must be killed by a new test, proved equivalent, or waived with a reason, and at most
+two may be waived. A proof is listed in ``dv/mutants/equivalent.tsv`` as a command, without a
+result. ``make mutants`` runs that command on the survivor's own copy under a wall-clock limit of
+7,200 seconds divided by ``JOBS`` (at least 900), and accepts the survivor only when this run of
+the prover passes. A failed, undecided or timed-out proof leaves the row a survivor and fails the
+run.
