@@ -15,12 +15,13 @@ COV_TOP := $(COV_BUILD)/top/czf_tb
 COV_ARITH := $(COV_BUILD)/arith/czf_arith_tb
 COV_GIVENS := $(COV_BUILD)/givens/czf_givens_tb
 COV_GJ := $(COV_BUILD)/gj/czf_gj_tb
+COV_WPROD := $(COV_BUILD)/wprod/czf_wprod_tb
 COV_VECTORS := $(COV_BUILD)/vectors/arith/fadd.txt $(COV_BUILD)/vectors/givens/givens.txt \
-  $(COV_BUILD)/vectors/gj/gj.txt
+  $(COV_BUILD)/vectors/gj/gj.txt $(COV_BUILD)/vectors/wprod/wprod.txt
 
 .PHONY: coverage
 
-coverage: $(COV_TOP) $(COV_ARITH) $(COV_GIVENS) $(COV_GJ) $(COV_VECTORS) | $(LOGS)
+coverage: $(COV_TOP) $(COV_ARITH) $(COV_GIVENS) $(COV_GJ) $(COV_WPROD) $(COV_VECTORS) | $(LOGS)
 	sh dv/cov/run_coverage.sh $(COV_BUILD) $(COV_SEED) $(COV_MAX_CYCLES) $(COV_JOBS) \
 	  $(VERILATOR_COVERAGE) 2>&1 | tee $(LOGS)/coverage.log
 
@@ -46,6 +47,11 @@ $(COV_GJ): $(GJ_TB_FILES)
 	$(VERILATOR) $(GJ_VERILATOR_FLAGS) $(COV_FLAGS) $(GJ_TB_FILES) --top-module czf_gj_tb \
 	  -Mdir $(@D) -o $(@F) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
+$(COV_WPROD): $(WPROD_TB_FILES)
+	mkdir -p $(@D)
+	$(VERILATOR) $(WPROD_VERILATOR_FLAGS) $(COV_FLAGS) $(WPROD_TB_FILES) --top-module czf_wprod_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
 # UNIT VECTORS
 $(COV_BUILD)/vectors/arith/fadd.txt: dv/model/gen_arith_vectors.py dv/model/czf_float.py
 	$(PYTHON) dv/model/gen_arith_vectors.py --out $(@D) --seed $(COV_SEED) --count $(ARITH_COUNT)
@@ -56,3 +62,7 @@ $(COV_BUILD)/vectors/givens/givens.txt: $(GIVENS_MODEL)
 
 $(COV_BUILD)/vectors/gj/gj.txt: $(GJ_MODEL)
 	$(PYTHON) dv/model/gen_unit_vectors.py --unit gj --out $(@D) --seed $(COV_SEED) --count $(GJ_COUNT)
+
+$(COV_BUILD)/vectors/wprod/wprod.txt: $(WPROD_MODEL)
+	$(PYTHON) dv/model/gen_unit_vectors.py --unit wprod --out $(@D) --seed $(COV_SEED) \
+	  --count $(WPROD_COUNT)

@@ -27,6 +27,8 @@ unit() {
 unit arith "$build/arith/czf_arith_tb" +VECTORS="$build/vectors/arith"
 unit givens "$build/givens/czf_givens_tb" +VECTORS="$build/vectors/givens/givens.txt" +SEED="$seed"
 unit gj "$build/gj/czf_gj_tb" +vectors="$build/vectors/gj/gj.txt" +seed="$seed"
+unit wprod "$build/wprod/czf_wprod_tb" +verilator+quiet +vectors="$build/vectors/wprod/wprod.txt" \
+  +seed="$seed"
 
 # TOP-LEVEL CASES
 COV_TB_BINARY=$build/top/czf_tb
