@@ -29,21 +29,21 @@ module czf_wprod
 
   // CONTROL
   logic                                        clear;
-  logic   [           COUNT8_W-1:0]            k;
-  logic   [           COUNT8_W-1:0]            nt;
-  logic   [            NSTREAM-1:0]            lane_used;
-  logic   [               NANT-1:0]            row_used;
+  logic [           COUNT8_W-1:0]              k;
+  logic [           COUNT8_W-1:0]              nt;
+  logic [            NSTREAM-1:0]              lane_used;
+  logic [               NANT-1:0]              row_used;
   fp_t                                         lambda;
   fp_t                                         gain;
   logic                                        frobenius;
-  logic   [               NANT-1:0][ANT_W-1:0] antenna;
-  wword_t                                      word_mask;
-  logic   [$clog2(DELAY_DEPTH)-1:0]            scale_delay;
+  logic [               NANT-1:0][  ANT_W-1:0] antenna;
+  logic [               NANT-1:0][NSTREAM-1:0] entry_used;
+  logic [$clog2(DELAY_DEPTH)-1:0]              scale_delay;
   logic                                        row_valid;
-  logic   [           STREAM_W-1:0]            row_index;
+  logic [           STREAM_W-1:0]              row_index;
   logic                                        row_last;
-  cfp_t   [            NSTREAM-1:0]            x_data;
-  logic   [       STORE_ADDR_W-1:0]            in_addr;
+  cfp_t [            NSTREAM-1:0]              x_data;
+  logic [       STORE_ADDR_W-1:0]              in_addr;
   logic                                        w_start;
   logic                                        resid_start;
   logic                                        resid_identity;
@@ -88,7 +88,7 @@ module czf_wprod
       .gain          (gain),
       .frobenius     (frobenius),
       .antenna       (antenna),
-      .word_mask     (word_mask),
+      .entry_used    (entry_used),
       .scale_delay   (scale_delay),
       .ginv_valid    (ginv.valid),
       .ginv_grp      (ginv.grp),
@@ -402,7 +402,7 @@ module czf_wprod
       .clear     (clear),
       .delay     (scale_delay),
       .antenna   (antenna),
-      .word_mask (word_mask),
+      .entry_used(entry_used),
       .w_valid   (v_valid),
       .w_row     (v_row),
       .w_col     (v_col),

@@ -20,43 +20,43 @@ module czf_wprod_ctl
     // Job
     input  logic                                 start,
     input  logic                                 flush,
-    input  logic   [        NANT-1:0]            ant_mask,
-    input  logic   [    COUNT8_W-1:0]            job_nt,
-    input  logic   [    COUNT8_W-1:0]            job_k,
-    input  logic   [    PERIOD_W-1:0]            period,
+    input  logic [        NANT-1:0]              ant_mask,
+    input  logic [    COUNT8_W-1:0]              job_nt,
+    input  logic [    COUNT8_W-1:0]              job_k,
+    input  logic [    PERIOD_W-1:0]              period,
     input  logic                                 job_frobenius,
     input  fp_t                                  job_lambda,
     input  fp_t                                  job_gain,
     input  logic                                 job_bank,
     // Job fields for the stages
     output logic                                 clear,
-    output logic   [    COUNT8_W-1:0]            k,
-    output logic   [    COUNT8_W-1:0]            nt,
-    output logic   [     NSTREAM-1:0]            lane_used,
-    output logic   [        NANT-1:0]            row_used,
+    output logic [    COUNT8_W-1:0]              k,
+    output logic [    COUNT8_W-1:0]              nt,
+    output logic [     NSTREAM-1:0]              lane_used,
+    output logic [        NANT-1:0]              row_used,
     output fp_t                                  lambda,
     output fp_t                                  gain,
     output logic                                 frobenius,
-    output logic   [        NANT-1:0][ANT_W-1:0] antenna,
-    output wword_t                               word_mask,
-    output logic   [DELAY_ADDR_W-1:0]            scale_delay,
+    output logic [        NANT-1:0][  ANT_W-1:0] antenna,
+    output logic [        NANT-1:0][NSTREAM-1:0] entry_used,
+    output logic [DELAY_ADDR_W-1:0]              scale_delay,
     // X rows in, and the H reads that go with them
     input  logic                                 ginv_valid,
-    input  logic   [     GROUP_W-1:0]            ginv_grp,
+    input  logic [     GROUP_W-1:0]              ginv_grp,
     input  logic                                 ginv_grp_last,
-    input  logic   [    STREAM_W-1:0]            ginv_row,
+    input  logic [    STREAM_W-1:0]              ginv_row,
     input  logic                                 ginv_last,
     input  logic                                 ginv_identity,
-    input  cfp_t   [     NSTREAM-1:0]            ginv_data,
+    input  cfp_t [     NSTREAM-1:0]              ginv_data,
     output logic                                 h_read,
-    output logic   [     GROUP_W-1:0]            h_grp,
-    output logic   [    STREAM_W-1:0]            h_row,
+    output logic [     GROUP_W-1:0]              h_grp,
+    output logic [    STREAM_W-1:0]              h_row,
     // Rows of X and H into the stores, two cycles after the X row
     output logic                                 row_valid,
-    output logic   [    STREAM_W-1:0]            row_index,
+    output logic [    STREAM_W-1:0]              row_index,
     output logic                                 row_last,
-    output cfp_t   [     NSTREAM-1:0]            x_data,
-    output logic   [STORE_ADDR_W-1:0]            row_addr,
+    output cfp_t [     NSTREAM-1:0]              x_data,
+    output logic [STORE_ADDR_W-1:0]              row_addr,
     // Stage starts
     output logic                                 w_start,
     output logic                                 resid_start,
@@ -67,7 +67,7 @@ module czf_wprod_ctl
     // Word write
     output logic                                 word_valid,
     output logic                                 word_bank,
-    output logic   [     GROUP_W-1:0]            word_addr,
+    output logic [     GROUP_W-1:0]              word_addr,
     output logic                                 word_last,
     output logic                                 sat_valid,
     // Overflow of the stages
@@ -109,8 +109,8 @@ module czf_wprod_ctl
   end
 
   // Active antenna a drives the a-th set bit of the mask.
-  logic   [NANT-1:0][ANT_W-1:0] antenna_next;
-  wword_t                       word_mask_next;
+  logic [NANT-1:0][  ANT_W-1:0] antenna_next;
+  logic [NANT-1:0][NSTREAM-1:0] entry_used_next;
 
   always_comb begin
     logic [ANT_W:0] count;
@@ -124,21 +124,19 @@ module czf_wprod_ctl
     end
     for (int p = 0; p < NANT; p++) begin
       for (int c = 0; c < NSTREAM; c++) begin
-        word_mask_next[WCOEF_W*(NSTREAM*p+c)+:WCOEF_W] = {WCOEF_W{ant_mask[p] && lane_used[c]}};
+        entry_used_next[p][c] = ant_mask[p] && lane_used[c];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      antenna <= '0;
+      antenna    <= '0;
+      entry_used <= '0;
     end else begin
-      antenna <= antenna_next;
+      antenna    <= antenna_next;
+      entry_used <= entry_used_next;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    word_mask <= word_mask_next;
   end
 
   // Taken at the job's start, so the delay line reads known addresses between jobs.

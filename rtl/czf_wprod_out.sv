@@ -11,7 +11,7 @@ module czf_wprod_out
     input logic clear,
     input logic [DELAY_ADDR_W-1:0] delay,  // cycles from a corrected weight to its scaling
     input logic [NANT-1:0][ANT_W-1:0] antenna,  // physical antenna of each active one
-    input wword_t word_mask,
+    input logic [NANT-1:0][NSTREAM-1:0] entry_used,  // coefficients of the job's antennas and columns
     // Corrected weights, column by column
     input logic w_valid,
     input logic [ANT_W-1:0] w_row,
@@ -215,6 +215,16 @@ module czf_wprod_out
       saturated <= '0;
     end else if (round_valid) begin
       saturated <= (round_first ? 8'd0 : saturated) + 8'(round_saturated);
+    end
+  end
+
+  wword_t word_mask;
+
+  always_comb begin
+    for (int p = 0; p < NANT; p++) begin
+      for (int c = 0; c < NSTREAM; c++) begin
+        word_mask[WCOEF_W*(NSTREAM*p+c)+:WCOEF_W] = {WCOEF_W{entry_used[p][c]}};
+      end
     end
   end
 
