@@ -19,7 +19,7 @@ The hardest units also have testbenches of their own, each fed with vectors from
 
 SymbiYosys proves the properties that random simulation reaches least often: bank-commit
 atomicity, the TX-vector response and the order and bounds of the job queue and the result FIFO
-(``make formal``, described in ``dv/formal/README.rst``). The accuracy target is measured on the
+(``make formal``, described in Formal proofs). The accuracy target is measured on the
 bit-true model (``make accuracy``) and again on the weights that the RTL returns through its tone
 path (``make accuracy-rtl``, see Accuracy below).
 

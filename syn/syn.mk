@@ -70,12 +70,6 @@ PNR_UNITS := $(foreach unit,$(SYN_UNITS),$(or $(PNR_PARTS_$(unit)),$(unit)))
 PNR_TABLE = $(PYTHON) syn/pnr_table.py
 
 # Settings of the stock flow for one unit, each with its reason.
-# czf_wprod_out has over 3,300 ports on a die sized for 9,000 cells, which is more than the pin
-# positions at every second track, so its pins may take every track.
-PNR_VARS_czf_wprod_out := PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'
-# czf_wprod_ctl passes the X rows and the word mask to the other parts, about 2,600 ports on a die
-# sized for 7,900 cells, where every second track gives 2,240 pin positions.
-PNR_VARS_czf_wprod_ctl := PLACE_PINS_ARGS='-min_distance 1 -min_distance_in_tracks'
 # Units whose ports drive macro data pins straight need a hold buffer on each such pin: the
 # reduced weight memory, and the store of czf_wprod once it is a RAM.
 PNR_VARS_czf_wmem_layout := POST_CTS_TCL=$(abspath syn/hold_repair.tcl)

@@ -12,7 +12,7 @@ Parts
 -----
 
 czf_wprod holds only the instances of its parts and their connections to its ports, so every gate
-of the unit is laid out with one of the parts (see the layout notes in ``syn/README.rst``).
+of the unit is laid out with one of the parts (see Synthesis and layout, section Units).
 
 .. list-table::
    :header-rows: 1
