@@ -10,6 +10,7 @@ module czf_ram_1r1w
     input logic [WIDTH-1:0] equiv_value,
 
     input  logic              clk,
+    input  logic              rst_n = 1'b1,
     input  logic              re,
     input  logic [ADDR_W-1:0] raddr,
     output logic [ WIDTH-1:0] rdata,
@@ -31,6 +32,11 @@ module czf_ram_1r1w
   assign equiv_write = we;
   assign equiv_waddr = waddr;
   assign equiv_wdata = wdata;
+
+  // The reset of the RTL wrapper clears only its copy table, never the data.
+  logic unused_reset;
+
+  assign unused_reset = rst_n;
 
   always_ff @(posedge clk) begin
     if (re) rdata <= equiv_value;

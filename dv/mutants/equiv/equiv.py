@@ -30,6 +30,10 @@ UNITS = {
         "dv/mutants/equiv/czf_ram_1p_eq.sv", "dv/mutants/equiv/czf_ram_1r1w_eq.sv",
         "rtl/czf_regs_tables.sv", "rtl/czf_regs_jobs.sv", "rtl/czf_regs.sv",
         "dv/mutants/equiv/czf_regs_eq.sv"]),
+    "wprod": ("czf_wprod_out_eq", [
+        "rtl/czf_pkg.sv", "rtl/ram/czf_ram_pkg.sv", "rtl/arith/czf_fp_pkg.sv",
+        "dv/mutants/equiv/czf_ram_1r1w_eq.sv", "rtl/arith/czf_fmul.sv", "rtl/arith/czf_cscale.sv",
+        "rtl/czf_wprod_out.sv", "dv/mutants/equiv/czf_wprod_out_eq.sv"]),
 }
 
 # QUALIFIED OUTPUTS
@@ -72,25 +76,32 @@ QUALIFIERS = {
         "  end",
     ], {"desc_rd_data": "desc_due", "tmap_rd_data": "tmap_due", "prdata": "apb_done",
         "pslverr": "apb_done"}),
+    # czf_wprod_out has no valid of its own for the word or the saturation count, so both are
+    # compared in every cycle.
+    "wprod": ([], {}),
 }
 
 RAM_PORT = re.compile(r"^(.*)\.equiv_(read|raddr|write|waddr|wdata|value)$")
 
 # STRENGTHENING INVARIANTS
 # A mutant whose register differs for a while needs more than the port comparison to be proved by
-# induction. Its row in invariants.tsv names the register and the condition, over registers of the
-# RTL written in braces, under which the two copies may differ. Every other register is then
-# asserted equal in every cycle, and the named one whenever the condition is false. These are
-# assertions like the others, so they make the proof inductive without assuming anything. They
+# induction. Each of its rows in invariants.tsv names a register and the condition, over registers
+# of the RTL written in braces, under which the two copies may differ. A fault that moves down a
+# pipeline has a row for every stage. Every other register is then asserted equal in every cycle,
+# and each named one whenever its condition is false. These are assertions like the others, so
+# they make the proof inductive without assuming anything. They
 # hold in the first cycle through the equal start, so they carry no guard and the induction
 # hypothesis is a plain equality, which the word-level solver substitutes before it bit-blasts.
 INVARIANTS = HERE / "invariants.tsv"
 REGISTER_REF = re.compile(r"\{([^}]+)\}")
+REGISTER_PART = re.compile(r"^([^\[]+)(?:\[(\d+):(\d+)\])?$")
 
 
 def read_invariant(mutant_id):
+    """The registers that the mutant may change, each with the condition that allows it."""
     if not INVARIANTS.exists():
         return None
+    allowed = {}
     for line in INVARIANTS.read_text(encoding="utf-8").splitlines():
         if not line.strip() or line.startswith("#"):
             continue
@@ -98,8 +109,11 @@ def read_invariant(mutant_id):
         if len(fields) != 3:
             raise SystemExit(f"{INVARIANTS}: expected three tab-separated fields: {line}")
         if fields[0] == mutant_id:
-            return fields[1].strip(), fields[2].strip()
-    return None
+            register = fields[1].strip()
+            if register in allowed:
+                raise SystemExit(f"{INVARIANTS}: {register} has two rows for {mutant_id}")
+            allowed[register] = fields[2].strip()
+    return allowed or None
 
 
 def log(message):
@@ -152,11 +166,13 @@ def check_copy(row, copy, sources):
 
 # ONE DESIGN
 def flatten(name, top, sources, work, deadline):
-    """Flattens one design and exposes its registers and RAM ports; returns its port list."""
+    """Flattens one design and exposes its registers and RAM ports; returns its port list. Arrays
+    without a reset become flops first, so that they too start alike and are compared."""
     script = "\n".join([
         f"read_slang --top {top} {' '.join(str(s) for s in sources)}",
         f"hierarchy -top {top}",
         "proc",
+        "memory",
         "flatten",
         "opt_clean",
         "expose -input w:*.equiv_value",
@@ -233,18 +249,44 @@ def miter(unit, top, ports, work, qualified, invariant):
         text.append(f"  always @* if ({gold_read} && {gate_read}) assert ({gold} == {gate});"
                     f"  // {ram} raddr")
 
+    # A row may name bits msb:lsb of a register, such as one stage of a flattened pipeline array.
+    # Bits that no row names are asserted equal in every cycle.
     if invariant:
-        register, condition = invariant
-        if register not in state:
-            raise SystemExit(f"the invariant names {register}, which is not a register of {top}")
-        for name in REGISTER_REF.findall(condition):
+        guarded = {}
+        for register, condition in invariant.items():
+            part = REGISTER_PART.match(register)
+            name = part.group(1) if part else register
             if name not in state:
-                raise SystemExit(f"the invariant condition names {name}, which is not a register")
-        allowed = REGISTER_REF.sub(lambda match: escaped("gold." + match.group(1)), condition)
+                raise SystemExit(f"the invariant names {register}, which is not a register of "
+                                 f"{top}")
+            width = ports[name][1]
+            msb, lsb = (int(part.group(2)), int(part.group(3))) if part.group(2) else (width - 1, 0)
+            if not width > msb >= lsb:
+                raise SystemExit(f"the invariant names bits {msb}:{lsb} of {name}, which has "
+                                 f"{width}")
+            for name_ref in REGISTER_REF.findall(condition):
+                if name_ref not in state:
+                    raise SystemExit(f"the invariant condition names {name_ref}, which is not a "
+                                     f"register")
+            allowed = REGISTER_REF.sub(lambda match: escaped("gold." + match.group(1)), condition)
+            guarded.setdefault(name, []).append((msb, lsb, allowed))
         for port in state:
-            guard = f"if (!({allowed})) " if port == register else ""
-            text.append(f"  always @* {guard}assert ({escaped('gold.' + port)} == "
-                        f"{escaped('gate.' + port)});  // register {port}")
+            gold, gate = escaped("gold." + port), escaped("gate." + port)
+            width = ports[port][1]
+            free = [True] * width
+            for msb, lsb, allowed in guarded.get(port, []):
+                for bit in range(lsb, msb + 1):
+                    if not free[bit]:
+                        raise SystemExit(f"the invariant names bit {bit} of {port} twice")
+                    free[bit] = False
+                text.append(f"  always @* if (!({allowed})) assert ({gold}[{msb}:{lsb}] == "
+                            f"{gate}[{msb}:{lsb}]);  // register {port}[{msb}:{lsb}]")
+            if all(free):
+                text.append(f"  always @* assert ({gold} == {gate});  // register {port}")
+            elif any(free):
+                mask = "".join("1" if free[bit] else "0" for bit in reversed(range(width)))
+                text.append(f"  always @* assert ((({gold} ^ {gate}) & {width}'b{mask}) == "
+                            f"{width}'d0);  // register {port}, other bits")
 
     helpers, conditions = QUALIFIERS[unit] if qualified else ([], {})
     text += [line.replace("APB_ADDR_W", str(ports.get("paddr", ("", 1))[1])) for line in helpers]
@@ -348,7 +390,8 @@ def main():
     outputs, state, rams = miter(row["unit"], top, gold_ports, work, not args.strict, invariant)
     log(f"  {outputs} unit outputs compared, {state} registers started alike, {rams} RAMs")
     if invariant:
-        log(f"  invariant: registers equal, {invariant[0]} except while {invariant[1]}")
+        log("  invariant: registers equal, " + ", ".join(
+            f"{register} except while {condition}" for register, condition in invariant.items()))
     sby_file(work, args.depth if invariant else 0)
 
     process = subprocess.Popen(["sby", "-f", "-d", str(work / "proof"), str(work / "equiv.sby")],
