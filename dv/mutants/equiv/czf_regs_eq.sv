@@ -23,7 +23,9 @@ module czf_regs_eq
     // czf_jobctl
     output logic                        jobq_head_valid,
     output logic                        jobq_head_flushed,
-    output job_t                        jobq_head,
+    output job_t                        jobq_head,  // user addresses cleared
+    output logic [NUSER-1:0][AXI_ADDR_W-1:0] jobq_head_addr,
+    output logic        [     NANT-1:0] jobq_head_ant_mask,
     output logic        [         31:0] jobq_head_stamp,
     input  logic                        jobq_pop,
     output logic        [         31:0] jobq_cycle,
@@ -124,7 +126,8 @@ module czf_regs_eq
 
   assign jobq_head_valid      = jobq.head_valid;
   assign jobq_head_flushed    = jobq.head_flushed;
-  assign jobq_head            = jobq.head;
+  assign jobq_head_addr       = jobq.head.addr;
+  assign jobq_head_ant_mask   = jobq.head.ant_mask;
   assign jobq_head_stamp      = jobq.head_stamp;
   assign jobq_cycle           = jobq.cycle;
   assign jobq_csi_max_age     = jobq.csi_max_age;
@@ -138,6 +141,14 @@ module czf_regs_eq
   assign seqctl_release_bank  = seqctl.release_bank;
   assign seqctl_csi_max_age   = seqctl.csi_max_age;
   assign seqctl_tone_shift    = seqctl.tone_shift;
+
+  // QUEUE HEAD
+  // The user addresses leave on a port of their own, because the proof compares them only for a
+  // job that can pass its mode check. The antenna mask is repeated for that condition.
+  always_comb begin
+    jobq_head      = jobq.head;
+    jobq_head.addr = '0;
+  end
 
   // DESIGN
   czf_regs dut (

@@ -40,7 +40,12 @@ UNITS = {
 # A data output is compared only in the cycles where the interface makes it valid: result fields
 # with their push, read data two cycles after a request made and served out of reset, and APB read
 # data in the last access cycle of a transfer that had a setup cycle and kept its request. A tone-map read counts only for a slot that slot_ref holds, because
-# APB may take the port of any other slot in that cycle and its data are then never used. Every other output is compared in every cycle.
+# APB may take the port of any other slot in that cycle and its data are then never used. The
+# user addresses of the queue head count only for a job with a nonzero antenna mask. The interface
+# specification (Sounding jobs, Flow) fails a zero mask with BAD_MODE, and a job that fails its
+# checks issues no read, so its addresses are never used. A mask that is not zero does not make the
+# job pass, so this compares more jobs than that rule needs. Every other output is compared in
+# every cycle.
 RESULT_FIELDS = ["jobq_result_id", "jobq_result_status", "jobq_result_bank",
                  "jobq_result_overflow", "jobq_result_singular", "jobq_result_weight_sat",
                  "jobq_result_cycles_doorbell", "jobq_result_cycles_dispatch",
@@ -75,7 +80,7 @@ QUALIFIERS = {
         "    end",
         "  end",
     ], {"desc_rd_data": "desc_due", "tmap_rd_data": "tmap_due", "prdata": "apb_done",
-        "pslverr": "apb_done"}),
+        "pslverr": "apb_done", "jobq_head_addr": "\\gold.jobq_head_ant_mask  != '0"}),
     # czf_wprod_out has no valid of its own for the word or the saturation count, so both are
     # compared in every cycle.
     "wprod": ([], {}),
