@@ -10,7 +10,7 @@ module czf_wprod_out_eq
     input logic clear,
     input logic [DELAY_ADDR_W-1:0] delay,
     input logic [NANT-1:0][ANT_W-1:0] antenna,
-    input wword_t word_mask,
+    input logic [NANT-1:0][NSTREAM-1:0] entry_used,
 
     // Corrected weights
     input logic w_valid,
@@ -36,7 +36,7 @@ module czf_wprod_out_eq
       .clear     (clear),
       .delay     (delay),
       .antenna   (antenna),
-      .word_mask (word_mask),
+      .entry_used(entry_used),
       .w_valid   (w_valid),
       .w_row     (w_row),
       .w_col     (w_col),
