@@ -11,6 +11,7 @@ rtl/czf_regs_tables.sv
 rtl/czf_regs_jobs.sv
 rtl/czf_regs.sv
 dv/formal/czf_fifo_ref.sv
+rtl/check/czf_check_reset.sv
 dv/formal/czf_regs_queue_check.sv
 dv/formal/czf_regs_fv.sv
 dv/formal/czf_regs_fv_tb.sv

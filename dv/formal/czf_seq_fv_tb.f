@@ -9,6 +9,7 @@ rtl/czf_seq_bank.sv
 rtl/czf_seq_tone.sv
 rtl/czf_seq.sv
 dv/formal/czf_seq_bank_ref.sv
+rtl/check/czf_check_reset.sv
 dv/formal/czf_seq_commit_check.sv
 dv/formal/czf_seq_fv.sv
 dv/formal/czf_seq_fv_tb.sv
