@@ -56,3 +56,7 @@ one. None of them is a data corruption, a hang or a missing feature.
      - The random-start runs use two fixed seeds. A register left without reset is found only
        where a seed draws a value that matters. A planted unreset result count failed from one of
        the two starts and passed from the other.
+   * - CI time on two cores
+     - ``.ci/run`` took 91 minutes on two cores of the development machine, of the 120 that CI
+       allows, and 38 minutes on six cores. It aims at 30 minutes. The mutant runs, which build
+       the top-level testbench once a row, take about a third of it.

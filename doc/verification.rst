@@ -521,7 +521,7 @@ of this plan. The target is defined in ``dv/cov/coverage.mk``, included by the t
 after the unit and top-level makefiles. The target does the following, in order:
 
 * builds the top-level testbench, with ``dv/tb/czf_tb_cover.sv`` bound into ``czf_top``, and the
-  three unit testbenches in Verilator with ``--coverage-line --coverage-user``;
+  four unit testbenches in Verilator with ``--coverage-line --coverage-user``;
 * runs the unit testbenches on model vectors and every top-level case that the model lists, in
   parallel (``COV_JOBS``, default ``JOBS``), each case writing its own data;
 * merges the data of the runs that passed with ``verilator_coverage``;
@@ -571,8 +571,8 @@ Code is never excluded only because no test reaches it.
 Results
 -------
 
-The figures below come from ``make coverage`` with seed 1 over the 68 top-level cases and the three
-unit testbenches, on two cores. The data of 71 runs was merged.
+The figures below come from ``make coverage`` with seed 1 over the 70 top-level cases and the four
+unit testbenches, in the ``.ci/run`` of release 1.0. The data of 74 runs was merged.
 
 .. list-table::
    :header-rows: 1
@@ -585,10 +585,10 @@ unit testbenches, on two cores. The data of 71 runs was merged.
      - 100% (1,317 of 1,317 points)
      - 90%
    * - branch coverage of the RTL
-     - 99.3% (852 of 858 points)
+     - 99.3% (850 of 856 points)
      - 90%
    * - cover points of this plan
-     - 85 of 85 hit, none open
+     - 88 of 88 hit, none open
      - all
 
 The six missed branch points are the ``if`` arms of ``response_code`` in czf_seq_txv, each of
@@ -616,3 +616,7 @@ result. ``make mutants`` runs that command on the survivor's own copy under a wa
 7,200 seconds divided by ``JOBS`` (at least 900), and accepts the survivor only when this run of
 the prover passes. A failed, undecided or timed-out proof leaves the row a survivor and fails the
 run.
+
+In the ``.ci/run`` of release 1.0, 27 of the 32 rows were killed by their tests, m009, m038 and
+m039 were proved equivalent on their own copies, and m004 and m018 are waived with the reasons in
+``dv/mutants/waivers.txt``. No row is open.

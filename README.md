@@ -7,6 +7,8 @@ report, read over AXI4, into weights for every feedback group by regularized com
 inversion in a 25-bit float. The tone path precodes one tone per cycle and delivers it exactly
 16 cycles after it enters, in every mode.
 
+This is release 1.0 (`VERSION`). What it leaves open is listed in `doc/known_issues.rst`.
+
 ```
             APB4                TX vector      TSF
              │                      │           │
@@ -45,7 +47,7 @@ inversion in a 25-bit float. The tone path precodes one tone per cycle and deliv
 |---|---|
 | `rtl/` | the RTL, with `czf_top.f` (the block), `czf_check.f` (bound checkers), `czf_arith.f`, `czf_ram.f` and `czf_ram_models.f` (simulation models of the macros) |
 | `doc/` | `interface.rst` (ports, registers, formats, timing), `architecture.rst` and the unit notes, `verification.rst`, `design_review.rst`, `known_issues.rst` |
-| `dv/` | reference model (`model/`), top-level testbench (`tb/`), unit testbenches (`unit/`), formal proofs (`formal/`), netlist testbenches (`gate/`), coverage (`cov/`) and mutants (`mutants/`) |
+| `dv/` | reference model (`model/`), top-level testbench (`tb/`), unit testbenches (`unit/`), the clock and reset shared by the testbenches (`common/`), formal proofs (`formal/`), netlist testbenches (`gate/`), coverage (`cov/`) and mutants (`mutants/`) |
 | `sw/` | `czf_regs.h`, the register header |
 | `syn/` | constraints, layout settings, the layout table and its notes (`syn/README.rst`) |
 | `tools/` | the commands of the synthesis, layout, simulation and equivalence tools (see `tools/README.rst`) |
@@ -62,10 +64,10 @@ make lint elab test formal coverage mutants
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the block and on the simulation build, and a check that every RTL file is as Verible's formatter writes it |
 | `make elab` | the elaboration check for latches, combinational loops, undriven and multiply driven nets |
-| `make test` | model self-tests, the czf_arith, czf_givens and czf_gj unit testbenches (Verilator and the event simulator), every top-level case (Verilator and the event simulator) and `make accuracy` |
+| `make test` | model self-tests, the czf_arith, czf_givens, czf_gj and czf_wprod unit testbenches (Verilator and the event simulator), every top-level case (Verilator and the event simulator), seven top-level cases from two random starts in each simulator (`test-top-random`, `test-top-random-sim`) and `make accuracy` |
 | `make formal` | SymbiYosys proofs on czf_seq and czf_regs, and their properties as SVA in the event simulator |
 | `make coverage` | line, branch and cover-point coverage of every test in Verilator, with the exclusions of `dv/cov/exclusions.txt` |
-| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test |
+| `make mutants` | the 32 deliberate test bugs of `dv/mutants/mutants.tsv` (16 control, 16 datapath), each applied to a copy of the RTL and run against its test, and the equivalence proof of each survivor listed in `dv/mutants/equivalent.tsv`, run on that copy |
 | `make accuracy` | the inter-stream leakage measure over 10,000 groups on the bit-true model |
 | `make accuracy-rtl` | the same measure on the weights that the RTL returns through the tone path, 20 jobs of up to 1,024 groups (outside CI, about 12 minutes with its build) |
 | `make synth` | synthesis of the whole block at the slow corner, with figures per unit |
@@ -73,30 +75,39 @@ make lint elab test formal coverage mutants
 | `make gate-reset`, `make gate-top`, `make gate-top-x` | the netlist of `make synth` in the event simulator: reset from unknown values, and one top-level case from a random and from an unknown start (outside CI) |
 
 Layout takes each unit of `czf_top` on its own die from one `syn/config.mk` and
-`syn/constraints.sdc`. czf_wprod, past 150,000 cells, is laid out by its parts, and the weight
-memory as `czf_wmem_layout`, whose banks have 64 words instead of 1,024 but keep the full width,
-the macro shape and the tiling across the word, because a full bank is 24 macros. Which tool runs
-each step is given in `tools/README.rst`.
+`syn/constraints.sdc`. czf_wprod, past 150,000 cells, is laid out by its ten parts and holds
+nothing but their instances. The weight memory is laid out as `czf_wmem_layout`, whose banks have
+64 words instead of 1,024 but keep the full width, the macro shape and the tiling across the word,
+because a full bank is 24 macros. Which tool runs each step is given in `tools/README.rst`.
 
 Python 3.11 with NumPy, SciPy and pytest runs the model (`dv/requirements.txt`).
 
 ## Measured results
 
-Figures from this revision, each with the target that measured it.
+The figures of release 1.0, each with the target that measured it. The CI figures come from
+`.ci/run` on fresh clones, with an empty `HOME`, of revision e44ad50 (six cores) and b73e501 (two
+cores). Release 1.0 differs from e44ad50 only in documents, and b73e501 lacks only the proof
+harness changes of m038 and m039 and a fix to the file lists of the SVA runs of `make formal`.
+Synthesis, layout, the netlist runs and `make accuracy-rtl` ran on revision b73e501, whose RTL and
+layout settings are those of this revision. Layout of the units that revision did not change was run on earlier revisions with the
+same RTL and settings for those units (`syn/README.rst`, section Results).
 
 | figure | target | result |
 |---|---|---|
 | tone latency L | `make test` (IFFT sink checks every cycle) | 16 cycles in every tested mode |
 | worst job time (8 antennas, 8 users, 1,024 groups) | `make test`, case `job_u8s1_g1024` | 67,067 cycles from doorbell to `irq`, equal to the formula |
 | job time against the formula | `make test`, every job case | equal to the cycle, both counts, reads at random latency up to 256 cycles |
-| inter-stream leakage, 99th percentile, 10,000 groups, `JOB_GAIN` 1.25 | `make accuracy` (bit-true model) | -42.1 dB i.i.d., -40.6 dB correlated |
-| the same, on the RTL's own weights | `make accuracy-rtl` | `JOB_GAIN` 1.25: -42.1 dB i.i.d., -40.6 dB correlated; 1.0: -40.4 dB and -38.8 dB (correlated misses); all 10,000 weight words bit-exact with the model |
-| line and branch coverage of `rtl/` | `make coverage` | 100% of lines (1,317) and 99.3% of branches (852 of 858); all 85 cover points of the plan |
-| formal proofs | `make formal` | 14 of 14 (12 unbounded) |
-| mutants | `make mutants` | 26 of 30 killed, m009 proved equivalent, 2 waived, m025 open (see known issues) |
-| whole CI run (`.ci/run` on two cores, `taskset -c 0,1`) | | 79 minutes, 167,223 checks passed and none failed |
-| synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 786,392 cells, area 304,040 um2, +22 ps by the layout estimate |
-| layout of every unit | `make pnr-UNIT`, `make pnr-table` | 19 of 19 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below) |
+| top-level cases from random initial values, 7 cases from 2 starts | `make test-top-random`, `make test-top-random-sim` | 14 passed, 0 failed in each simulator |
+| czf_wprod against the model, 1,527 words, 10 overflow groups, 11 flushed jobs | `make test-wprod` | 1,549 passed, 0 failed in each simulator |
+| inter-stream leakage, 99th percentile, 10,000 groups, `JOB_GAIN` 1.25 | `make accuracy` (bit-true model) | -42.1 dB i.i.d. (70 saturated parts), -40.6 dB correlated (25 saturated parts) |
+| the same, on the RTL's own weights | `make accuracy-rtl` | `JOB_GAIN` 1.25: -42.1 dB i.i.d., -40.6 dB correlated, both met; 1.0: -40.4 dB and -38.8 dB, the correlated set misses; all 20,000 weight words of both gains bit-exact with the model |
+| line and branch coverage of `rtl/` | `make coverage` | 100% of lines (1,317) and 99.3% of branches (850 of 856); all 88 cover points of the plan |
+| formal proofs | `make formal` | 14 of 14 (12 unbounded proofs and 2 cover runs) |
+| mutants | `make mutants` | 27 of 32 killed, m009, m038 and m039 proved equivalent by proofs run on their copies, m004 and m018 waived (see known issues) |
+| whole CI run on six of the eight cores of the development machine (`taskset -c 2-7`) | `.ci/run` | 38 minutes, 170,359 checks passed and none failed |
+| whole CI run on two cores (`taskset -c 0,1`) | `.ci/run` | 91 minutes on b73e501, 170,357 checks passed and 1 failed: the SVA runs of `make formal`, whose file lists lacked the reset-start checker (fixed in e44ad50, which passes them). The proofs of m038 and m039, open in that revision, add about three minutes |
+| synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 785,484 cells, area 303,981 um2, +38 ps by the layout estimate |
+| layout of every unit | `make pnr-UNIT`, `make pnr-table` | 20 of 20 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below) |
 | netlist from unknown values: control outputs in and after reset | `make gate-reset` | 1,413 passed, 0 failed |
 | netlist, case `job_u2s4_g1`, random and unknown start | `make gate-top`, `make gate-top-x` | 3,166 passed, 0 failed, each |
 
@@ -106,17 +117,17 @@ by ideal clocks with no buffering, which is pessimistic on wide nets, and the wh
 
 | unit | cells | area (um2) | worst path with ideal clocks that ends in the unit | slack (ps) |
 |---|---|---|---|---|
-| czf_regs | 29,487 | 32,838 | `u_tables.sum_layout[0]` to `u_tables.part_sum[6]` | +1157 |
-| czf_jobctl | 8,355 | 1,251 | `job[77]` to `group_product[21]` | +339 |
-| czf_rdma | 12,942 | 7,288 | `u_issue.pick_user[0]` to `u_issue.req_beat[39]` | +559 |
-| czf_unpack | 8,386 | 1,219 | `u_jobctl/job[590]` to `ready_end[100]` | +1431 |
-| czf_givens | 121,632 | 18,013 | `g_stage[3].u_pe.u_psi_im.u_cos_x.s1_partial[1][0]` to `g_stage[3].u_pe.u_psi_im.u_cos_x.y[1]` | -104 |
-| czf_gram | 70,075 | 15,265 | `u_dot.g_product[5].u_cmul.u_real_imag.s1_partial[1][0]` to `u_dot.g_product[5].u_cmul.u_real_imag.y[1]` | -107 |
-| czf_gj | 131,183 | 23,745 | `u_array.g_pe[7].u_pe.u_cmul.u_imag_imag.s1_partial[1][0]` to `u_array.g_pe[7].u_pe.u_cmul.u_imag_imag.y[1]` | -26 |
-| czf_wprod | 235,334 | 48,992 | `u_w.u_dot.g_product[7].u_cmul.u_real_imag.s1_partial[1][0]` to `u_w.u_dot.g_product[7].u_cmul.u_real_imag.y[7]` | -158 |
-| czf_wmem | 9,467 | 133,462 | `u_seq/u_bank.active` to `g_bank[0].u_ram.g_macros.g_row[1].g_column[5].u_tile.g_256x256.u_macro/ce_in` | +1207 |
-| czf_seq | 11,917 | 1,914 | `u_txv.in_tsf[0]` to `u_txv.fmt_oldest[63]` | +331 |
-| czf_tone | 147,313 | 19,938 | `u_wmem/tone.weights[600]` to `product_ir[3][1][26]` | +645 |
+| czf_regs | 29,491 | 32,839 | `u_tables.sum_layout[2]` to `u_tables.part_sum[14]` | +959 |
+| czf_jobctl | 8,365 | 1,252 | `job[77]` to `group_product[43]` | +395 |
+| czf_rdma | 12,963 | 7,289 | `u_issue.pick_user[0]` to `u_issue.req_beat[39]` | +569 |
+| czf_unpack | 8,419 | 1,220 | `u_jobctl/job[590]` to `ready_end[100]` | +1448 |
+| czf_givens | 121,674 | 18,012 | `g_stage[0].u_pe.u_phi.u_sin_y.s1_partial[1][0]` to `g_stage[0].u_pe.u_phi.u_sin_y.y[2]` | -19 |
+| czf_gram | 70,080 | 15,260 | `u_dot.g_product[3].u_cmul.u_imag_real.s1_partial[1][0]` to `u_dot.g_product[3].u_cmul.u_imag_real.y[14]` | -100 |
+| czf_gj | 130,394 | 23,710 | `u_array.g_pe[4].u_pe.u_cmul.u_imag_imag.s1_partial[1][0]` to `u_array.g_pe[4].u_pe.u_cmul.u_imag_imag.y[5]` | -121 |
+| czf_wprod | 235,104 | 48,950 | `u_resid.u_product.g_product[5].u_cmul.u_real_real.s1_partial[0][6]` to `u_resid.u_product.g_product[5].u_cmul.u_real_real.y[8]` | -226 |
+| czf_wmem | 9,461 | 133,459 | `u_seq/u_bank.active` to `g_bank[0].u_ram.g_macros.g_row[3].g_column[5].u_tile.g_256x256.u_macro/ce_in` | +1207 |
+| czf_seq | 11,954 | 1,918 | `u_txv.in_tsf[0]` to `u_txv.fmt_oldest[63]` | +756 |
+| czf_tone | 147,283 | 19,960 | `u_seq/u_tone.columns[160]` to `product_ri[0][5][26]` | +634 |
 
 Layout of each unit on its own die (`make pnr-UNIT`). Cells and area are those of the routed
 design with its macros, and slacks are in picoseconds. czf_wprod is laid out by its parts and the
@@ -131,16 +142,17 @@ weight memory at 64 words a bank.
 | pnr-czf_givens | 128,432 | 18,790 | 1,084.5 | 40.6 | 1,881.9 | 14.9 | 0 | equal |
 | pnr-czf_gram | 80,546 | 16,555 | 1,117.2 | 30.2 | 1,913.9 | 12.2 | 0 | equal |
 | pnr-czf_gj | 146,245 | 25,640 | 1,178.9 | 35.9 | 1,836.0 | 16.9 | 0 | equal |
+| pnr-czf_wprod_ctl | 9,220 | 1,173 | 1,770.5 | 33.3 | 1,829.1 | 19.5 | 0 | equal |
 | pnr-czf_wprod_w | 59,819 | 7,898 | 1,113.6 | 51.2 | 1,749.2 | 17.0 | 0 | equal |
 | pnr-czf_wprod_resid | 64,601 | 8,611 | 950.4 | 49.2 | 1,827.5 | 19.9 | 0 | equal |
 | pnr-czf_wprod_fix | 62,313 | 8,368 | 1,154.8 | 48.4 | 1,751.7 | 19.3 | 0 | equal |
 | pnr-czf_wprod_norm | 19,325 | 2,592 | 967.2 | 43.9 | 1,768.3 | 23.2 | 0 | equal |
-| pnr-czf_wprod_out | 15,369 | 2,540 | 1,328.0 | 16.1 | 1,834.5 | 10.6 | 0 | equal |
+| pnr-czf_wprod_out | 14,215 | 2,433 | 1,331.6 | 63.2 | 1,774.0 | 24.6 | 0 | equal |
 | pnr-czf_wprod_store | 4,815 | 2,945 | 1,622.6 | 38.7 | 2,052.6 | 24.6 | 0 | equal |
 | pnr-czf_wprod_transpose | 17,859 | 4,788 | 1,688.7 | 72.1 | 2,098.9 | 29.4 | 0 | equal |
 | pnr-czf_wprod_wrows | 14,893 | 4,438 | 1,804.4 | 40.4 | 2,134.7 | 18.0 | 0 | equal |
-| pnr-czf_wprod_collect | 1,948 | 243 | 1,604.2 | 30.9 | 1,739.6 | 36.2 | 0 | equal |
-| pnr-czf_wmem (as czf_wmem_layout) | 26,230 | 36,208 | 1,825.8 | 10.5 | 2,145.7 | 38.1 | 0 | equal |
+| pnr-czf_wprod_collect | 1,996 | 248 | 1,592.1 | 28.4 | 1,732.1 | 35.4 | 0 | equal |
+| pnr-czf_wmem (as czf_wmem_layout) | 26,230 | 36,209 | 1,825.8 | 10.5 | 2,145.7 | 38.1 | 0 | equal |
 | pnr-czf_seq | 15,670 | 2,259 | 637.6 | 41.3 | 1,634.9 | 20.5 | 0 | equal |
 | pnr-czf_tone | 175,540 | 22,368 | 390.5 | 49.5 | 1,522.4 | 19.6 | 0 | equal |
 
