@@ -86,11 +86,12 @@ Python 3.11 with NumPy, SciPy and pytest runs the model (`dv/requirements.txt`).
 
 The figures of release 1.0, each with the target that measured it. The CI figures come from
 `.ci/run` on fresh clones, with an empty `HOME`, of revision e44ad50 (six cores) and b73e501 (two
-cores). Release 1.0 differs from e44ad50 only in documents, and b73e501 lacks only the proof
-harness changes of m038 and m039 and a fix to the file lists of the SVA runs of `make formal`.
-Synthesis, layout, the netlist runs and `make accuracy-rtl` ran on revision b73e501, whose RTL and
-layout settings are those of this revision. Layout of the units that revision did not change was run on earlier revisions with the
-same RTL and settings for those units (`syn/README.rst`, section Results).
+cores), run at the same time on separate cores. Release 1.0 differs from e44ad50 only in
+documents, and b73e501 lacks only the proof harness changes of m038 and m039 and a fix to the
+file lists of the SVA runs of `make formal`. Synthesis, layout, the netlist runs and
+`make accuracy-rtl` ran on revision b73e501, whose RTL and layout settings are those of this
+revision. Units that b73e501 did not change were laid out on earlier revisions with the same RTL
+and settings for them (`syn/README.rst`, section Results).
 
 | figure | target | result |
 |---|---|---|
