@@ -620,3 +620,31 @@ run.
 In the ``.ci/run`` of release 1.0, 27 of the 32 rows were killed by their tests, m009, m038 and
 m039 were proved equivalent on their own copies, and m004 and m018 are waived with the reasons in
 ``dv/mutants/waivers.txt``. No row is open.
+
+Sign-off runs
+-------------
+
+These runs stay outside CI because of their time. For release 1.0 each was run on a revision
+whose RTL is that of the release, and the README gives their figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - target
+     - what it checks
+   * - ``make pnr``, ``make pnr-table``
+     - every unit of czf_top on its own die, czf_wprod by its ten parts (czf_wprod_ctl among them)
+       and czf_wmem at reduced depth, routed with no DRC violation, with no negative setup or hold
+       slack at WC and BC, and the routed netlist proved equal to the RTL of the unit
+   * - ``make synth``
+     - the whole block at the slow corner, with cells, area and the worst path of each unit
+   * - ``make gate-reset``, ``make gate-reset-rtl``
+     - the netlist, and the RTL, from unknown values: every control output known from the first
+       cycle out of reset, and no handshake output high during it
+   * - ``make gate-top``, ``make gate-top-x``
+     - ``job_u2s4_g1`` on the netlist from a random and from an unknown start, with every check of
+       the testbench
+   * - ``make accuracy-rtl``
+     - the 10,000 accuracy groups through czf_top at ``JOB_GAIN`` 1.0 and 1.25, every weight word
+       back through the tone path and compared with the model
