@@ -58,5 +58,5 @@ one. None of them is a data corruption, a hang or a missing feature.
        the two starts and passed from the other.
    * - CI time on two cores
      - ``.ci/run`` took 91 minutes on two cores of the development machine, of the 120 that CI
-       allows, and 38 minutes on six cores. It aims at 30 minutes. On two cores the mutant runs,
+       allows, and 33 minutes on all eight. It aims at 30 minutes. On two cores the mutant runs,
        which build a testbench for each row, took 54 of the 91 minutes.

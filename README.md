@@ -85,13 +85,13 @@ Python 3.11 with NumPy, SciPy and pytest runs the model (`dv/requirements.txt`).
 ## Measured results
 
 The figures of release 1.0, each with the target that measured it. The CI figures come from
-`.ci/run` on fresh clones, with an empty `HOME`, of revision e44ad50 (six cores) and b73e501 (two
-cores), run at the same time on separate cores. Release 1.0 differs from e44ad50 only in
-documents, and b73e501 lacks only the proof harness changes of m038 and m039 and a fix to the
-file lists of the SVA runs of `make formal`. Synthesis, layout, the netlist runs and
-`make accuracy-rtl` ran on revision b73e501, whose RTL and layout settings are those of this
-revision. Units that b73e501 did not change were laid out on earlier revisions with the same RTL
-and settings for them (`syn/README.rst`, section Results).
+`.ci/run` on fresh clones with an empty `HOME`: on eight cores of revision 468989f, which differs
+from this revision only in the README and the known issues, and on two cores of revision b73e501,
+which lacks the proof harness changes of m038 and m039 and a fix to the file lists of the SVA runs
+of `make formal`. Synthesis, layout, the netlist runs and `make accuracy-rtl` ran on revision
+b73e501, whose RTL and layout settings are those of this revision. Units that b73e501 did not
+change were laid out on earlier revisions with the same RTL and settings for them
+(`syn/README.rst`, section Results).
 
 | figure | target | result |
 |---|---|---|
@@ -105,7 +105,7 @@ and settings for them (`syn/README.rst`, section Results).
 | line and branch coverage of `rtl/` | `make coverage` | 100% of lines (1,317) and 99.3% of branches (850 of 856); all 88 cover points of the plan |
 | formal proofs | `make formal` | 14 of 14 (12 unbounded proofs and 2 cover runs) |
 | mutants | `make mutants` | 27 of 32 killed, m009, m038 and m039 proved equivalent by proofs run on their copies, m004 and m018 waived (see known issues) |
-| whole CI run on six of the eight cores of the development machine (`taskset -c 2-7`) | `.ci/run` | 38 minutes, 170,359 checks passed and none failed |
+| whole CI run on the development machine (8 cores) | `.ci/run` | 33 minutes, 170,359 checks passed and none failed |
 | whole CI run on two cores (`taskset -c 0,1`) | `.ci/run` | 91 minutes on b73e501, 170,357 checks passed and 1 failed: the SVA runs of `make formal`, whose file lists lacked the reset-start checker (fixed in e44ad50, which passes them). The proofs of m038 and m039, open in that revision, add about three minutes |
 | synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 785,484 cells, area 303,981 um2, +38 ps by the layout estimate |
 | layout of every unit | `make pnr-UNIT`, `make pnr-table` | 20 of 20 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below) |
