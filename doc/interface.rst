@@ -199,7 +199,7 @@ seen at the tone or TX-vector ports one cycle after the event.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00010100 (release 1.1.0: major in 31:16, minor in 15:8, patch in 7:0)
    * - 0x008
      - ``CTRL``
      - WO
@@ -321,7 +321,7 @@ seen at the tone or TX-vector ports one cycle after the event.
    * - 0x10000 + 0x4000s + 4t
      - tone-map window
      - RW, locked
-     - entry of tone ``t`` in slot ``s`` (11:0)
+     - entry of tone ``t`` in slot ``s``: group (9:0), occupied (11), α (23:16)
 
 Every register without a stated reset value resets to 0. The staging registers (0x100 to 0x14C)
 can be written at any time. The doorbell copies them, with
@@ -436,8 +436,32 @@ failing jobs alike.
 Tone maps
 ---------
 
-Four slots each hold 4,096 entries, one per tone index. Entry bit 11 is *occupied* and bits 9:0
-are the group. A slot is locked while a job names it (over the same span as a layout), while a
+Four slots each hold 4,096 entries, one per tone index. An entry holds three fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - bits
+     - field
+     - meaning
+   * - 9:0
+     - group
+     - feedback group ``g`` of the tone
+   * - 11
+     - occupied
+     - the tone carries data
+   * - 23:16
+     - α
+     - interpolation fraction ``α/256`` towards group ``g + 1``, 0 to 255
+
+Bit 10 and bits 31:24 and 15:12 are reserved. They are not stored and read as zero. A plain map,
+in which every tone takes the word of its own group, writes 0 in bits 23:16, and this is how
+release 1.0 maps must be written from now on. Firmware computes α from the tone positions, so DC
+holes, band edges and uneven group spacing need nothing from the block. There is no enable bit.
+Interpolation is a property of the map that a job names.
+
+A slot is locked while a job names it (over the same span as a layout), while a
 ``READY`` or ``USED`` bank names it, while a pending TX vector or the current PPDU uses it, and
 during the ``L`` cycles after a commit for the configuration that the commit replaced. A locked
 slot refuses APB writes and reads.
@@ -865,9 +889,22 @@ For a valid tone with index ``t`` in a PPDU that is not muted:
 
 * ``t`` at or above the FFT size mutes the tone, counts it in ``COUNT_TONE_RANGE`` and sets
   ``TONE_RANGE``;
-* the tone-map entry of ``t`` in the configuration's slot gives occupancy and group; an unoccupied
-  tone, or a group at or above the bank's Ngroups, gives zero data;
-* otherwise the weight word of the group is read from the configuration's bank.
+* the tone-map entry of ``t`` in the configuration's slot gives occupancy, group ``g`` and α; an
+  unoccupied tone, or a group at or above the bank's Ngroups, gives zero data;
+* otherwise the tone's weights come from the configuration's bank, as below.
+
+The weight of the tone is formed from ``w0``, the word of group ``g``, and ``w1``, the word of
+group ``g + 1``, part by part. For each of the 128 real parts (I and Q of every antenna and
+column), with ``w0`` and ``w1`` taken as 12-bit two's complement:
+
+``w = w0 + ((α · (w1 - w0) + 128) >>> 8)``
+
+where ``>>>`` is an arithmetic shift (the floor of the division by 256). The result always lies
+between ``w0`` and ``w1``, both included, so it needs no saturation. α is taken as 0 when
+``g + 1`` is at or above the bank's Ngroups (compared in 11 bits, so that ``g`` = 1,023 does not
+wrap), and nothing is flagged. With α = 0 the weight is exactly ``w0``, and the word of group
+``g + 1`` is never used, whether or not a job wrote it. Every tone, interpolated or not, leaves
+``L`` cycles after it enters.
 
 PPDU user ``j`` takes ``nss_j`` consecutive input lanes, starting at the sum of the ``nss`` of
 the users before it. Stream ``q`` of PPDU user ``j`` feeds column ``first(u_j) + q``, where
@@ -875,7 +912,8 @@ the users before it. Stream ``q`` of PPDU user ``j`` feeds column ``first(u_j) +
 unused.
 
 The output of antenna ``p`` in the mask is ``y_p = sum over used lanes s of x_s · w(p, column(s))``
-with exact integer arithmetic (``re = xr·wr - xi·wi``, ``im = xr·wi + xi·wr``). Each part is then
+with exact integer arithmetic (``re = xr·wr - xi·wi``, ``im = xr·wi + xi·wr``), where ``w`` is
+the tone's weight formed above. Each part is then
 rounded and shifted by ``TONE_SHIFT``: ``(y + 2^(shift-1)) >>> shift`` (no rounding term when the
 shift is 0), and saturated to -32,768..32,767. A tone with a saturated part counts once in
 ``COUNT_TONE_SAT`` and sets ``TONE_SAT``. Only antennas in the mask of a tone that is not zeroed

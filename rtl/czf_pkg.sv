@@ -77,6 +77,8 @@ package czf_pkg;
   localparam int WCOEF_W = 2 * WQ_W;
   localparam int WWORD_W = NANT * NSTREAM * WCOEF_W;  // 1,536
   localparam int WMEM_DEPTH = MAX_GROUPS;
+  localparam int WMEM_HALF_DEPTH = WMEM_DEPTH / 2;  // words of one parity half
+  localparam int ALPHA_W = 8;  // interpolation fraction, alpha/256
 
   typedef logic signed [WQ_W-1:0] wq_t;
   typedef logic [WWORD_W-1:0] wword_t;
@@ -172,11 +174,16 @@ package czf_pkg;
   } layout_cfg_t;
 
   // TONE-MAP ENTRY
+  // Stored form. On APB the fraction is in bits 23:16, occupied in bit 11 and the group in 9:0.
   typedef struct packed {
+    logic [ALPHA_W-1:0] alpha;
     logic               occupied;
-    logic               reserved;
     logic [GROUP_W-1:0] group;
   } tmap_entry_t;
+
+  localparam int TMAP_GROUP_LSB = 0;
+  localparam int TMAP_OCCUPIED_BIT = 11;
+  localparam int TMAP_ALPHA_LSB = 16;
 
   // JOB
   typedef struct packed {
@@ -293,7 +300,7 @@ package czf_pkg;
   localparam logic [APB_ADDR_W-1:0] TMAP_WINDOW_BASE = 18'h10000;  // 16 KiB a slot
 
   localparam logic [31:0] ID_VALUE = 32'h435a_4642;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
 
   // CTRL bits, each a pulse on write
   localparam int CTRL_ABORT = 0;

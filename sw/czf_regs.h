@@ -131,6 +131,9 @@ enum czf_field_type { CZF_FIELD_PHI = 0, CZF_FIELD_PSI = 1, CZF_FIELD_SKIP = 2 }
 /* Tone-map entry */
 #define CZF_TMAP_VALUE(occupied, group) \
   ((((uint32_t)(occupied) & 1u) << 11) | ((uint32_t)(group) & 0x3ffu))
+/* Interpolated entry: alpha / 256 of the way from group to group + 1 */
+#define CZF_TMAP_VALUE_ALPHA(occupied, group, alpha) \
+  (CZF_TMAP_VALUE(occupied, group) | (((uint32_t)(alpha) & 0xffu) << 16))
 
 /* TX-vector response codes */
 enum czf_txv_code {

@@ -1,8 +1,8 @@
-// One tone a cycle into czf_tone: data and control from czf_seq, weights from czf_wmem, aligned.
+// One tone a cycle into czf_tone: data and control from czf_seq, weights from czf_winterp, aligned.
 interface czf_tone_if;
   import czf_pkg::*;
 
-  localparam int PRODUCT_LAT = 6;  // valid to m_axis_tvalid
+  localparam int PRODUCT_LAT = 5;  // valid to m_axis_tvalid
 
   // From czf_seq
   logic                      valid;
@@ -13,7 +13,7 @@ interface czf_tone_if;
   logic   [        NANT-1:0] ant_mask;
   logic   [TONE_SHIFT_W-1:0] shift;
 
-  // From czf_wmem
+  // From czf_winterp
   wword_t                    weights;
 
   // From czf_tone
@@ -30,7 +30,7 @@ interface czf_tone_if;
       input sat
   );
 
-  modport wmem(output weights);
+  modport winterp(output weights);
 
   modport tone(
       input valid,
