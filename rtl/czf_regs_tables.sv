@@ -295,6 +295,13 @@ module czf_regs_tables
 
   assign tmap_apb = sel_tmap && !locked && (write || read_start);
 
+  // Entry fields from PWDATA, reserved bits dropped
+  tmap_entry_t tmap_write_entry;
+
+  assign tmap_write_entry.group    = wdata[TMAP_GROUP_LSB+:GROUP_W];
+  assign tmap_write_entry.occupied = wdata[TMAP_OCCUPIED_BIT];
+  assign tmap_write_entry.alpha    = wdata[TMAP_ALPHA_LSB+:ALPHA_W];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_en <= '0;
@@ -316,7 +323,7 @@ module czf_regs_tables
     for (int s = 0; s < NSLOT; s++) begin
       if (tmap_apb && (tmap_slot == SLOT_W'(s))) slot_addr[s] <= tmap_tone;
       else slot_addr[s] <= tmap.rd_tone;
-      slot_wdata[s] <= wdata[TMAP_ENTRY_W-1:0];
+      slot_wdata[s] <= tmap_write_entry;
     end
     seq_slot_request <= tmap.rd_slot;
     seq_slot_data    <= seq_slot_request;
@@ -353,6 +360,10 @@ module czf_regs_tables
     end
   end
 
+  tmap_entry_t tmap_read_entry;
+
+  assign tmap_read_entry = tmap_entry_t'(slot_rdata[tmap_slot]);
+
   always_comb begin
     rdata = '0;
     if (sel_layout) begin
@@ -365,7 +376,9 @@ module czf_regs_tables
     end else if (sel_desc) begin
       rdata = apb_desc_rdata;
     end else if (sel_tmap) begin
-      rdata[TMAP_ENTRY_W-1:0] = slot_rdata[tmap_slot];
+      rdata[TMAP_GROUP_LSB+:GROUP_W] = tmap_read_entry.group;
+      rdata[TMAP_OCCUPIED_BIT]       = tmap_read_entry.occupied;
+      rdata[TMAP_ALPHA_LSB+:ALPHA_W] = tmap_read_entry.alpha;
     end
   end
 

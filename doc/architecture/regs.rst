@@ -170,12 +170,22 @@ from the doorbell on, so the check always sees the settled sum (take plus 2 is a
 Tone-map slots
 --------------
 
-Each slot is a ``czf_ram_1p`` of 4,096 entries of 12 bits. A czf_seq read is registered (slot,
-tone), the slot's RAM is read in the next cycle, and the data are selected by the slot two cycles
-after ``rd_en`` (``TMAP_LAT`` = 2). APB reaches a slot only when it is unlocked. Every slot that
-czf_seq reads for a tone in use is named by ``slot_ref`` and therefore locked, so an APB request
-takes the slot's port whenever it asks and a czf_seq read of that slot in the same cycle returns
-data that no tone uses.
+Each slot is a ``czf_ram_1p`` of 4,096 entries of 19 bits, and each entry is a ``tmap_entry_t``
+(α, occupied, group). The wrapper picks fakeram7_2048x39 for this shape and tiles it as two rows
+of one macro, so a slot takes two macros and the four slots take eight. Only 19 of the 39 bits of
+each macro are used. The 12-bit entry of release 1.0 tiled the same way, so the wider entry costs
+no macro area.
+
+An APB write stores the group, occupied and α fields from their positions in ``PWDATA``
+(``TMAP_GROUP_LSB``, ``TMAP_OCCUPIED_BIT`` and ``TMAP_ALPHA_LSB`` in ``czf_pkg``). Bit 10 and the
+other reserved bits are dropped, and an APB read puts the three fields back in place with zeros
+elsewhere. czf_seq receives the stored entry unchanged.
+
+A czf_seq read is registered (slot, tone), the slot's RAM is read in the next cycle, and the data
+are selected by the slot two cycles after ``rd_en`` (``TMAP_LAT`` = 2). APB reaches a slot only
+when it is unlocked. Every slot that czf_seq reads for a tone in use is named by ``slot_ref`` and
+therefore locked, so an APB request takes the slot's port whenever it asks and a czf_seq read of
+that slot in the same cycle returns data that no tone uses.
 
 Locks
 -----
@@ -233,5 +243,9 @@ czf_regs_check is bound into czf_regs. It asserts:
   ``layout_overlong`` is the compare of the stored sum with ``GROUP_BITS``;
 * read ports: a czf_unpack request reaches the RAM in the next cycle, and a czf_seq request reaches
   its slot unless APB takes that slot;
+* tone-map entries: the checker keeps a copy of every slot from the accepted APB writes, with the
+  reserved bits cleared. Every APB read and every czf_seq read of an entry written since power-up
+  must match it, except a czf_seq read in a cycle in which APB takes the slot, and a tone-map read
+  returns zero in the reserved bits;
 * faults and interrupt: each event sets its sticky bit and ``IRQ_STATUS.FAULT``, a push sets
   ``JOB_DONE``, and ``irq`` follows ``IRQ_STATUS & IRQ_ENABLE`` by one cycle.

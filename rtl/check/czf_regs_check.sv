@@ -1,4 +1,4 @@
-// Assertions on the APB slave, job queue, result FIFO, table locks and irq, bound into czf_regs.
+// Assertions on the APB slave, job queue, result FIFO, tables, locks and irq, bound into czf_regs.
 module czf_regs_check
   import czf_pkg::*;
 (
@@ -58,6 +58,7 @@ module czf_regs_check
     input logic                                   tmap_rd_en,
     input logic        [  SLOT_W-1:0]             tmap_rd_slot,
     input logic        [  TONE_W-1:0]             tmap_rd_tone,
+    input tmap_entry_t                            tmap_rd_data,
 
     // Field bits of the layouts
     input logic [ NLAYOUT-1:0][NFIELD-1:0][3:0] field_width_m1,
@@ -307,6 +308,61 @@ module czf_regs_check
   assert property (tmap_rd_en && !(tmap_apb && (tmap_slot == tmap_rd_slot)) |=>
                    slot_en[seq_slot] && !slot_we[seq_slot] && (slot_addr[seq_slot] == seq_tone));
 
+  // TONE-MAP ENTRIES
+  // The reference keeps every slot in the APB layout from the accepted writes. The slots are RAM
+  // that keeps its contents through reset and powers up with any value, so an entry is compared
+  // only once it has been written.
+  localparam logic [APB_DATA_W-1:0] TMAP_STORED_BITS = 32'h00ff_0bff;  // group, occupied, alpha
+  localparam int TMAP_LAT = 2;
+
+  logic        [APB_DATA_W-1:0] tmap_shadow   [NSLOT][NTONE];
+  logic                         tmap_written  [NSLOT][NTONE];
+  logic                         tmap_transfer;
+  logic        [    SLOT_W-1:0] bus_slot;
+  logic        [    TONE_W-1:0] bus_tone;
+  logic        [APB_DATA_W-1:0] seq_word;
+  tmap_entry_t                  seq_expected;
+
+  initial begin
+    for (int s = 0; s < NSLOT; s++) begin
+      for (int t = 0; t < NTONE; t++) tmap_written[s][t] = 1'b0;
+    end
+  end
+
+  assign tmap_transfer = psel && penable && pready && !pslverr &&
+      (paddr[APB_ADDR_W-1:16] == TMAP_WINDOW_BASE[APB_ADDR_W-1:16]);
+  assign bus_slot = paddr[15:14];
+  assign bus_tone = paddr[TONE_W+1:2];
+
+  always @(posedge clk) begin
+    if (judge && tmap_transfer && pwrite) begin
+      tmap_shadow[bus_slot][bus_tone]  <= pwdata & TMAP_STORED_BITS;
+      tmap_written[bus_slot][bus_tone] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    seq_word              = tmap_shadow[tmap_rd_slot][tmap_rd_tone];
+    seq_expected.group    = seq_word[TMAP_GROUP_LSB+:GROUP_W];
+    seq_expected.occupied = seq_word[TMAP_OCCUPIED_BIT];
+    seq_expected.alpha    = seq_word[TMAP_ALPHA_LSB+:ALPHA_W];
+  end
+
+  a_tmap_reserved_zero :
+  assert property (tmap_transfer && !pwrite |-> (prdata & ~TMAP_STORED_BITS) == '0);
+
+  a_tmap_read_back :
+  assert property (tmap_transfer && !pwrite && tmap_written[bus_slot][bus_tone] |->
+                   prdata == tmap_shadow[bus_slot][bus_tone]);
+
+  // A czf_seq read in the cycle that APB takes the same slot returns data no tone uses.
+  a_tmap_seq_data :
+  assert property (tmap_rd_en && !(tmap_apb && (tmap_slot == tmap_rd_slot)) &&
+                   tmap_written[tmap_rd_slot][tmap_rd_tone] |->
+                   ##TMAP_LAT tmap_rd_data == $past(
+      seq_expected, TMAP_LAT
+  ));
+
   // FAULTS AND INTERRUPT
   a_fault_sticky :
   assert property (fault_event != '0 |=> ((fault & $past(
@@ -372,6 +428,7 @@ bind czf_regs czf_regs_check u_regs_check (
     .tmap_rd_en        (tmap.rd_en),
     .tmap_rd_slot      (tmap.rd_slot),
     .tmap_rd_tone      (tmap.rd_tone),
+    .tmap_rd_data      (tmap.rd_data),
     .field_width_m1    (u_tables.field_width_m1),
     .field_bits        (u_tables.field_bits),
     .layout_overlong   (jobq.layout_overlong),
