@@ -79,18 +79,18 @@ same unit routes clean on them.
      - unit
      - wrapper
      - macros
-   * - weight bank, 1,024 x 1,536, two
+   * - weight bank half (even or odd groups), 512 x 1,536, four
      - czf_wmem
      - czf_ram_1p
-     - 24 fakeram7_256x256 each (4 rows, 6 columns)
-   * - weight bank for layout, 64 x 1,536, two
+     - 12 fakeram7_256x256 each (2 rows, 6 columns)
+   * - weight bank half for layout, 32 x 1,536, four
      - czf_wmem_layout
      - czf_ram_1p
      - 6 fakeram7_256x256 each (1 row, 6 columns)
-   * - tone-map slot, 4,096 x 12, four
+   * - tone-map slot, 4,096 x 19, four
      - czf_regs
      - czf_ram_1p
-     - 2 fakeram7_2048x39 each
+     - 2 fakeram7_2048x39 each (2 rows)
    * - descriptor table, 256 x 32, two
      - czf_regs
      - czf_ram_1r1w
@@ -123,6 +123,11 @@ same unit routes clean on them.
      - czf_wprod
      - czf_ram_1r1w
      - 2 fakeram7_128x64 (two copies)
+
+A weight half takes fakeram7_256x256, whose 12 tiles cover 39,336 um2 with their halos, ahead of
+fakeram7_128x64 (96 tiles, 50,921 um2). A tone-map slot of 19 bits still takes two
+fakeram7_2048x39 (8,301 um2), each with 20 of its 39 bits unused, ahead of 16 fakeram7_256x32
+(9,097 um2).
 
 The copies double the macro area of every two-port array. czf_rdma grows from 3,572 to 7,252
 in synthesis area (``make synth-czf_rdma``, macros included).

@@ -7,11 +7,11 @@ module czf_wmem_layout
 
     czf_wwrite_if.wmem wwrite,
     czf_wread_if.wmem  wread,
-    czf_tone_if.wmem   tone
+    czf_wpair_if.wmem  pair
 );
 
-  // The banks keep their full width and tiling, so the macro pins and the read path are those of
-  // the full memory, with one row of macros in place of four.
+  // Each half of 32 words keeps the full width and tiling, so the macro pins and the read path
+  // are those of the full memory, with one row of macros a half in place of two.
   localparam int LAYOUT_WORDS = 64;
 
   czf_wmem #(
@@ -21,7 +21,7 @@ module czf_wmem_layout
       .rst_n (rst_n),
       .wwrite(wwrite),
       .wread (wread),
-      .tone  (tone)
+      .pair  (pair)
   );
 
 endmodule
