@@ -4,9 +4,10 @@ Architecture notes
 The block has two paths that meet only in the weight memory. The sounding path reads each user's
 compressed beamforming report, rebuilds the users' V matrices, inverts the regularized Gram matrix
 and writes one weight word per feedback group into the shadow bank. The tone path looks up the
-group of every tone in its PPDU's tone map, reads that group's word from the PPDU's bank and
-multiplies the tone by it, exactly ``L`` = 16 cycles after the tone entered. The ports, registers
-and arithmetic are specified in :doc:`interface`.
+group and fraction of every tone in its PPDU's tone map, reads the words of that group and the next
+from the PPDU's bank, interpolates between them and multiplies the tone by the result, exactly
+``L`` = 16 cycles after the tone entered. The ports, registers and arithmetic are specified in
+:doc:`interface`.
 
 ::
 
@@ -16,8 +17,8 @@ and arithmetic are specified in :doc:`interface`.
              irq│       czf_seq ◄── TX vector                                       │ V columns
                 │        │  │                                                     czf_gram
    s_axis ──────┼──────► │  └─► czf_wmem ◄── czf_wprod ◄── czf_gj ◄── G ────────────┤
-                │        ▼        │ weights      ▲ H rows                           │
-   m_axis ◄──── czf_tone ◄────────┘              └──────────────────────────────────┘
+                │        ▼        ▼ w0, w1       ▲ H rows                           │
+   m_axis ◄──── czf_tone ◄─── czf_winterp        └──────────────────────────────────┘
 
 The units talk through SystemVerilog interfaces. Only ``czf_top`` has flat ports. It registers
 ``rst_n`` once and gives each unit its own registered copy, so every unit leaves reset on the same
@@ -71,6 +72,7 @@ Unit notes
    architecture/wprod
    architecture/wmem
    architecture/seq
+   architecture/winterp
    architecture/tone
    arith
    ram

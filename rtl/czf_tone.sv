@@ -22,8 +22,8 @@ module czf_tone
   localparam logic signed [SUM_W-1:0] IQ_MAX = SUM_W'((1 << (IQ_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] IQ_MIN = -SUM_W'(1 << (IQ_W - 1));
 
-  if (STAGES != 6) begin : g_stage_error
-    $error("czf_tone has six stages");
+  if (STAGES != 5) begin : g_stage_error
+    $error("czf_tone has five stages");
   end
 
   typedef logic signed [IQ_W-1:0] iq_t;
@@ -152,32 +152,23 @@ module czf_tone
     end
   end
 
-  // STAGE 4: LAST ADDER LEVEL
-  logic signed [SUM_W-1:0] sum_re[NANT];
-  logic signed [SUM_W-1:0] sum_im[NANT];
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < NANT; p++) begin
-      sum_re[p] <= SUM_W'(quad_re[p][0]) + SUM_W'(quad_re[p][1]);
-      sum_im[p] <= SUM_W'(quad_im[p][0]) + SUM_W'(quad_im[p][1]);
-    end
-  end
-
-  // STAGE 5: ROUNDING
+  // STAGE 4: LAST ADDER LEVEL AND ROUNDING TERM
+  // The rounding term depends only on the PPDU's shift, so it enters the last level as a third
+  // operand and costs no stage of its own.
   logic signed [SUM_W-1:0] round_term;
   logic signed [SUM_W-1:0] rounded_re [NANT];
   logic signed [SUM_W-1:0] rounded_im [NANT];
 
-  assign round_term = (ctl[4].shift == '0) ? '0 : SUM_W'(1) <<< (ctl[4].shift - 1'b1);
+  assign round_term = (ctl[3].shift == '0) ? '0 : SUM_W'(1) <<< (ctl[3].shift - 1'b1);
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < NANT; p++) begin
-      rounded_re[p] <= sum_re[p] + round_term;
-      rounded_im[p] <= sum_im[p] + round_term;
+      rounded_re[p] <= SUM_W'(quad_re[p][0]) + SUM_W'(quad_re[p][1]) + round_term;
+      rounded_im[p] <= SUM_W'(quad_im[p][0]) + SUM_W'(quad_im[p][1]) + round_term;
     end
   end
 
-  // STAGE 6: SHIFT, SATURATION AND MASKS
+  // STAGE 5: SHIFT, SATURATION AND MASKS
   function automatic logic [IQ_W:0] saturate(input logic signed [SUM_W-1:0] value);
     if (value > IQ_MAX) return {1'b1, IQ_MAX[IQ_W-1:0]};
     if (value < IQ_MIN) return {1'b1, IQ_MIN[IQ_W-1:0]};
@@ -194,9 +185,9 @@ module czf_tone
     out_data = '0;
     out_sat  = 1'b0;
     for (int p = 0; p < NANT; p++) begin
-      drive   = ctl[5].ant_mask[p] & ~ctl[5].zero;
-      part_re = saturate(rounded_re[p] >>> ctl[5].shift);
-      part_im = saturate(rounded_im[p] >>> ctl[5].shift);
+      drive   = ctl[4].ant_mask[p] & ~ctl[4].zero;
+      part_re = saturate(rounded_re[p] >>> ctl[4].shift);
+      part_im = saturate(rounded_im[p] >>> ctl[4].shift);
       if (drive) begin
         out_data[2*IQ_W*p+:2*IQ_W] = {part_im[IQ_W-1:0], part_re[IQ_W-1:0]};
         out_sat = out_sat | part_re[IQ_W] | part_im[IQ_W];
@@ -206,7 +197,7 @@ module czf_tone
 
   always_ff @(posedge clk) begin
     if (!rst_n) tone.sat <= 1'b0;
-    else tone.sat <= valid[5] & out_sat;
+    else tone.sat <= valid[4] & out_sat;
   end
 
   always_ff @(posedge clk) begin

@@ -1,8 +1,9 @@
 czf_tone
 ========
 
-czf_tone multiplies each tone by the weight word of its group. It takes the tone with its lanes
-already moved to the W columns that they feed (czf_seq does this), forms the 8x8 complex
+czf_tone multiplies each tone by its weights, which czf_winterp forms from the words of the tone's
+group and the next (see :doc:`winterp`). It takes the tone with its lanes already moved to the W
+columns that they feed (czf_seq does this), forms the 8x8 complex
 matrix-vector product with exact integer sums, rounds and shifts each part by the PPDU's
 ``TONE_SHIFT``, saturates to 16 bits, and zeroes antennas outside the mask and tones that czf_seq
 marked ``zero`` (muted PPDU, index out of range, unoccupied tone, group at or above Ngroups). It
@@ -40,39 +41,42 @@ the input's delayed by ``L``.
      - tone-map entry register
    * - 7
      - czf_seq
-     - occupancy and group check, weight request
+     - occupancy and group check, forced fraction, weight request with ``rd_blend``
    * - 8
      - czf_wmem
-     - request register, bank port select
+     - request register, addresses of the two halves: even half at ``(g + 1) >> 1`` (held in range
+       at ``g`` = 1,023), odd half at ``g >> 1``
    * - 9
      - czf_wmem
-     - weight RAM read
+     - both halves of the tone's bank read
    * - 10
-     - czf_seq, czf_wmem
-     - lane select into columns (czf_seq), bank select and weight register (czf_wmem),
-       czf_tone_if
+     - czf_wmem, czf_seq
+     - bank and parity select into ``w0`` and ``w1``, registered (czf_wmem), ``valid`` and
+       ``alpha`` (czf_seq), czf_wpair_if
    * - 11
-     - czf_tone
-     - 256 products of 16 by 12 bits
+     - czf_winterp, czf_seq
+     - 128 folded products into the weight register (czf_winterp), lane select into columns
+       (czf_seq), czf_tone_if
    * - 12
      - czf_tone
-     - complex terms (``rr - ii``, ``ri + ir``) and first adder level
+     - 256 products of 16 by 12 bits
    * - 13
      - czf_tone
-     - second adder level
+     - complex terms (``rr - ii``, ``ri + ir``) and first adder level
    * - 14
      - czf_tone
-     - third adder level
+     - second adder level
    * - 15
      - czf_tone
-     - rounding term added
+     - last adder level with the rounding term
    * - 16
      - czf_tone
      - arithmetic shift, saturation, antenna mask and zeroing, output register
 
-The plan estimated 14 stages. The spare stages are registers on both sides of the tone-map read
-in czf_regs (stages 3 and 6), so that no cycle has logic on both sides of that unit boundary, and
-the adder tree does one add per stage after its first.
+The registers on both sides of the tone-map read in czf_regs (stages 3 and 6) keep logic off both
+sides of that unit boundary in any one cycle. Interpolation takes stage 11. czf_tone gives that
+stage back by adding the rounding term in its last adder level, because the term
+``2^(shift-1)`` is a constant for the PPDU and needs no stage of its own, so ``L`` stays 16.
 
 Arithmetic
 ----------
@@ -90,12 +94,12 @@ Arithmetic
    * - part of one complex product
      - 29
      - at most ``2^27``
-   * - pair, quad and full sums over the eight columns
-     - 30, 31, 32
-     - the full sum is at most ``2^30``
-   * - rounded sum
+   * - pair and quad sums over the eight columns
+     - 30, 31
+     - the quad sum is at most ``2^29``
+   * - rounded sum (both quads and the rounding term)
      - 32
-     - the rounding term is at most ``2^14``, so no overflow
+     - the full sum is at most ``2^30`` and the rounding term at most ``2^14``, so no overflow
 
 Each part is ``(y + 2^(shift-1)) >>> shift`` (no rounding term at shift 0) and is then saturated
 to -32,768..32,767.
@@ -110,8 +114,8 @@ The ``sat`` pulse goes back to czf_seq on czf_tone_if, in the cycle the tone lea
 of an antenna in the mask saturated on a tone that was not zeroed. It counts the tone once.
 
 A synthesis of czf_tone alone (``make synth-czf_tone``) with the slow-corner ASAP7 library at
-3,125 ps gives about 143,000 cells, of which 11,534 are registers, and meets the clock with
-280 ps to spare by the synthesis estimate and 396 ps with ideal clocks. The latest path runs from
+3,125 ps gives 142,190 cells, of which 10,991 are registers, and meets the clock with 291 ps to
+spare by the synthesis estimate and 373 ps with ideal clocks. The latest path runs from
 a column input through its rows into a product. The rows take more area than the multiplier
 that synthesis builds, but that multiplier misses the clock with ideal clocks.
 
@@ -127,7 +131,7 @@ czf_tone_if
      - meaning
    * - ``valid``, ``columns``, ``user``, ``last``
      - czf_seq
-     - the input beat, 10 cycles after the port, with column ``c`` in bits ``32c`` to ``32c + 31``
+     - the input beat, 11 cycles after the port, with column ``c`` in bits ``32c`` to ``32c + 31``
    * - ``zero``
      - czf_seq
      - no weight word was read, the output is zero
@@ -135,13 +139,13 @@ czf_tone_if
      - czf_seq
      - the PPDU's configuration
    * - ``weights``
-     - czf_wmem
-     - the group's weight word, aligned with the beat
+     - czf_winterp
+     - the tone's interpolated weights, aligned with the beat
    * - ``sat``
      - czf_tone
      - one-cycle pulse, the leaving tone saturated
 
-``PRODUCT_LAT`` (6) in czf_tone_if is the latency from ``valid`` to ``m_axis_tvalid``.
+``PRODUCT_LAT`` (5) in czf_tone_if is the latency from ``valid`` to ``m_axis_tvalid``.
 
 Checker
 -------

@@ -2,7 +2,7 @@
 module czf_tone_check
   import czf_pkg::*;
 #(
-    parameter int STAGES = 6
+    parameter int STAGES = 5
 ) (
     input logic clk,
     input logic rst_n,

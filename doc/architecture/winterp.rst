@@ -1,0 +1,151 @@
+czf_winterp
+===========
+
+czf_winterp forms the weights of each tone from two words of the PPDU's bank. czf_wmem gives
+``w0``, the word of the tone's group ``g``, and ``w1``, the word of group ``g + 1``, and czf_seq
+gives the tone's fraction ``alpha`` beside them on czf_wpair_if. For each of the 128 real parts
+of the word, czf_winterp forms the interpolated weight of the interface specification (section
+Tone path) and registers it onto czf_tone_if. It takes one tone every cycle and has no state
+apart from that register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - port
+     - interface
+     - meaning
+   * - ``clk``
+     -
+     - clock
+   * - ``rst_n``
+     -
+     - unit reset, used only by the bound checker
+   * - ``pair.valid``, ``pair.alpha``
+     - czf_wpair_if (czf_seq)
+     - a tone is in the stage, and its fraction (0 when group ``g + 1`` is not in the bank or the
+       tone is zeroed)
+   * - ``pair.w0``, ``pair.w1``
+     - czf_wpair_if (czf_wmem)
+     - the words of groups ``g`` and ``g + 1``, or ``w0`` on both when ``alpha`` is 0
+   * - ``tone.weights``
+     - czf_tone_if
+     - the tone's weights, one cycle later
+
+The part of coefficient (antenna ``p``, column ``c``) is at bit ``24(8p + c)`` for I and
+``24(8p + c) + 12`` for Q. Both words and the result use this layout, so czf_winterp treats the
+word as 128 independent 12-bit parts.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - stage
+     - work
+   * - 10
+     - word pair and fraction on czf_wpair_if
+   * - 11
+     - 128 folded products and the weight register, weights on czf_tone_if (``INTERP_LAT`` = 1)
+
+The weight register is not reset and has no enable. It loads every cycle, and czf_tone ignores
+the weights of a tone that is not valid or is zeroed.
+
+Folded product
+--------------
+
+We write the weight as
+
+``w = (w0 · (256 - alpha) + w1 · alpha + 128) >>> 8``
+
+which equals the specified form, because ``256 · w0`` is a multiple of 256 and passes through the
+shift unchanged. Since ``256 - alpha = (255 - alpha) + 1``, and ``255 - alpha`` is ``alpha`` with
+its bits inverted, the sum is built from rows that each pick one word:
+
+* row ``j`` (``j`` = 0 to 7) is ``w1`` where bit ``j`` of ``alpha`` is 1 and ``w0`` where it is
+  0, shifted left by ``j``, so the eight rows add up to ``w1 · alpha + w0 · (255 - alpha)``;
+* one more row is ``w0``;
+* the constant 128 is added with the rows.
+
+Every row is sign-extended to 20 bits and the weight is bits 19:8 of the sum. Synthesis builds
+the rows as 2-input muxes and adds nine rows and the constant in one carry-save tree with a
+single carry-propagate adder at the end. No subtractor sits in front of the tree, and the
+difference ``w1 - w0`` is never formed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - value
+     - bits
+     - range
+   * - row ``j``
+     - 12 + ``j``
+     - a 12-bit word times ``2^j``
+   * - sum of the rows and 128
+     - 20
+     - ``-2^19`` to ``2047 · 256 + 128``, so it never wraps
+   * - weight (bits 19:8)
+     - 12
+     - between ``w0`` and ``w1``
+
+Each bit of ``alpha`` selects in 1,536 muxes (12 bits of 128 parts). This is the widest net of the
+unit and the start of its latest path.
+
+Why there is no saturation
+--------------------------
+
+Let ``d = w1 - w0``, so ``w = w0 + floor((alpha · d + 128) / 256)`` with ``alpha`` from 0 to 255.
+
+* If ``d >= 0``, the numerator lies between 128 and ``255d + 128``. The floor is therefore at
+  least 0, and it is at most ``d`` because ``255d + 128 < 256(d + 1)``.
+* If ``d < 0``, the numerator is at most 128, so the floor is at most 0. It is at least ``d``
+  because ``255d + 128 >= 256d`` holds for every ``d <= 128``.
+
+The weight therefore lies between ``w0`` and ``w1``, both included, and both are 12-bit values, so
+bits 19:8 hold it exactly and no clamp is needed.
+
+With ``alpha`` = 0 every row is ``w0`` and the sum is ``256 · w0 + 128``, so the weight is
+exactly ``w0``. The row muxes then never select ``w1``, so an unknown ``w1`` could not reach the
+weight in simulation either. czf_wmem gives ``w0`` on both outputs in that case anyway.
+
+Synthesis
+---------
+
+A synthesis of czf_winterp alone (``make synth-czf_winterp``) at the slow corner gives 34,438
+cells, of which 1,536 are registers, and 4,639 um2. It meets 3,125 ps with 543 ps to spare by the
+layout estimate and 957 ps with ideal clocks, on a path from ``pair.alpha`` through the row
+muxes and the tree into the weight register.
+
+We synthesized two other ways of writing the same arithmetic in the same setup. Forming
+``w1 - w0`` first and multiplying it by ``alpha`` with the multiply operator gave 29,853 cells and
+met the clock by only 1 ps by the layout estimate (399 ps with ideal clocks). Sixteen AND rows,
+eight of ``w1`` added and eight of ``w0`` subtracted, with ``256 · w0`` and the constant, gave
+60,129 cells and 391 ps. The mux rows give the most slack for about 15% more cells than the
+multiply operator.
+
+Checker
+-------
+
+czf_winterp_check is bound into czf_winterp. For every part, one cycle after a valid tone on
+czf_wpair_if, it asserts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - assertion
+     - property
+   * - ``a_between``
+     - the weight lies between ``w0`` and ``w1`` of the part, both included
+   * - ``a_alpha_zero``
+     - with ``alpha`` = 0 the weight equals ``w0``
+   * - ``a_known``
+     - the weight is known when ``alpha``, ``w0`` and ``w1`` of the part were known
+
+A zeroed tone is valid on czf_wpair_if but may come with words that were never read, so
+``a_between`` and ``a_known`` apply only when the inputs of the part were known, and
+``a_alpha_zero`` only when ``w0`` was. The checker starts judging from the start flags of
+czf_check_reset, one cycle after the reset has been seen.
