@@ -11,5 +11,6 @@ rtl/check/czf_gram_check.sv
 rtl/check/czf_gj_check.sv
 rtl/check/czf_wprod_check.sv
 rtl/check/czf_wmem_check.sv
+rtl/check/czf_winterp_check.sv
 rtl/check/czf_seq_check.sv
 rtl/check/czf_tone_check.sv

@@ -29,12 +29,15 @@ module czf_seq
     czf_tmap_if.seq   tmap,
     czf_seqctl_if.seq seqctl,
     czf_wread_if.seq  wread,
+    czf_wpair_if.seq  pair,
     czf_tone_if.seq   tone
 );
 
   localparam int SEQ_STAGES = TONE_LAT - tone.PRODUCT_LAT;  // input port to czf_tone
   localparam int LOOKUP_STAGE = 3;
-  localparam int REQUEST_STAGE = SEQ_STAGES - wread.WREAD_LAT;
+  localparam int LOOKUP_LAT = tmap.TMAP_LAT;
+  localparam int PAIR_STAGE = SEQ_STAGES - pair.INTERP_LAT;
+  localparam int REQUEST_STAGE = PAIR_STAGE - wread.WREAD_LAT;
 
   ppdu_cfg_t                   tone_cfg;
   logic        [NGROUPS_W-1:0] tone_ngroups;
@@ -123,32 +126,36 @@ module czf_seq
   czf_seq_tone #(
       .STAGES       (SEQ_STAGES),
       .LOOKUP_STAGE (LOOKUP_STAGE),
-      .LOOKUP_LAT   (tmap.TMAP_LAT),
-      .REQUEST_STAGE(REQUEST_STAGE)
+      .LOOKUP_LAT   (LOOKUP_LAT),
+      .REQUEST_STAGE(REQUEST_STAGE),
+      .PAIR_STAGE   (PAIR_STAGE)
   ) u_tone (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tdata (s_axis_tdata),
-      .s_axis_tuser (s_axis_tuser),
-      .s_axis_tlast (s_axis_tlast),
-      .tone_cfg     (tone_cfg),
-      .tone_ngroups (tone_ngroups),
-      .tmap_rd_en   (tmap.rd_en),
-      .tmap_rd_slot (tmap.rd_slot),
-      .tmap_rd_tone (tmap.rd_tone),
-      .tmap_rd_data (tmap.rd_data),
-      .wread_rd_en  (wread.rd_en),
-      .wread_rd_bank(wread.rd_bank),
-      .wread_rd_addr(wread.rd_addr),
-      .out_valid    (tone.valid),
-      .out_columns  (tone.columns),
-      .out_user     (tone.user),
-      .out_last     (tone.last),
-      .out_zero     (tone.zero),
-      .out_ant_mask (tone.ant_mask),
-      .out_shift    (tone.shift),
-      .range_event  (range_event)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tuser  (s_axis_tuser),
+      .s_axis_tlast  (s_axis_tlast),
+      .tone_cfg      (tone_cfg),
+      .tone_ngroups  (tone_ngroups),
+      .tmap_rd_en    (tmap.rd_en),
+      .tmap_rd_slot  (tmap.rd_slot),
+      .tmap_rd_tone  (tmap.rd_tone),
+      .tmap_rd_data  (tmap.rd_data),
+      .wread_rd_en   (wread.rd_en),
+      .wread_rd_bank (wread.rd_bank),
+      .wread_rd_addr (wread.rd_addr),
+      .wread_rd_blend(wread.rd_blend),
+      .pair_valid    (pair.valid),
+      .pair_alpha    (pair.alpha),
+      .out_valid     (tone.valid),
+      .out_columns   (tone.columns),
+      .out_user      (tone.user),
+      .out_last      (tone.last),
+      .out_zero      (tone.zero),
+      .out_ant_mask  (tone.ant_mask),
+      .out_shift     (tone.shift),
+      .range_event   (range_event)
   );
 
   // EVENTS

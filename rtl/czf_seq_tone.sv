@@ -1,11 +1,12 @@
-// Per-tone control pipeline of czf_seq: tone range, tone-map lookup and weight request.
+// Per-tone control pipeline of czf_seq: tone range, tone-map lookup, weight request and fraction.
 module czf_seq_tone
   import czf_pkg::*;
 #(
-    parameter int STAGES        = 10,  // input port to czf_tone_if
+    parameter int STAGES        = 11,  // input port to czf_tone_if
     parameter int LOOKUP_STAGE  = 3,   // tone-map request
     parameter int LOOKUP_LAT    = 2,   // tone-map rd_en to rd_data
-    parameter int REQUEST_STAGE = 7    // weight request
+    parameter int REQUEST_STAGE = 7,   // weight request
+    parameter int PAIR_STAGE    = 10   // fraction on czf_wpair_if, beside the word pair
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,6 +29,11 @@ module czf_seq_tone
     output logic               wread_rd_en,
     output logic               wread_rd_bank,
     output logic [GROUP_W-1:0] wread_rd_addr,
+    output logic               wread_rd_blend,
+
+    // Fraction for czf_winterp
+    output logic               pair_valid,
+    output logic [ALPHA_W-1:0] pair_alpha,
 
     // To czf_tone
     output logic                    out_valid,
@@ -49,6 +55,10 @@ module czf_seq_tone
     $error("tone-map entry arrives after the weight request stage");
   end
 
+  if (PAIR_STAGE <= REQUEST_STAGE || PAIR_STAGE > STAGES) begin : g_pair_stage_error
+    $error("word pair stage must lie after the weight request and before czf_tone_if");
+  end
+
   typedef struct packed {
     logic [AXIS_USER_W-1:0] user;
     logic                   last;
@@ -58,6 +68,7 @@ module czf_seq_tone
     logic                   lookup;   // tone-map read issued
     tmap_entry_t            entry;
     logic                   need;     // weight word read
+    logic [ALPHA_W-1:0]     alpha;    // entry fraction, 0 unless group g + 1 is in the bank
   } tone_ctl_t;
 
   // Stage k holds the tone that entered k cycles earlier. The data is in lane order up to
@@ -80,6 +91,11 @@ module czf_seq_tone
   end
 
   // STAGE UPDATES
+  // The group after g is formed in 11 bits, so that g = 1,023 gives 1,024 and never wraps to 0.
+  logic [NGROUPS_W-1:0] next_group;
+
+  assign next_group = {1'b0, ctl[REQUEST_STAGE-1].entry.group} + 1'b1;
+
   always_comb begin
     for (int k = 2; k <= STAGES; k++) begin
       ctl_next[k] = ctl[k-1];
@@ -93,6 +109,8 @@ module czf_seq_tone
       if (k == REQUEST_STAGE) begin
         ctl_next[k].need = ctl[k-1].lookup & ctl[k-1].entry.occupied
             & ({1'b0, ctl[k-1].entry.group} < ctl[k-1].ngroups);
+        ctl_next[k].alpha = (ctl_next[k].need && next_group < ctl[k-1].ngroups)
+            ? ctl[k-1].entry.alpha : '0;
       end
     end
   end
@@ -142,6 +160,14 @@ module czf_seq_tone
   assign wread_rd_en = valid[REQUEST_STAGE] & ctl[REQUEST_STAGE].need;
   assign wread_rd_bank = ctl[REQUEST_STAGE].cfg.bank;
   assign wread_rd_addr = ctl[REQUEST_STAGE].entry.group;
+
+  // The control fields are not reset, so a tone that was in flight at reset can hold a fraction
+  // with its valid bit clear. Blend is gated like rd_en, so that it never comes without a read.
+  assign wread_rd_blend = wread_rd_en & (ctl[REQUEST_STAGE].alpha != '0);
+
+  // TO CZF_WINTERP
+  assign pair_valid = valid[PAIR_STAGE];
+  assign pair_alpha = ctl[PAIR_STAGE].alpha;
 
   // TO CZF_TONE
   assign out_valid = valid[STAGES];

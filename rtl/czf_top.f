@@ -17,6 +17,7 @@ rtl/if/czf_bank_if.sv
 rtl/if/czf_tmap_if.sv
 rtl/if/czf_seqctl_if.sv
 rtl/if/czf_wread_if.sv
+rtl/if/czf_wpair_if.sv
 rtl/if/czf_tone_if.sv
 rtl/arith/czf_arith_delay.sv
 rtl/arith/czf_frecip_seed.sv
@@ -67,6 +68,7 @@ rtl/czf_wprod_out.sv
 rtl/czf_wprod_ctl.sv
 rtl/czf_wprod.sv
 rtl/czf_wmem.sv
+rtl/czf_winterp.sv
 rtl/czf_seq_txv.sv
 rtl/czf_seq_bank.sv
 rtl/czf_seq_tone.sv

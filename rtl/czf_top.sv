@@ -75,6 +75,7 @@ module czf_top
     RST_WPROD,
     RST_WMEM,
     RST_SEQ,
+    RST_WINTERP,
     RST_TONE,
     RST_COUNT
   } reset_copy_e;
@@ -120,6 +121,7 @@ module czf_top
   czf_tmap_if tmap ();
   czf_seqctl_if seqctl ();
   czf_wread_if wread ();
+  czf_wpair_if pair ();
   czf_tone_if tone ();
 
   // CONTROL
@@ -228,7 +230,7 @@ module czf_top
       .rst_n (rst_n_unit[RST_WMEM]),
       .wwrite(wwrite.wmem),
       .wread (wread.wmem),
-      .tone  (tone.wmem)
+      .pair  (pair.wmem)
   );
 
   // TONE PATH
@@ -254,7 +256,15 @@ module czf_top
       .tmap           (tmap.seq),
       .seqctl         (seqctl.seq),
       .wread          (wread.seq),
+      .pair           (pair.seq),
       .tone           (tone.seq)
+  );
+
+  czf_winterp u_winterp (
+      .clk  (clk),
+      .rst_n(rst_n_unit[RST_WINTERP]),
+      .pair (pair.winterp),
+      .tone (tone.winterp)
   );
 
   czf_tone u_tone (

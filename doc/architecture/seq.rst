@@ -11,7 +11,8 @@ The unit is split into three modules that czf_seq wires to its interfaces:
 * czf_seq_txv, the TX-vector check pipeline;
 * czf_seq_bank, the bank table with the bank records, the pending queue, the current PPDU
   configuration, the dispatch grant and the tone-map slot references;
-* czf_seq_tone, the per-tone control pipeline from the input port to czf_tone_if.
+* czf_seq_tone, the per-tone control pipeline from the input port to czf_wpair_if and
+  czf_tone_if.
 
 Events for the counters and fault bits of czf_regs (muted PPDU, tone out of range, saturated
 tone, refused vector, dropped weight write) leave on czf_seqctl_if as one-cycle pulses, each
@@ -164,15 +165,52 @@ valid or not. Nothing stalls, and the stage of every step is fixed.
    * - 6
      - tone-map entry registered
    * - 7
-     - occupancy and group below Ngroups decide the weight read, request on czf_wread_if
+     - occupancy and group below Ngroups decide the weight read, the fraction is forced, request
+       with ``rd_blend`` on czf_wread_if
    * - 8, 9
-     - data waits for the weight word (``WREAD_LAT`` = 3)
+     - data waits for the word pair (``WREAD_LAT`` = 3)
    * - 10
-     - lane select, then czf_tone_if
+     - ``valid`` and ``alpha`` on czf_wpair_if, beside the word pair of czf_wmem
+   * - 11
+     - lane select, then czf_tone_if, beside the interpolated weights of czf_winterp
 
 A tone whose weight word is not read is sent with ``zero`` set, and czf_tone outputs zero data for
-it. Stage 10 is fixed by ``SEQ_STAGES = TONE_LAT - PRODUCT_LAT`` and stage 7 by
-``SEQ_STAGES - WREAD_LAT``.
+it. The stages follow from the interface latencies:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - parameter
+     - definition
+     - value
+   * - ``SEQ_STAGES``
+     - ``TONE_LAT - PRODUCT_LAT``
+     - 11
+   * - ``PAIR_STAGE``
+     - ``SEQ_STAGES - INTERP_LAT``
+     - 10
+   * - ``REQUEST_STAGE``
+     - ``PAIR_STAGE - WREAD_LAT``
+     - 7
+
+czf_seq_tone refuses to elaborate when the tone-map entry would arrive after the request stage or
+when the pair stage does not lie between the request stage and czf_tone_if.
+
+Interpolation fraction
+----------------------
+
+The fraction is decided at the request stage from the registered tone-map entry. A tone that needs
+a weight keeps the ``alpha`` of its entry when ``{1'b0, g} + 1 < Ngroups``, and every other tone
+carries 0. The sum is formed in 11 bits, so group 1,023 gives 1,024 and is never taken as having a
+next group. ``rd_blend`` is asserted with ``rd_en`` when the forced fraction is nonzero, and
+czf_wmem then reads group ``g + 1`` as ``w1``. With ``rd_blend`` low, czf_wmem gives ``w0`` on both
+outputs, so the word of group ``g + 1`` never reaches czf_winterp.
+
+The forced fraction travels with the tone's control and is presented on czf_wpair_if at stage 10
+with ``valid``. We do not reset the control fields, only the valid bits. A tone that was in flight
+at a reset can therefore reach the request stage with a fraction and its valid bit clear, so
+``rd_blend`` is gated by ``rd_en`` like the rest of the request.
 
 The lane select moves each input lane to the W column that it feeds, so that the products in
 czf_tone start from a register. The lane map of a PPDU is one-to-one from used lanes to columns,
@@ -181,9 +219,9 @@ feeds gets zero.
 
 The data delay line is sized by ``Q = (t2 - t1 + τ) / α`` (System-on-Chip Architectures, chapter
 11, section 11.3.5 Queues). A tone is put on the line when the input register completes
-(``t1 = 1``) and czf_tone takes it in cycle ``t2 = 10``. With ``τ = 1`` for a one-cycle stage and
-one tone a cycle (``α = 1``), ``Q = (10 - 1 + 1) / 1 = 10`` registers of 256 data bits, which are
-stages 1 to 10. The last of them holds the data in column order.
+(``t1 = 1``) and czf_tone takes it in cycle ``t2 = 11``. With ``τ = 1`` for a one-cycle stage and
+one tone a cycle (``α = 1``), ``Q = (11 - 1 + 1) / 1 = 11`` registers of 256 data bits, which are
+stages 1 to 11. The last of them holds the data in column order.
 
 Checker
 -------
@@ -201,6 +239,11 @@ czf_seq_check is bound into czf_seq and asserts:
 * ``job_end`` names a ``WRITING`` bank;
 * every valid tone of a PPDU carries the configuration of its PPDU start, and a multiplied tone
   has a one-to-one lane map;
-* tones reach czf_tone_if exactly ``SEQ_STAGES`` cycles after the port, tone-map reads and weight
-  requests happen only at their stages, every tone-map read is from a locked slot, and a tone is
-  multiplied exactly when a weight word was read for it.
+* tones reach czf_wpair_if exactly ``PAIR_STAGE`` cycles and czf_tone_if exactly ``SEQ_STAGES``
+  cycles after the port, tone-map reads and weight requests happen only at their stages, every
+  tone-map read is from a locked slot, and a tone is multiplied exactly when a weight word was read
+  for it;
+* ``rd_blend`` is asserted only with ``rd_en``, never on the last group of the bank
+  (``g + 1 >= Ngroups``), and exactly when the forced fraction is nonzero;
+* the fraction on czf_wpair_if equals the entry's ``alpha`` after forcing, computed in the checker
+  from the tone-map data and Ngroups at the ports, and is 0 for every zeroed tone.

@@ -61,6 +61,7 @@ module czf_seq_fv
   czf_tmap_if tmap ();
   czf_seqctl_if seqctl ();
   czf_wread_if wread ();
+  czf_wpair_if pair ();
   czf_tone_if tone ();
 
   logic txv_resp_valid;
@@ -79,6 +80,8 @@ module czf_seq_fv
   assign tmap.rd_data         = tmap_rd_data;
   assign wread.write_dropped  = write_dropped;
   assign tone.sat             = tone_sat;
+  assign pair.w0              = '0;
+  assign pair.w1              = '0;
   assign tone.weights         = '0;
 
   czf_seq dut (
@@ -103,6 +106,7 @@ module czf_seq_fv
       .tmap           (tmap),
       .seqctl         (seqctl),
       .wread          (wread),
+      .pair           (pair),
       .tone           (tone)
   );
 
@@ -360,6 +364,7 @@ module czf_seq_fv
         cover_swap_back : cover (swap_now && ref_pend_bank[0] == 1'b0);
         cover_muted_start : cover (commit && !ref_pend_valid[0]);
         cover_weight_read : cover (wread.rd_en);
+        cover_weight_blend : cover (wread.rd_blend);
         cover_release_used :
         cover (release_bank[0] && ref_active && ref_state[0] == BANK_USED
             && !(|(ref_pend_valid & ~ref_pend_bank)) && !ref_named_flight[0]);

@@ -3,6 +3,7 @@ rtl/if/czf_bank_if.sv
 rtl/if/czf_tmap_if.sv
 rtl/if/czf_seqctl_if.sv
 rtl/if/czf_wread_if.sv
+rtl/if/czf_wpair_if.sv
 rtl/if/czf_tone_if.sv
 rtl/czf_seq_txv.sv
 rtl/czf_seq_bank.sv

@@ -202,6 +202,7 @@ module czf_seq_fv_tb;
   int grants;
   int swaps;
   int reads;
+  int blends;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -210,6 +211,7 @@ module czf_seq_fv_tb;
       if (u_fv.bank.disp_grant) grants <= grants + 1;
       if (u_fv.swap_now) swaps <= swaps + 1;
       if (u_fv.wread.rd_en) reads <= reads + 1;
+      if (u_fv.wread.rd_blend) blends <= blends + 1;
     end
   end
 
@@ -236,12 +238,15 @@ module czf_seq_fv_tb;
     grants        = 0;
     swaps         = 0;
     reads         = 0;
+    blends        = 0;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
     wait (cycle == cycles);
     $display(
         "czf_seq_fv_tb: %0d cycles, %0d accepted, %0d refused, %0d grants, %0d swaps, %0d reads",
         cycles, accepted, refused, grants, swaps, reads);
-    if (accepted == 0 || refused == 0 || grants == 0 || swaps == 0 || reads == 0) begin
+    $display("czf_seq_fv_tb: %0d blended reads", blends);
+    if (accepted == 0 || refused == 0 || grants == 0 || swaps == 0 || reads == 0
+        || blends == 0) begin
       $error("stimulus left an event unexercised");
     end
     $finish;

@@ -43,12 +43,16 @@ module czf_tb_cover
     input logic                   s_axis_tvalid,
     input logic [AXIS_USER_W-1:0] s_axis_tuser,
     input logic                   m_axis_tvalid,
-    input logic                   tone_valid,     // tone at the product stage
+    input logic                   tone_valid,        // tone at the product stage
     input logic                   tone_muted,
     input logic                   tone_range,
     input logic                   tone_lookup,
     input logic                   tone_occupied,
     input logic                   tone_weighted,
+    input logic [    GROUP_W-1:0] tone_group,
+    input logic [  NGROUPS_W-1:0] tone_ngroups,
+    input logic [    ALPHA_W-1:0] tone_entry_alpha,  // fraction as the tone map holds it
+    input logic [    ALPHA_W-1:0] tone_alpha,        // fraction after forcing
     input logic                   tone_sat,
 
     // TX vectors
@@ -291,6 +295,38 @@ module czf_tb_cover
 
   c_ppdu_start_without_tone :
   cover property (running && !s_axis_tvalid && s_axis_tuser[TUSER_PPDU_START]);
+
+  // INTERPOLATION
+  logic weighted;
+  logic odd_group;
+  logic last_group;  // no group g + 1 in the bank
+  logic entry_fraction;
+
+  assign weighted = running && tone_valid && tone_weighted;
+  assign odd_group = tone_group[0];
+  assign last_group = {1'b0, tone_group} + NGROUPS_W'(1) >= tone_ngroups;
+  assign entry_fraction = tone_entry_alpha != '0;
+
+  c_interp_zero_even :
+  cover property (weighted && !entry_fraction && !odd_group);
+
+  c_interp_zero_odd :
+  cover property (weighted && !entry_fraction && odd_group);
+
+  c_interp_even :
+  cover property (weighted && tone_alpha != '0 && !odd_group);
+
+  c_interp_odd :
+  cover property (weighted && tone_alpha != '0 && odd_group);
+
+  c_interp_last_forced :
+  cover property (weighted && entry_fraction && last_group);
+
+  c_interp_group_1023 :
+  cover property (weighted && entry_fraction && tone_group == GROUP_W'(MAX_GROUPS - 1));
+
+  c_interp_zeroed_forced :
+  cover property (running && tone_valid && tone_lookup && !tone_weighted && entry_fraction);
 
   // SOUNDING JOBS
   covergroup cg_job @(posedge clk);
@@ -614,6 +650,10 @@ bind czf_top czf_tb_cover u_tb_cover (
     .tone_lookup      (u_seq.u_tone.ctl[u_seq.SEQ_STAGES].lookup),
     .tone_occupied    (u_seq.u_tone.ctl[u_seq.SEQ_STAGES].entry.occupied),
     .tone_weighted    (u_seq.u_tone.ctl[u_seq.SEQ_STAGES].need),
+    .tone_group       (u_seq.u_tone.ctl[u_seq.SEQ_STAGES].entry.group),
+    .tone_ngroups     (u_seq.u_tone.ctl[u_seq.SEQ_STAGES].ngroups),
+    .tone_entry_alpha (u_seq.u_tone.ctl[u_seq.SEQ_STAGES].entry.alpha),
+    .tone_alpha       (u_seq.u_tone.ctl[u_seq.SEQ_STAGES].alpha),
     .tone_sat         (seqctl.tone_sat),
     .txv_valid        (txv_valid),
     .txv_nfft         (txv_nfft),

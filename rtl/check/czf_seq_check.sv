@@ -2,9 +2,11 @@
 module czf_seq_check
   import czf_pkg::*;
 #(
-    parameter int SEQ_STAGES = 10,
+    parameter int SEQ_STAGES = 11,
     parameter int LOOKUP_STAGE = 3,
-    parameter int REQUEST_STAGE = 7
+    parameter int LOOKUP_LAT = 2,
+    parameter int REQUEST_STAGE = 7,
+    parameter int PAIR_STAGE = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,11 +21,17 @@ module czf_seq_check
     input logic                        s_axis_tvalid,
     input logic      [AXIS_USER_W-1:0] s_axis_tuser,
     input ppdu_cfg_t                   tone_cfg,
+    input logic      [  NGROUPS_W-1:0] tone_ngroups,
     input logic                        tmap_rd_en,
     input logic      [     SLOT_W-1:0] tmap_rd_slot,
+    input logic      [    ALPHA_W-1:0] tmap_rd_alpha,
     input logic      [      NSLOT-1:0] slot_ref,
     input logic                        wread_rd_en,
     input logic                        wread_rd_bank,
+    input logic      [    GROUP_W-1:0] wread_rd_addr,
+    input logic                        wread_rd_blend,
+    input logic                        pair_valid,
+    input logic      [    ALPHA_W-1:0] pair_alpha,
     input logic                        tone_valid,
     input logic                        tone_zero,
 
@@ -41,7 +49,10 @@ module czf_seq_check
     input logic        [          NBANK-1:0] release_bank
 );
 
-  localparam int WREAD_LAT = SEQ_STAGES - REQUEST_STAGE;
+  localparam int WREAD_LAT = PAIR_STAGE - REQUEST_STAGE;
+  localparam int INTERP_LAT = SEQ_STAGES - PAIR_STAGE;
+  localparam int READ_TO_TONE = SEQ_STAGES - REQUEST_STAGE;
+  localparam int ENTRY_TO_REQUEST = REQUEST_STAGE - LOOKUP_STAGE - LOOKUP_LAT;  // rd_data to request
   localparam int HISTORY = (TXV_LAT > SEQ_STAGES) ? TXV_LAT : SEQ_STAGES;
 
   // START
@@ -214,11 +225,10 @@ module czf_seq_check
   assert property (s_axis_tvalid |-> ##SEQ_STAGES tone_valid)
   else $error("tone lost on its way to czf_tone");
 
+  // The origin is traced through the pair stage, which a_pair_origin ties to the input port.
   a_tone_origin :
-  assert property (disable iff (!settled[SEQ_STAGES]) tone_valid |-> $past(
-      s_axis_tvalid, SEQ_STAGES
-  ))
-  else $error("tone at czf_tone without an input tone");
+  assert property (disable iff (!settled[INTERP_LAT]) tone_valid |-> $past(pair_valid, INTERP_LAT))
+  else $error("tone at czf_tone without a tone at czf_winterp");
 
   a_lookup_stage :
   assert property (disable iff (!settled[LOOKUP_STAGE]) tmap_rd_en |-> $past(
@@ -241,14 +251,74 @@ module czf_seq_check
   else $error("weight read from a bank that is being written");
 
   a_weights_read :
-  assert property (wread_rd_en |-> ##WREAD_LAT tone_valid && !tone_zero)
+  assert property (wread_rd_en |-> ##READ_TO_TONE tone_valid && !tone_zero)
   else $error("weight word read for a tone that is zeroed");
 
   a_weights_present :
-  assert property (disable iff (!settled[WREAD_LAT]) tone_valid && !tone_zero |-> $past(
-      wread_rd_en, WREAD_LAT
+  assert property (disable iff (!settled[READ_TO_TONE]) tone_valid && !tone_zero |-> $past(
+      wread_rd_en, READ_TO_TONE
   ))
   else $error("tone multiplied without a weight read");
+
+  // INTERPOLATION FRACTION
+  // The fraction of group g is used only when group g + 1 is in the bank, compared in 11 bits.
+  function automatic logic [ALPHA_W-1:0] forced_alpha(
+      input logic read, input logic [GROUP_W-1:0] group, input logic [NGROUPS_W-1:0] ngroups,
+      input logic [ALPHA_W-1:0] alpha);
+    return (read && {1'b0, group} + NGROUPS_W'(1) < ngroups) ? alpha : '0;
+  endfunction
+
+  // Ngroups and entry of the tone at the request stage, taken from the ports
+  logic [   REQUEST_STAGE:1][NGROUPS_W-1:0] ngroups_before;  // [k]: k cycles back
+  logic [ENTRY_TO_REQUEST:1][  ALPHA_W-1:0] entry_alpha_before;
+  logic [       ALPHA_W-1:0]                request_alpha;
+
+  always_ff @(posedge clk) begin
+    ngroups_before     <= {ngroups_before[REQUEST_STAGE-1:1], tone_ngroups};
+    entry_alpha_before <= {entry_alpha_before[ENTRY_TO_REQUEST-1:1], tmap_rd_alpha};
+  end
+
+  assign request_alpha = forced_alpha(
+      wread_rd_en,
+      wread_rd_addr,
+      ngroups_before[REQUEST_STAGE],
+      entry_alpha_before[ENTRY_TO_REQUEST]
+  );
+
+  a_blend_read :
+  assert property (wread_rd_blend |-> wread_rd_en)
+  else $error("blend requested without a weight read");
+
+  a_blend_next_group :
+  assert property (disable iff (!settled[REQUEST_STAGE]) wread_rd_blend |->
+      {1'b0, wread_rd_addr} + NGROUPS_W'(1) < ngroups_before[REQUEST_STAGE])
+  else $error("blend requested on the last group of the bank");
+
+  a_blend_alpha :
+  assert property (disable iff (!settled[REQUEST_STAGE]) wread_rd_blend == (request_alpha != '0))
+  else $error("blend disagrees with the fraction of the tone-map entry");
+
+  a_pair_latency :
+  assert property (s_axis_tvalid |-> ##PAIR_STAGE pair_valid)
+  else $error("tone lost on its way to czf_winterp");
+
+  a_pair_origin :
+  assert property (disable iff (!settled[PAIR_STAGE]) pair_valid |-> $past(
+      s_axis_tvalid, PAIR_STAGE
+  ))
+  else $error("fraction at czf_winterp without an input tone");
+
+  a_pair_alpha :
+  assert property (disable iff (!settled[PAIR_STAGE]) pair_valid |-> pair_alpha == $past(
+      request_alpha, WREAD_LAT
+  ))
+  else $error("fraction differs from the tone-map entry after forcing");
+
+  a_pair_alpha_zeroed :
+  assert property (disable iff (!settled[INTERP_LAT]) tone_valid && tone_zero |-> $past(
+      pair_alpha, INTERP_LAT
+  ) == '0)
+  else $error("nonzero fraction on a zeroed tone");
 
   // The lane map must be one-to-one, because the lane select ORs the lanes of a column.
   function automatic logic columns_distinct(input logic [NSTREAM-1:0] enable,
@@ -261,10 +331,12 @@ module czf_seq_check
     return 1'b1;
   endfunction
 
+  logic lanes_distinct;
+
+  assign lanes_distinct = columns_distinct(tone_cfg.lane_enable, tone_cfg.lane_column);
+
   a_lane_map :
-  assert property (disable iff (!settled[SEQ_STAGES]) tone_valid && !tone_zero |-> columns_distinct(
-      $past(tone_cfg.lane_enable, SEQ_STAGES), $past(tone_cfg.lane_column, SEQ_STAGES)
-  ))
+  assert property (s_axis_tvalid && !lanes_distinct |-> ##SEQ_STAGES !tone_valid || tone_zero)
   else $error("two lanes feed one column");
 
 endmodule
@@ -272,7 +344,9 @@ endmodule
 bind czf_seq czf_seq_check #(
     .SEQ_STAGES   (SEQ_STAGES),
     .LOOKUP_STAGE (LOOKUP_STAGE),
-    .REQUEST_STAGE(REQUEST_STAGE)
+    .LOOKUP_LAT   (LOOKUP_LAT),
+    .REQUEST_STAGE(REQUEST_STAGE),
+    .PAIR_STAGE   (PAIR_STAGE)
 ) u_seq_check (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -283,11 +357,17 @@ bind czf_seq czf_seq_check #(
     .s_axis_tvalid  (s_axis_tvalid),
     .s_axis_tuser   (s_axis_tuser),
     .tone_cfg       (tone_cfg),
+    .tone_ngroups   (tone_ngroups),
     .tmap_rd_en     (tmap.rd_en),
     .tmap_rd_slot   (tmap.rd_slot),
+    .tmap_rd_alpha  (tmap.rd_data.alpha),
     .slot_ref       (tmap.slot_ref),
     .wread_rd_en    (wread.rd_en),
     .wread_rd_bank  (wread.rd_bank),
+    .wread_rd_addr  (wread.rd_addr),
+    .wread_rd_blend (wread.rd_blend),
+    .pair_valid     (pair.valid),
+    .pair_alpha     (pair.alpha),
     .tone_valid     (tone.valid),
     .tone_zero      (tone.zero),
     .state          (state),
