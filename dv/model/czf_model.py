@@ -870,6 +870,62 @@ def locked_slots(table, job_slots=(), replaced=None):
     return slots
 
 
+# TONE MAPS
+# APB form of an entry. Only these fields are stored, the reserved bits read back as zero.
+TMAP_GROUP_MASK = 0x3FF
+TMAP_OCCUPIED_BIT = 11
+TMAP_ALPHA_LSB = 16
+ALPHA_W = 8
+ALPHA_MASK = (1 << ALPHA_W) - 1
+TMAP_STORED_MASK = (ALPHA_MASK << TMAP_ALPHA_LSB) | (1 << TMAP_OCCUPIED_BIT) | TMAP_GROUP_MASK
+VERSION_VALUE = 0x00010100
+
+
+def tmap_value(occupied, group, alpha=0):
+    return ((int(occupied) & 1) << TMAP_OCCUPIED_BIT) | (group & TMAP_GROUP_MASK) | (
+        (alpha & ALPHA_MASK) << TMAP_ALPHA_LSB)
+
+
+def tmap_stored(value):
+    """What a slot keeps of a written entry, and so what a read returns."""
+    return value & TMAP_STORED_MASK
+
+
+def tmap_fields(entry):
+    """(occupied, group, alpha) of entries, scalars or arrays."""
+    entry = np.asarray(entry, dtype=np.int64)
+    occupied = ((entry >> TMAP_OCCUPIED_BIT) & 1) == 1
+    return occupied, entry & TMAP_GROUP_MASK, (entry >> TMAP_ALPHA_LSB) & ALPHA_MASK
+
+
+def forced_alpha(group, alpha, ngroups):
+    """alpha of the tone after forcing: 0 where group g + 1 is not in the bank."""
+    group = np.asarray(group, dtype=np.int64)
+    return np.where(group + 1 >= ngroups, 0, np.asarray(alpha, dtype=np.int64))
+
+
+def interpolate(w0, w1, alpha):
+    """w0 + ((alpha * (w1 - w0) + 128) >>> 8) on every real part; alpha broadcasts against the words."""
+    w0 = np.asarray(w0, dtype=np.int64)
+    w1 = np.asarray(w1, dtype=np.int64)
+    return w0 + ((np.asarray(alpha, dtype=np.int64) * (w1 - w0) + 128) >> 8)
+
+
+def tone_weights(words, group, alpha, live, ngroups):
+    """Weights of each tone: (n, 8, 8, 2) from the bank's words, entry groups and alphas.
+
+    The word of group g + 1 is read only where the forced alpha is nonzero, so a bank written with
+    fewer groups, or an unwritten word, never reaches the result.
+    """
+    group = np.asarray(group, dtype=np.int64)
+    alpha = np.where(live, forced_alpha(group, alpha, ngroups), 0)
+    first = np.where(live, group, 0)
+    blend = alpha != 0
+    w0 = words[first]
+    w1 = words[np.where(blend, first + 1, first)]
+    return interpolate(w0, w1, alpha[:, None, None, None])
+
+
 # TONE PATH
 
 
@@ -893,13 +949,12 @@ def precode(cfg, words, tone_map, tone_index, lanes, counts=None):
         return out
     in_range = tone_index < nfft_tones(cfg.nfft_code)
     entry = np.asarray(tone_map, dtype=np.int64)[tone_index & (NTONE - 1)]
-    occupied = ((entry >> 11) & 1) == 1
-    group = entry & 0x3FF
+    occupied, group, alpha = tmap_fields(entry)
     live = in_range & occupied & (group < cfg.ngroups)
     if counts is not None:
         counts.range_errors += int((~in_range).sum())
 
-    w = words[np.where(live, group, 0)]
+    w = tone_weights(words, group, alpha, live, cfg.ngroups)
     acc = np.zeros((n, NANT, 2), dtype=np.int64)
     for lane, column in cfg.lane_column.items():
         xr = lanes[:, lane, 0][:, None]

@@ -55,7 +55,7 @@ DESC_WINDOW_BASE = 0x1000
 TMAP_WINDOW_BASE = 0x10000
 
 ID_VALUE = 0x435A4642
-VERSION_VALUE = 0x00010000
+VERSION_VALUE = model.VERSION_VALUE
 
 FAULT_DOORBELL_FULL = 0
 FAULT_LOCKED_WRITE = 1
@@ -163,11 +163,15 @@ class Case:
 
     def program_tone_map(self, slot, entries, nfft):
         self.fw("# tone map slot %d" % slot)
+        # the slot is RAM, so entries past nfft keep what was written there before
         full = np.zeros(model.NTONE, dtype=np.int64)
-        full[:nfft] = entries[:nfft]
+        if self.tone_maps[slot] is not None:
+            full[:] = self.tone_maps[slot]
+        written = np.asarray(entries[:nfft], dtype=np.int64)
+        full[:nfft] = model.tmap_stored(written)
         self.tone_maps[slot] = full
         for tone in range(nfft):
-            self.write(TMAP_WINDOW_BASE + 0x4000 * slot + 4 * tone, int(full[tone]))
+            self.write(TMAP_WINDOW_BASE + 0x4000 * slot + 4 * tone, int(written[tone]))
 
     def status(self, muted=None, idle=False):
         """STATUS with the bank and pending fields, and optionally the muted and queue fields."""
@@ -204,7 +208,7 @@ class Case:
         self.write(address, value)
         if self.tone_maps[slot] is None:
             self.tone_maps[slot] = np.zeros(model.NTONE, dtype=np.int64)
-        self.tone_maps[slot][tone] = value & 0xFFF
+        self.tone_maps[slot][tone] = model.tmap_stored(value)
 
     def map_read(self, slot, tone, locked=False):
         address = TMAP_WINDOW_BASE + 0x4000 * slot + 4 * tone
@@ -716,6 +720,40 @@ def standard_map(case, nfft, ngroups):
     return tone_map(nfft, ngroups, case.rng, unoccupied=[0] + guard, beyond=beyond)
 
 
+# Kinds of interpolated map: no alpha, alpha from the tone's place between its group and the next
+# (as firmware computes it for an even spread), alpha on every tone, alpha on about half the tones
+ALPHA_KINDS = ("plain", "positional", "random", "partial")
+
+
+def with_alpha(entries, nfft, ngroups, rng, kind):
+    """The map with alpha in bits 23:16 of its first nfft entries, zeroed tones included."""
+    entries = np.array(entries, dtype=np.int64)
+    tones = np.arange(nfft)
+    if kind == "positional":
+        alpha = (tones * ngroups % nfft) * 256 // nfft
+    elif kind == "random":
+        alpha = rng.integers(0, 256, size=nfft)
+    elif kind == "partial":
+        alpha = np.where(rng.random(nfft) < 0.5, rng.integers(1, 256, size=nfft), 0)
+    else:
+        assert kind == "plain", kind
+        alpha = np.zeros(nfft, dtype=np.int64)
+    entries[:nfft] = (entries[:nfft] & ~(model.ALPHA_MASK << model.TMAP_ALPHA_LSB)) | (
+        alpha << model.TMAP_ALPHA_LSB)
+    return entries
+
+
+RESERVED_BITS = (0xFF << 24) | (0xF << 12) | (1 << 10)
+
+
+def with_reserved_junk(entries, nfft, rng, share=0.25):
+    """Random ones in the reserved bits of a share of the first nfft entries, as old firmware left them."""
+    entries = np.array(entries, dtype=np.int64)
+    junk = rng.integers(0, 1 << 32, size=nfft) & RESERVED_BITS
+    entries[:nfft] |= np.where(rng.random(nfft) < share, junk, 0)
+    return entries
+
+
 # CASES
 
 
@@ -1148,6 +1186,7 @@ def registry():
     import cases_mutants
     import cases_cover
     import cases_edges
+    import cases_interp
     import cases_ppdu
     import cases_recovery
     import cases_reset
@@ -1158,6 +1197,7 @@ def registry():
     cases.update(cases_reset.cases())
     cases.update(cases_cover.cases())
     cases.update(cases_edges.cases())
+    cases.update(cases_interp.cases())
     cases.update(cases_mutants.cases())
     return cases
 

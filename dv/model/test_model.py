@@ -399,6 +399,191 @@ def test_tone_unoccupied_range_and_groups():
     assert counts.range_errors == 1
 
 
+# INTERPOLATION
+
+CORNER_WORDS = (-2048, -2047, -1025, -1024, -129, -128, -2, -1, 0, 1, 2, 127, 128, 1023, 1024, 2046, 2047)
+
+
+def lerp_exact(w0, w1, alpha):
+    """Nearest integer to (1 - alpha/256) w0 + (alpha/256) w1, halves rounded up."""
+    return math.floor(Fraction((256 - alpha) * w0 + alpha * w1, 256) + Fraction(1, 2))
+
+
+def word_pairs(rng, count):
+    corners = np.array(CORNER_WORDS)
+    w0, w1 = np.meshgrid(corners, corners, indexing="ij")
+    spread = rng.integers(-2048, 2048, size=(2, count))
+    return np.concatenate([w0.ravel(), spread[0]]), np.concatenate([w1.ravel(), spread[1]])
+
+
+def test_interpolate_against_fractions():
+    rng = np.random.default_rng(11)
+    w0, w1 = word_pairs(rng, 2000)
+    for alpha in range(256):
+        got = model.interpolate(w0, w1, alpha)
+        expect = [lerp_exact(int(a), int(b), alpha) for a, b in zip(w0, w1)]
+        assert list(got) == expect, alpha
+
+
+def test_interpolate_between_and_ends():
+    rng = np.random.default_rng(12)
+    w0, w1 = word_pairs(rng, 20000)
+    low = np.minimum(w0, w1)
+    high = np.maximum(w0, w1)
+    for alpha in range(256):
+        got = model.interpolate(w0, w1, alpha)
+        assert ((got >= low) & (got <= high)).all(), alpha
+        assert ((got >= -2048) & (got <= 2047)).all()
+    assert (model.interpolate(w0, w1, 0) == w0).all()
+    # 255/256 of the way with a step of at most 4,095 stays within 16 of w1
+    assert (np.abs(model.interpolate(w0, w1, 255) - w1) <= 16).all()
+    assert model.interpolate(-2048, 2047, 128) == 0 and model.interpolate(2047, -2048, 128) == 0
+    assert model.interpolate(-2048, 2047, 1) == -2032 and model.interpolate(2047, -2048, 1) == 2031
+    assert model.interpolate(0, 1, 128) == 1 and model.interpolate(1, 0, 128) == 1
+    assert model.interpolate(0, -1, 128) == 0 and model.interpolate(-1, 0, 128) == 0
+
+
+def test_tmap_fields_and_stored_bits():
+    assert model.tmap_stored(0xFFFFFFFF) == 0x00FF0BFF
+    assert model.tmap_stored(0xFF00F400) == 0
+    assert model.tmap_value(1, 0x3FF, 0xFF) == 0x00FF0BFF
+    assert model.tmap_value(0, 5, 0x80) == 0x00800005
+    occupied, group, alpha = model.tmap_fields([0xFFFFFFFF, 0x00010805])
+    assert list(occupied) == [True, True] and list(group) == [1023, 5] and list(alpha) == [255, 1]
+    assert model.VERSION_VALUE == 0x00010100
+
+
+def random_bank(rng, ngroups, size=None):
+    return rng.integers(-2048, 2048, size=(size or ngroups, 8, 8, 2))
+
+
+def product_exact(cfg, weight, lanes):
+    """Output of one tone by Python integers from its (8, 8, 2) weight."""
+    out = []
+    for p in range(8):
+        parts = []
+        for part in range(2):
+            y = 0
+            for lane, column in cfg.lane_column.items():
+                xr, xi = int(lanes[lane, 0]), int(lanes[lane, 1])
+                wr, wi = int(weight[p, column, 0]), int(weight[p, column, 1])
+                y += xr * wr - xi * wi if part == 0 else xr * wi + xi * wr
+            if cfg.shift:
+                y = math.floor(Fraction(y, 1 << cfg.shift) + Fraction(1, 2))
+            y = min(max(y, -32768), 32767)
+            parts.append(y if (cfg.ant_mask >> p) & 1 else 0)
+        out.append(parts)
+    return out
+
+
+def test_tone_interpolated_against_exact():
+    rng = np.random.default_rng(13)
+    ngroups = 6
+    words = random_bank(rng, ngroups)
+    cfg = model.PpduCfg(False, 0, 0, 0, 0b10111101, {0: 0, 1: 3, 2: 7, 3: 5}, 9, ngroups)
+    tone_map = np.zeros(4096, dtype=np.int64)
+    alphas = rng.integers(0, 256, size=256)
+    alphas[:8] = [0, 1, 127, 128, 129, 254, 255, 64]
+    groups = rng.integers(0, ngroups, size=256)
+    tone_map[:256] = [model.tmap_value(1, int(g), int(a)) for g, a in zip(groups, alphas)]
+    lanes = rng.integers(-32768, 32768, size=(256, 8, 2))
+    out = model.precode(cfg, words, tone_map, np.arange(256), lanes)
+    for tone in range(256):
+        g, a = int(groups[tone]), int(alphas[tone])
+        upper = words[g + 1] if g + 1 < ngroups else None
+        weight = np.empty((8, 8, 2), dtype=np.int64)
+        for index in np.ndindex(8, 8, 2):
+            w0 = int(words[g][index])
+            weight[index] = w0 if upper is None else lerp_exact(w0, int(upper[index]), a)
+        assert out[tone].tolist() == product_exact(cfg, weight, lanes[tone]), tone
+
+
+def release_1_0_precode(cfg, words, tone_map, tone_index, lanes):
+    """The tone product with the word of the tone's own group, as release 1.0 computed it."""
+    out = np.zeros((len(tone_index), 8, 2), dtype=np.int64)
+    for n, t in enumerate(tone_index):
+        entry = int(tone_map[t])
+        if t >= model.nfft_tones(cfg.nfft_code) or not entry >> 11 & 1 or (entry & 0x3FF) >= cfg.ngroups:
+            continue
+        out[n] = product_exact(cfg, words[entry & 0x3FF], lanes[n])
+    return out
+
+
+def test_alpha_zero_is_release_1_0():
+    rng = np.random.default_rng(14)
+    ngroups = 9
+    words = random_bank(rng, ngroups)
+    cfg = model.PpduCfg(False, 0, 0, 0, 0xFF, {s: s for s in range(8)}, 11, ngroups)
+    tone_map = np.zeros(4096, dtype=np.int64)
+    tone_map[:256] = (1 << 11) | rng.integers(0, 12, size=256)
+    tone_map[rng.integers(0, 256, size=20)] &= 0x3FF
+    lanes = rng.integers(-32768, 32768, size=(300, 8, 2))
+    index = np.concatenate([np.arange(256), rng.integers(256, 4096, size=44)])
+    counts = model.ToneCounts()
+    out = model.precode(cfg, words, tone_map, index, lanes, counts)
+    assert (out == release_1_0_precode(cfg, words, tone_map, index, lanes)).all()
+    assert counts.range_errors == 44
+    # junk in the reserved bits changes nothing
+    junk = tone_map | (rng.integers(0, 256, size=4096) << 24) | (rng.integers(0, 16, size=4096) << 12) | (
+        rng.integers(0, 2, size=4096) << 10)
+    assert (model.precode(cfg, words, junk, index, lanes) == out).all()
+
+
+def single_weight(words, group, alpha, ngroups, occupied=1):
+    """Weight of one tone through precode: 2^shift on lane s of a shift-0 tone gives column s."""
+    cfg = model.PpduCfg(False, 0, 0, 4, 0xFF, {0: 0}, 0, ngroups)
+    tone_map = np.zeros(4096, dtype=np.int64)
+    tone_map[7] = model.tmap_value(occupied, group, alpha)
+    lanes = np.zeros((1, 8, 2), dtype=np.int64)
+    lanes[0, 0] = [1, 0]
+    return model.precode(cfg, words, tone_map, [7], lanes)[0]
+
+
+def test_last_group_forced():
+    rng = np.random.default_rng(15)
+    words = random_bank(rng, 4, size=1024)
+    for alpha in (1, 128, 255):
+        # group 3 of four: the word past the bank's groups is never read
+        assert (single_weight(words, 3, alpha, 4) == words[3, :, 0]).all()
+        expect = model.interpolate(words[2, :, 0], words[3, :, 0], alpha)
+        assert (single_weight(words, 2, alpha, 4) == expect).all()
+    # a bank holding only its own groups: no index past them is formed
+    short = words[:4]
+    assert (single_weight(short, 3, 255, 4) == words[3, :, 0]).all()
+    assert (single_weight(words[:1], 0, 200, 1) == words[0, :, 0]).all()
+    # zeroed tones stay zero whatever their alpha
+    assert (single_weight(words, 2, 200, 4, occupied=0) == 0).all()
+    assert (single_weight(words, 5, 200, 4) == 0).all()
+
+
+def test_group_1023():
+    rng = np.random.default_rng(16)
+    words = random_bank(rng, 1024)
+    # Ngroups 1,024: g + 1 = 1,024 is not wrapped to group 0
+    assert (single_weight(words, 1023, 255, 1024) == words[1023, :, 0]).all()
+    expect = model.interpolate(words[1022, :, 0], words[1023, :, 0], 255)
+    assert (single_weight(words, 1022, 255, 1024) == expect).all()
+    # Ngroups 1,023: group 1,023 is past the bank and gives zero data, 1,022 is forced
+    assert (single_weight(words, 1023, 255, 1023) == 0).all()
+    assert (single_weight(words, 1022, 255, 1023) == words[1022, :, 0]).all()
+    expect = model.interpolate(words[1021, :, 0], words[1022, :, 0], 9)
+    assert (single_weight(words, 1021, 9, 1023) == expect).all()
+
+
+def test_map_write_and_read_back_mask():
+    import make_case
+    case = make_case.Case("mask", 1, "mask", [])
+    case.map_write(2, 17, 0xFFFFFFFF)
+    case.map_write(2, 18, 0xA5F7FEC3)
+    case.map_read(2, 17)
+    case.map_read(2, 18)
+    assert case.tone_maps[2][17] == 0x00FF0BFF and case.tone_maps[2][18] == 0x00F70AC3
+    assert case.firmware[-2:] == ["read 18044 ff0bff ffffffff", "read 18048 f70ac3 ffffffff"]
+    case.program_tone_map(3, np.full(256, 0xFFFFFFFF, dtype=np.int64), 256)
+    assert (case.tone_maps[3][:256] == 0x00FF0BFF).all() and (case.tone_maps[3][256:] == 0).all()
+    assert case.firmware[-1] == "write %x ffffffff" % (make_case.TMAP_WINDOW_BASE + 0xC000 + 4 * 255)
+
+
 def test_lane_map_and_commit():
     table = model.BankTable()
     job = model.Job(1, 0xFF, [model.UserCfg(0, 0, 0, n) for n in (2, 1, 3)], 4)
@@ -731,6 +916,34 @@ def test_random_ppdu_case(tmp_path):
     fw = files["firmware"]
     assert ["read", "24", "%x" % muted, "ffffffff"] in fw
     assert ["read", "34", "%x" % refused, "ffffffff"] in fw
+
+
+def test_random_alpha_case_keeps_the_traffic(tmp_path):
+    import make_case
+    plain = make_case.registry()["ppdu_random_200"](3)
+    alpha = make_case.registry()["ppdu_random_alpha_200"](3)
+    plain.write_files(str(tmp_path / "plain"))
+    alpha.write_files(str(tmp_path / "alpha"))
+    plain_files = read_case(tmp_path / "plain")
+    alpha_files = read_case(tmp_path / "alpha")
+    assert plain_files["tones"] == alpha_files["tones"]
+    assert plain_files["memory"] == alpha_files["memory"]
+    assert len(plain_files["expect"]) == len(alpha_files["expect"])
+    changed = sum(a != b for a, b in zip(plain_files["expect"], alpha_files["expect"]))
+    assert changed > len(plain_files["expect"]) // 10
+
+    # map writes differ only in alpha and reserved bits, and some carry each
+    def map_writes(files):
+        return [(int(line[1], 16), int(line[2], 16)) for line in files["firmware"]
+                if line[0] == "write" and int(line[1], 16) >= make_case.TMAP_WINDOW_BASE]
+    writes = list(zip(map_writes(plain_files), map_writes(alpha_files)))
+    assert writes and all(p[0] == a[0] for p, a in writes)
+    assert all(p[1] == a[1] & 0xBFF for p, a in writes)
+    assert sum(1 for _, a in writes if a[1] & 0xFF0000) > len(writes) // 4
+    assert sum(1 for _, a in writes if a[1] & make_case.RESERVED_BITS) > len(writes) // 20
+    others = [(p, a) for p, a in zip(plain_files["firmware"], alpha_files["firmware"]) if p != a]
+    assert all(p[0] == "write" and int(p[1], 16) >= make_case.TMAP_WINDOW_BASE or p[1] in ("28", "18")
+               for p, a in others)
 
 
 def test_reset_mutes_the_rest_of_the_ppdu(tmp_path):
