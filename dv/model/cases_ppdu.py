@@ -5,7 +5,8 @@ import numpy as np
 import czf_model as model
 from cases_recovery import commit, finish_case, setup
 from make_case import (
-    CTRL_CANCEL_COMMIT, DRAIN, REG_CTRL, REG_STATUS, Case, standard_map)
+    ALPHA_KINDS, CTRL_CANCEL_COMMIT, DRAIN, REG_CTRL, REG_STATUS, Case, standard_map, with_alpha,
+    with_reserved_junk)
 
 CTRL_RELEASE = (1 << 3, 1 << 4)
 TXV_LEAD = 64  # the MAC sends a TX vector at least this many cycles before the first tone
@@ -163,13 +164,24 @@ def random_gaps(rng, count):
     return [0 if rng.integers(0, 2) == 0 else int(rng.integers(1, 120)) for _ in range(count)]
 
 
-def random_case(seed, total=200):
-    case = Case("ppdu_random_%d" % total, seed, "%d PPDUs of random FFT size, users, streams and antenna "
-                "masks, from banks written by eight jobs while PPDUs run, with random TX-vector timing, "
-                "vectors up to two PPDUs ahead, minimum gaps and refused vectors: every tone is exact at "
-                "its input cycle plus L" % total, [4], use_cases=[1])
+def random_case(seed, total=200, alpha=False):
+    if alpha:
+        case = Case("ppdu_random_alpha_%d" % total, seed, "the PPDUs of ppdu_random_%d with each job's tone "
+                    "map drawn plain, with alpha from the tone positions, with random alpha on every tone or "
+                    "on about half of them, and with junk in the reserved bits of a quarter of the entries "
+                    "of half the maps: every tone is exact at its input cycle plus L, and alpha is forced to "
+                    "0 on the last group of every bank" % total, [4, 21, 24], use_cases=[1])
+    else:
+        case = Case("ppdu_random_%d" % total, seed, "%d PPDUs of random FFT size, users, streams and antenna "
+                    "masks, from banks written by eight jobs while PPDUs run, with random TX-vector timing, "
+                    "vectors up to two PPDUs ahead, minimum gaps and refused vectors: every tone is exact at "
+                    "its input cycle plus L" % total, [4], use_cases=[1])
     rng = case.rng
     sizes = [256, 512, 1024, 256, 4096, 512, 256, 1024]
+    # The maps draw from a generator of their own, so the traffic is that of the plain case.
+    map_rng = np.random.default_rng([seed, 1])
+    kinds = [str(k) for k in map_rng.permutation(ALPHA_KINDS * 2)] if alpha else ["plain"] * len(sizes)
+    junk = [bool(j) for j in map_rng.permutation([True, False] * 4)] if alpha else [False] * len(sizes)
     su_job = int(rng.integers(0, len(sizes)))
     plans = []
     for n, nfft in enumerate(sizes):
@@ -197,7 +209,13 @@ def random_case(seed, total=200):
         job.slot = slot
         nfft = model.nfft_tones(job.nfft_code)
         case.program_layouts(plan.layouts)
-        case.program_tone_map(slot, standard_map(case, nfft, job.ngroups), nfft)
+        entries = standard_map(case, nfft, job.ngroups)
+        number = plans.index(plan)
+        if alpha:
+            entries = with_alpha(entries, nfft, job.ngroups, map_rng, kinds[number])
+        if junk[number]:
+            entries = with_reserved_junk(entries, nfft, map_rng)
+        case.program_tone_map(slot, entries, nfft)
 
     def pick(banks):
         # shorter PPDUs are picked more often to keep the run short
@@ -301,6 +319,39 @@ def mode_switch_case(seed):
              Ppdu(eight, four, case.random_symbols(4096, 1, 16384))]
     configs = run_train(case, ppdus, TXV_LEAD + 10, [0, 0])
     assert [c.bank for c in configs] == [eight.bank, single.bank, eight.bank]
+    case.idle(DRAIN)
+    case.signal("tones_done", "tones")
+    finish_case(case, "tones_done")
+    return case
+
+
+def mode_switch_alpha_case(seed):
+    case = Case("ppdu_mode_switch_alpha", seed, "the PPDUs of ppdu_mode_switch at the minimum gap, the "
+                "4,096-tone eight-user PPDU on a map with random alpha on every tone, the 256-tone "
+                "single-user PPDU on a plain map and the four-user PPDU back on the interpolated map: every "
+                "tone is exact at its input cycle plus L across both switches", [21], use_cases=[4])
+    single = case.add_job(0x41, [2], 8, 256, 16, 0, "iid", ant_mask=0x3C, su=True, gain=1.25)
+    eight = case.add_job(0x42, [1] * 8, 64, 4096, 16, 1, "correlated")
+    case.preamble()
+    case.program_layouts()
+    case.program_tone_map(0, standard_map(case, 256, 8), 256)
+    interpolated = with_alpha(standard_map(case, 4096, 64), 4096, 64, case.rng, "random")
+    case.program_tone_map(1, interpolated, 4096)
+    case.run_job(single)
+    case.signal("single_done", "fw")
+    commit(case, single, "single_done", "single_used", case.random_symbols(256, 1))
+    case.wait("single_used", "fw")
+    case.run_job(eight)
+    case.signal("eight_done", "fw")
+
+    case.wait("eight_done", "tones")
+    four = model.TxVector(eight.bank, eight.job.nfft_code, 0xFF, [6, 1, 3, 4], [1, 1, 1, 1])
+    ppdus = [Ppdu(eight, case.full_txv(eight), case.random_symbols(4096, 1, 16384)),
+             Ppdu(single, case.full_txv(single), case.random_symbols(256, 1, 16384)),
+             Ppdu(eight, four, case.random_symbols(4096, 1, 16384))]
+    configs = run_train(case, ppdus, TXV_LEAD + 10, [0, 0])
+    assert [c.bank for c in configs] == [eight.bank, single.bank, eight.bank]
+    assert [c.slot for c in configs] == [1, 0, 1]
     case.idle(DRAIN)
     case.signal("tones_done", "tones")
     finish_case(case, "tones_done")
@@ -416,6 +467,8 @@ def same_cycle_case(seed):
 def cases():
     return {
         "ppdu_random_200": random_case,
+        "ppdu_random_alpha_200": lambda seed: random_case(seed, alpha=True),
         "ppdu_mode_switch": mode_switch_case,
+        "ppdu_mode_switch_alpha": mode_switch_alpha_case,
         "txv_commit_same_cycle": same_cycle_case,
     }

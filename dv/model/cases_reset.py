@@ -3,7 +3,7 @@ import czf_model as model
 from cases_recovery import commit, finish_case, setup
 from make_case import (
     DRAIN, ID_VALUE, REG_CSI_MAX_AGE, REG_FAULT, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_JOB_GAIN,
-    REG_RESULT_INFO, REG_TONE_SHIFT, Case)
+    REG_RESULT_INFO, REG_TONE_SHIFT, Case, standard_map, with_alpha)
 
 
 def reset_values(case, tones_running):
@@ -84,6 +84,53 @@ def mid_case(seed):
     return case
 
 
+def mid_ppdu_alpha_case(seed):
+    delay = 2
+    length = 4
+    case = Case("reset_mid_ppdu_alpha", seed, "reset in the middle of a 1,024-tone PPDU on a map with random "
+                "alpha on every tone, with interpolated tones in every stage of the tone path: the rest of "
+                "the PPDU leaves on time muted, the map keeps its alpha fields through reset, and the next "
+                "job's PPDU on an interpolated map, and a random PPDU after it, are exact", [12, 21])
+    first = case.add_job(0x16, [2, 1, 1], 12, 1024, 16, 0, "unitary", ant_mask=0xF3)
+    following = case.add_job(0x17, [1, 3], 7, 256, 16, 2, "iid", ant_mask=0x1F, lam=2.0 ** -8)
+    case.preamble()
+    case.program_layouts()
+    case.program_tone_map(0, with_alpha(standard_map(case, 1024, 12), 1024, 12, case.rng, "random"), 1024)
+    case.program_tone_map(2, with_alpha(standard_map(case, 256, 7), 256, 7, case.rng, "positional"), 256)
+    case.run_job(first)
+    case.signal("first_done", "fw")
+    case.wait("first_done", "tones")
+    case.txv(case.full_txv(first), model.TXV_OK)
+    case.ppdu_gap()
+
+    # rst_n falls `delay` cycles after tone 600, so tone 600 + delay + length + 2 is the first out of reset
+    start = case.tone_cycle
+    events = {(0, 600): [case.reset_from_tones("reset", delay, length)]}
+    cfg = case.ppdu(case.random_symbols(1024, 1), events=events)
+    assert cfg.bank == first.bank and case.muted_from == start + 600 + delay + length + model.RESET_LAG
+    case.idle(DRAIN)
+    case.signal("tones_reset", "tones")
+
+    case.wait("reset", "fw")
+    case.fw("idle %d" % delay)
+    case.fw("reset %d" % length)
+    case.read(REG_ID, ID_VALUE)
+    case.wait("tones_reset", "fw")
+    reset_values(case, tones_running=False)
+    case.write(REG_IRQ_ENABLE, 1)
+    case.program_layouts(registers_only=True)
+    for slot, tone in ((0, 0), (0, 301), (0, 1023), (2, 17), (2, 130), (2, 255)):
+        case.map_read(slot, tone)
+    case.run_job(following)
+    case.signal("following_done", "fw")
+    commit(case, following, "following_done", "probe_done")
+    case.wait("probe_done", "fw")
+    case.signal("random", "fw")
+    commit(case, following, "random", "tones_done", case.random_symbols(256, 2))
+    finish_case(case, "tones_done")
+    return case
+
+
 def first_cycle_case(seed):
     case = Case("reset_first_cycle", seed, "reset with every port quiet, then an APB read, a TX vector and a "
                 "PPDU-start tone in the first cycle out of reset: the read completes, the vector is refused "
@@ -123,4 +170,5 @@ def cases():
     return {
         "reset_mid_job_ppdu": mid_case,
         "reset_first_cycle": first_cycle_case,
+        "reset_mid_ppdu_alpha": mid_ppdu_alpha_case,
     }

@@ -1,9 +1,11 @@
+import numpy as np
+
 import czf_model as model
 from cases_cover import descriptor_words
 from cases_recovery import commit, finish_case, setup
 from make_case import (
     DESC_WINDOW_BASE, DRAIN, FAULT_APB_DECODE, FAULT_BAD_ENTRY, FAULT_LOCKED_WRITE, REG_CTRL, REG_FAULT,
-    REG_LAYOUT_BASE, REG_USER_BASE, Case, standard_map)
+    REG_LAYOUT_BASE, REG_USER_BASE, RESERVED_BITS, Case, standard_map)
 
 CTRL_RELEASE = (1 << 3, 1 << 4)
 UNMAPPED = 0x3FFFC
@@ -305,8 +307,80 @@ def unused_user_case(seed):
     return case
 
 
+def readback_values(rng):
+    """Entries that set each stored field to several values, with and without reserved ones."""
+    values = [0, 0xFFFFFFFF, RESERVED_BITS, 0x00FF0BFF]
+    for group in (0, 1, 0x155, 0x2AA, 0x3FF):
+        for occupied in (0, 1):
+            values.append(model.tmap_value(occupied, group))
+    for alpha in (1, 0x55, 0x7F, 0x80, 0xAA, 0xFE, 0xFF):
+        values.append(model.tmap_value(int(rng.integers(0, 2)), int(rng.integers(0, 1024)), alpha))
+    for bit in list(range(10)) + [11] + list(range(16, 24)):
+        values.append(1 << bit)
+    for bit in [10] + list(range(12, 16)) + list(range(24, 32)):
+        values.append((1 << bit) | model.tmap_value(1, int(rng.integers(0, 1024)), int(rng.integers(0, 256))))
+    for _ in range(8):
+        values.append(int(rng.integers(0, 1 << 32)))
+    return values
+
+
+def readback_case(seed):
+    case = Case("tmap_readback", seed, "APB write and read-back of tone-map entries in every slot: group, "
+                "occupied and alpha at several values each (alpha 0, 1, 0x80 and 0xFF among them) and one "
+                "bit at a time, every reserved bit (10, 15:12, 31:24) written as one and read as zero, "
+                "rewrites that clear alpha, the entries still held after a job and a PPDU, and a probe PPDU "
+                "on a map with ones in every reserved bit that is exact as a plain map", [24])
+    plan = case.add_job(0x71, [2, 1], 4, 256, 16, 3, "iid", ant_mask=0x0F)
+    case.preamble()
+    case.program_layouts()
+
+    # every field and reserved bit of each slot, at tones spread over the window
+    values = readback_values(case.rng)
+    held = []
+    for slot in range(model.NSLOT):
+        spread = case.rng.choice(np.arange(256, 4095), len(values) - 2, replace=False)
+        tones = [0, 4095] + [int(t) for t in spread]
+        order = case.rng.permutation(len(values))
+        written = [(tones[n], values[int(k)]) for n, k in enumerate(order)]
+        for tone, value in written:
+            case.map_write(slot, tone, value)
+        for tone, _ in written:
+            case.map_read(slot, tone)
+        held += [(slot, tone) for tone, _ in written]
+
+    # a rewrite replaces the whole entry
+    for slot in range(model.NSLOT):
+        tone = 1000 + slot
+        case.map_write(slot, tone, model.tmap_value(1, 0x3FF, 0xFF))
+        case.map_read(slot, tone)
+        case.map_write(slot, tone, model.tmap_value(1, 0x3FF, 0) | RESERVED_BITS)
+        case.map_read(slot, tone)
+        case.map_write(slot, tone, RESERVED_BITS)
+        case.map_read(slot, tone)
+        held.append((slot, tone))
+
+    # old firmware: a plain map with ones in every reserved bit
+    entries = standard_map(case, 256, plan.job.ngroups) | RESERVED_BITS
+    case.program_tone_map(3, entries, 256)
+    for tone in (0, 1, 127, 128, 200, 255):
+        case.map_read(3, tone)
+    case.run_job(plan)
+    case.signal("job_done", "fw")
+    commit(case, plan, "job_done", "tones_done")
+
+    # the entries of the other slots are still held
+    case.wait("tones_done", "fw")
+    for slot, tone in held:
+        if slot != 3:
+            case.map_read(slot, tone)
+    case.counters()
+    case.status(idle=True)
+    return case
+
+
 def cases():
     return {
+        "tmap_readback": readback_case,
         "lock_slots": slots_case,
         "lock_load_ppdu": load_case,
         "lock_swap_cycle": swap_case,

@@ -61,7 +61,7 @@ test-top-sim: test-top | $(LOGS)
 
 # Cases that reach every unit, each run from two fixed random starts
 TOP_RANDOM_CASES ?= ppdu_random_200 job_u4s2_g1024 ppdu_mode_switch reset_mid_job_ppdu \
-  reset_first_cycle err_slverr_mid_job err_abort_slow
+  reset_first_cycle err_slverr_mid_job err_abort_slow interp_unwritten_next
 TOP_RANDOM_STARTS ?= 2 5
 TB_RANDOM_CASES ?= $(BUILD)/cases_random
 
