@@ -64,7 +64,8 @@ stays unhit until one is written.
        every case then runs as from zero (see Random start below)
      - ``make test-top-random`` and ``make test-top-random-sim``: ``ppdu_random_200``,
        ``job_u4s2_g1024``, ``ppdu_mode_switch``, ``reset_mid_job_ppdu``, ``reset_first_cycle``,
-       ``err_slverr_mid_job`` and ``err_abort_slow``, each from two random starts
+       ``err_slverr_mid_job``, ``err_abort_slow`` and ``interp_unwritten_next``, each from two
+       random starts
      - none (cover points are sampled in the runs from zero)
    * - registers
      - Register map, reset values, read-only and write-one-to-clear registers, ``STATUS``
@@ -348,6 +349,90 @@ stays unhit until one is written.
      - Mode switches between PPDUs at the minimum gap with no change in ``L`` (use case 4)
      - ``ppdu_mode_switch``
      - ``cg_commit.swap``
+   * - interpolation
+     - Each real part of a tone's weight is ``w0 + ((α(w1 - w0) + 128) >>> 8)``, between ``w0`` and
+       ``w1``, and the tone is bit-exact ``L`` cycles after it enters
+     - model self-tests against exact fractions over every α and corner words;
+       ``ppdu_random_alpha_200``, ``ppdu_mode_switch_alpha``, ``interp_alpha_1_255``,
+       ``interp_extremes``, ``interp_groups_even_odd``, ``interp_ng1``
+     - ``c_interp_even``, ``c_interp_odd``
+   * - interpolation
+     - With α = 0 the tone equals the release 1.0 tone path, whatever the word of group ``g + 1``
+     - model self-test against the release 1.0 product; ``interp_alpha0_plain``, the plain maps of
+       ``ppdu_random_alpha_200`` and every release 1.0 case
+     - ``c_interp_zero_even``, ``c_interp_zero_odd``
+   * - interpolation
+     - α is taken as 0 when ``g + 1`` is at or above Ngroups, with nothing flagged, and
+       ``g`` = 1,023 does not wrap to group 0
+     - model self-tests of the last group and of ``g`` = 1,023 with Ngroups 1,024 and 1,023;
+       ``interp_last_group``, ``ppdu_random_alpha_200``
+     - ``c_interp_last_forced``, ``c_interp_group_1023``
+   * - interpolation
+     - A word that no job wrote never reaches the arithmetic: a one-group job and the group after
+       the last of a short job (finding 21)
+     - ``interp_unwritten_next``, ``ppdu_mode_switch_alpha``, ``ppdu_random_alpha_200``,
+       ``reset_mid_ppdu_alpha``
+     - ``c_interp_last_forced``
+   * - interpolation
+     - Unoccupied tones, tones past Ngroups and tones out of range give zero data whatever
+       their α
+     - ``ppdu_random_alpha_200``, ``ppdu_mode_switch_alpha``, ``reset_mid_ppdu_alpha``,
+       ``interp_alpha_1_255``
+     - ``c_interp_zeroed_forced``
+   * - interpolation
+     - Mode switches at the minimum gap from an interpolated map to a plain one and back
+       (use case 4)
+     - ``ppdu_mode_switch_alpha``
+     - ``cg_commit.swap``
+   * - interpolation
+     - Reset in the middle of a PPDU on an interpolated map mutes the rest on time, the map keeps
+       its α, and the next job's PPDUs on an interpolated map are exact
+     - ``reset_mid_ppdu_alpha``
+     - ``c_reset_mid_ppdu``
+   * - registers
+     - A tone-map entry stores group (9:0), occupied (11) and α (23:16) in every slot, and the
+       reserved bits 10, 15:12 and 31:24 read as zero (finding 24)
+     - ``tmap_readback``, ``interp_alpha0_plain``; model self-test of the stored bits
+     - line and branch of czf_regs_tables
+   * - registers
+     - A plain map written with ones in the reserved bits gives the plain result (finding 24)
+     - ``tmap_readback``, ``ppdu_random_alpha_200``, ``interp_alpha0_plain``
+     - ``c_interp_zero_even``, ``c_interp_zero_odd``
+
+Interpolation cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interpolation points are sampled on a tone of a PPDU that is not muted, at the stage where
+czf_seq holds the tone-map entry and the forced α. A weighted tone is one that is in range,
+occupied and of a group below Ngroups. The cases named hit each point with seed 1, as counted in
+their own coverage data. A plain map, which every release 1.0 case writes, hits the first two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - cover point
+     - tone
+     - hit by
+   * - ``c_interp_zero_even``, ``c_interp_zero_odd``
+     - weighted, entry α of 0, even or odd group
+     - ``interp_alpha0_plain``, ``tmap_readback``, ``ppdu_random_alpha_200``,
+       ``ppdu_mode_switch_alpha``
+   * - ``c_interp_even``, ``c_interp_odd``
+     - weighted, forced α not 0, even or odd group
+     - ``ppdu_random_alpha_200``, ``ppdu_mode_switch_alpha``, ``reset_mid_ppdu_alpha``, every
+       ``interp_*`` case but ``interp_alpha0_plain``
+   * - ``c_interp_last_forced``
+     - weighted, entry α not 0, ``g + 1`` at or above Ngroups
+     - ``interp_unwritten_next``, ``interp_last_group``, ``ppdu_random_alpha_200``,
+       ``ppdu_mode_switch_alpha``, ``reset_mid_ppdu_alpha``
+   * - ``c_interp_group_1023``
+     - weighted, entry α not 0, ``g`` = 1,023
+     - ``interp_last_group``
+   * - ``c_interp_zeroed_forced``
+     - looked up but zeroed (unoccupied or past Ngroups), entry α not 0
+     - ``ppdu_random_alpha_200``, ``ppdu_mode_switch_alpha``, ``reset_mid_ppdu_alpha``,
+       ``interp_alpha_1_255``, ``interp_last_group``
 
 Random start
 ------------
