@@ -5,7 +5,7 @@ SYN_DIR := $(BUILD)/syn
 SYN_SDC := syn/constraints.sdc
 SYN_CONFIG := $(abspath syn/config.mk)
 SYN_UNITS := czf_regs czf_jobctl czf_rdma czf_unpack czf_givens czf_gram czf_gj czf_wprod \
-	czf_wmem czf_seq czf_tone
+	czf_wmem czf_winterp czf_seq czf_tone
 PNR_TIMEOUT ?= 4h
 NUM_CORES ?= 4
 
