@@ -27,6 +27,7 @@ TOP_DEFAULT = {
     "gram": "job_u4s2_g1024",
     "wprod": "job_u4s2_g1024",
     "wmem": "ppdu_random_200",
+    "winterp": "ppdu_random_alpha_200",
 }
 
 HEADER = """\
@@ -601,6 +602,22 @@ def sources():
     return files
 
 
+def changed_lines(relative, revision):
+    """Line numbers that differ from the revision, or every line of a file that it lacks."""
+    known = subprocess.run(["git", "cat-file", "-e", f"{revision}:{relative}"], cwd=ROOT,
+                           capture_output=True).returncode == 0
+    if not known:
+        count = len((ROOT / relative).read_text(encoding="utf-8").splitlines())
+        return set(range(1, count + 1))
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", relative], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for start, length in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first = int(start)
+        lines.update(range(first, first + (1 if length == "" else int(length))))
+    return lines
+
+
 # RANDOM DRAW
 def random_source(label, directory):
     """A file of bytes fixed by label, for shuf --random-source."""
@@ -721,6 +738,8 @@ def main():
                         help="draw the whole count from this class instead of half from each")
     parser.add_argument("--survey", help="coverage survey folder written by run.py --survey")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
+    parser.add_argument("--changed-since", metavar="REVISION",
+                        help="draw only from lines added or changed since this git revision")
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -737,7 +756,10 @@ def main():
     lookup = {}
     for relative in sources():
         unit = unit_of(relative)
+        changed = changed_lines(relative, args.changed_since) if args.changed_since else None
         for number, text, klass, sites, key in analyse(relative):
+            if changed is not None and number not in changed:
+                continue
             lookup[(relative, number)] = (unit, text, klass, sites, key)
             if (relative, number) not in taken:
                 strata.setdefault((unit, klass), []).append(f"{relative}:{number}")
@@ -816,6 +838,8 @@ def main():
         if rows:
             class_note = f" {args.klass} only" if args.klass else ""
             survey_note = " with coverage survey" if survey else ""
+            if args.changed_since:
+                survey_note += f" from lines changed since {args.changed_since}"
             handle.write(f"# draw {args.seed}: {rows[0]['id']} to {rows[-1]['id']}"
                          f"{class_note}{survey_note}\n")
         for row in rows:
