@@ -20,13 +20,13 @@ TOP_DEFAULT = {
     "jobctl": "jobs_back_to_back",
     "rdma": "job_u8s1_g1024",
     "regs": "jobs_back_to_back",
-    "seq": "ppdu_random_200",
-    "tone": "ppdu_random_200",
+    "seq": "ppdu_random_alpha_200",
+    "tone": "ppdu_random_alpha_200",
     "top": "ppdu_random_200",
     "unpack": "job_u2s4_g1024",
     "gram": "job_u4s2_g1024",
     "wprod": "job_u4s2_g1024",
-    "wmem": "ppdu_random_200",
+    "wmem": "ppdu_random_alpha_200",
     "winterp": "ppdu_random_alpha_200",
 }
 
