@@ -1,7 +1,7 @@
 Known issues
 ============
 
-This is the list of release 1.0. Every item is a missed target, a check that is not run, a
+This is the list of release 1.1.0. Every item is a missed target, a check that is not run, a
 failing test or a weakness found by review. Each has its reason and its best figure where there is
 one. None of them is a data corruption, a hang or a missing feature.
 
@@ -31,14 +31,24 @@ one. None of them is a data corruption, a hang or a missing feature.
        lost, is not tested.
    * - Ideal-clock slack of the float multiplier
      - In the synthesized block (``make synth``) the second stage of czf_fmul shows negative slack
-       with ideal clocks and no buffering: -226 ps in czf_wprod, -121 ps in czf_gj, -100 ps in czf_gram and -19 ps in czf_givens. The block meets 3,125 ps by the layout
-       estimate (+38 ps), and every one of these units meets both corners after layout
+       with ideal clocks and no buffering: -175 ps
+       in czf_givens, -144 ps in czf_wprod, -122 ps in czf_gj and -117 ps in czf_gram. These units
+       did not change in release 1.1.0, and the figures move from one synthesis to the next (-19,
+       -226, -121 and -100 ps in release 1.0). Every one of them meets both corners after layout
        (``make pnr-UNIT``), so the figure is the pessimism of the ideal model on wide nets. No
        timing exception is set.
+   * - Thin margin of the whole block by the layout estimate
+     - ``make synth`` meets 3,125 ps by 2.6 ps by its estimate of the layout (38 ps in release
+       1.0), on the APB read path from the address register of czf_regs to ``PRDATA``. The next
+       path, at +17 ps, is the fraction register of czf_seq, which drives the row selects of the
+       128 folded products of czf_winterp through a fan-out of about 1,500. Both units meet both
+       corners with room in their own layouts. Copies of the fraction register, one per antenna
+       row, would cut that fan-out, but were not made in this release.
    * - Layout of czf_wmem
-     - The weight memory is laid out as ``czf_wmem_layout`` with 64-word banks, 12 macros of the 48
-       at full depth, so its address and data bits drive a quarter of the macros that they drive
-       at full depth and the row select after the macros is not timed. The full czf_wmem has not
+     - The weight memory is laid out as ``czf_wmem_layout`` with 64-word banks, 24 macros of the 48
+       at full depth (one row of six in each parity half of each bank), so its address and data
+       bits drive half the macros that they drive at full depth and the row select after the
+       macros is not timed. The full czf_wmem has not
        been laid out. czf_wprod is laid out by its ten parts, and czf_wprod itself holds only their
        instances.
    * - Netlist runs
@@ -60,3 +70,10 @@ one. None of them is a data corruption, a hang or a missing feature.
      - ``.ci/run`` took 91 minutes on two cores of the development machine, of the 120 that CI
        allows, and 33 minutes on all eight. It aims at 30 minutes. On two cores the mutant runs,
        which build a testbench for each row, took 54 of the 91 minutes.
+   * - Past values of loop nets in Verilator
+     - While the interpolation checker was written, ``$past`` of a net declared inside a generate
+       loop returned the value of the first iteration in every iteration under Verilator 5.052.
+       czf_winterp_check takes ``$past`` of slices of its ports instead, and was shown to fire on
+       planted faults. A text search of the bound checkers, the cover module and the proof
+       harnesses found no other ``$past`` of a net declared in a generate loop, but nothing stops a
+       later assertion of that form from judging the wrong value without failing.

@@ -5,9 +5,10 @@ SystemVerilog. It drives up to 8 transmit chains and 8 spatial streams shared by
 over 256 to 4,096 tones. A sounding job turns each user's Givens-angle compressed beamforming
 report, read over AXI4, into weights for every feedback group by regularized complex Gauss-Jordan
 inversion in a 25-bit float. The tone path precodes one tone per cycle and delivers it exactly
-16 cycles after it enters, in every mode.
+16 cycles after it enters, in every mode. A tone between the representative tones of two groups
+can take weights interpolated between the two groups' words, at the same rate and latency.
 
-This is release 1.0 (`VERSION`). What it leaves open is listed in `doc/known_issues.rst`.
+This is release 1.1.0 (`VERSION`). What it leaves open is listed in `doc/known_issues.rst`.
 
 ```
             APB4                TX vector      TSF
@@ -15,13 +16,13 @@ This is release 1.0 (`VERSION`). What it leaves open is listed in `doc/known_iss
         ┌────▼─────┐          ┌─────▼────┐      │
         │ czf_regs │◄────────►│ czf_seq  │◄─────┘
         └────┬─────┘ tone map └──┬────┬──┘
-             │ jobs              │    │ bank, group
-        ┌────▼──────┐  grant     │ ┌──▼───────┐   weights  ┌──────────┐
-        │czf_jobctl │◄───────────┘ │ czf_wmem │───────────►│ czf_tone │──► m_axis (8 antennas)
-        └────┬──────┘              └──▲───────┘            └────▲─────┘
-             │ group tokens           │ weight words            │
+             │ jobs              │    │ bank, group, α
+        ┌────▼──────┐  grant     │ ┌──▼───────┐  w0, w1  ┌─────────────┐  weights  ┌──────────┐
+        │czf_jobctl │◄───────────┘ │ czf_wmem │─────────►│ czf_winterp │──────────►│ czf_tone │──► m_axis
+        └────┬──────┘              └──▲───────┘          └─────────────┘           └────▲─────┘
+             │ group tokens           │ weight words                                    │
   AXI4 ◄─ czf_rdma ─► czf_unpack ─► czf_givens ─► czf_gram ─► czf_gj ─► czf_wprod
-                                                                        s_axis (8 streams) ──┘
+                                                                   s_axis (8 streams) ──┘
 ```
 
 ## Features
@@ -40,6 +41,10 @@ This is release 1.0 (`VERSION`). What it leaves open is listed in `doc/known_iss
   vectors, commit on the PPDU-start tone, CSI-age checks and muting.
 - Tone path with no stall at a fixed latency `L` = 16: tone-map lookup, 8x8 complex product of
   16-bit tones and 12-bit weights, rounding, shift, saturation and antenna masking.
+- Linear interpolation of weights between groups: each tone-map entry carries an 8-bit fraction α,
+  and the tone takes `w0 + ((α(w1 - w0) + 128) >>> 8)` of the words of its group and the next, for
+  each of the 128 parts. Each bank is split by group parity so that both words are read in the
+  tone's cycle, α is taken as 0 on the last group, and a map with α = 0 gives release 1.0 results.
 
 ## Layout
 
@@ -77,8 +82,10 @@ make lint elab test formal coverage mutants
 Layout takes each unit of `czf_top` on its own die from one `syn/config.mk` and
 `syn/constraints.sdc`. czf_wprod, past 150,000 cells, is laid out by its ten parts and holds
 nothing but their instances. The weight memory is laid out as `czf_wmem_layout`, whose banks have
-64 words instead of 1,024 but keep the full width, the macro shape and the tiling across the word,
-because a full bank is 24 macros. Which tool runs each step is given in `tools/README.rst`.
+64 words instead of 1,024 but keep the full width, the macro shape, the split into an even and an
+odd half and the tiling across the word, because a full bank is 24 macros. The copy holds 24
+macros, one row of six in each half of each bank. Which tool runs each step is given in
+`tools/README.rst`.
 
 Python 3.11 with NumPy, SciPy and pytest runs the model (`dv/requirements.txt`).
 
@@ -118,17 +125,18 @@ by ideal clocks with no buffering, which is pessimistic on wide nets, and the wh
 
 | unit | cells | area (um2) | worst path with ideal clocks that ends in the unit | slack (ps) |
 |---|---|---|---|---|
-| czf_regs | 29,491 | 32,839 | `u_tables.sum_layout[2]` to `u_tables.part_sum[14]` | +959 |
-| czf_jobctl | 8,365 | 1,252 | `job[77]` to `group_product[43]` | +395 |
-| czf_rdma | 12,963 | 7,289 | `u_issue.pick_user[0]` to `u_issue.req_beat[39]` | +569 |
-| czf_unpack | 8,419 | 1,220 | `u_jobctl/job[590]` to `ready_end[100]` | +1448 |
-| czf_givens | 121,674 | 18,012 | `g_stage[0].u_pe.u_phi.u_sin_y.s1_partial[1][0]` to `g_stage[0].u_pe.u_phi.u_sin_y.y[2]` | -19 |
-| czf_gram | 70,080 | 15,260 | `u_dot.g_product[3].u_cmul.u_imag_real.s1_partial[1][0]` to `u_dot.g_product[3].u_cmul.u_imag_real.y[14]` | -100 |
-| czf_gj | 130,394 | 23,710 | `u_array.g_pe[4].u_pe.u_cmul.u_imag_imag.s1_partial[1][0]` to `u_array.g_pe[4].u_pe.u_cmul.u_imag_imag.y[5]` | -121 |
-| czf_wprod | 235,104 | 48,950 | `u_resid.u_product.g_product[5].u_cmul.u_real_real.s1_partial[0][6]` to `u_resid.u_product.g_product[5].u_cmul.u_real_real.y[8]` | -226 |
-| czf_wmem | 9,461 | 133,459 | `u_seq/u_bank.active` to `g_bank[0].u_ram.g_macros.g_row[3].g_column[5].u_tile.g_256x256.u_macro/ce_in` | +1207 |
-| czf_seq | 11,954 | 1,918 | `u_txv.in_tsf[0]` to `u_txv.fmt_oldest[63]` | +756 |
-| czf_tone | 147,283 | 19,960 | `u_seq/u_tone.columns[160]` to `product_ri[0][5][26]` | +634 |
+| czf_regs | 29,609 | 32,851 | `u_tables.sum_layout[2]` to `u_tables.part_sum[14]` | +860 |
+| czf_jobctl | 8,374 | 1,256 | `u_regs/u_jobs.read_ptr[1]` to `doorbell_cycles[31]` | +463 |
+| czf_rdma | 12,982 | 7,290 | `u_issue.pick_user[0]` to `u_issue.req_beat[39]` | +642 |
+| czf_unpack | 8,409 | 1,217 | `e_tag[15]` to `f_word_index[14]` | +1404 |
+| czf_givens | 121,481 | 17,998 | `g_stage[1].u_pe.u_psi_im.u_sin_y.s1_partial[1][0]` to `g_stage[1].u_pe.u_psi_im.u_sin_y.y[1]` | -175 |
+| czf_gram | 70,205 | 15,269 | `u_dot.g_product[7].u_cmul.u_imag_real.s1_partial[1][0]` to `u_dot.g_product[7].u_cmul.u_imag_real.y[2]` | -117 |
+| czf_gj | 131,149 | 23,725 | `u_pivot.g_scale[1].u_scale.u_re.s1_partial[1][0]` to `u_pivot.g_scale[1].u_scale.u_re.y[4]` | -122 |
+| czf_wprod | 235,225 | 48,936 | `u_w.u_dot.g_product[2].u_cmul.u_imag_imag.s1_partial[0][6]` to `u_w.u_dot.g_product[2].u_cmul.u_imag_imag.y[1]` | -144 |
+| czf_wmem | 15,740 | 134,360 | `u_seq/u_bank.active` to `g_bank[1].g_half[0].u_ram.g_macros.g_row[0].g_column[5].u_tile.g_256x256.u_macro/ce_in` | +1942 |
+| czf_winterp | 34,490 | 4,659 | `u_seq/u_tone.ctl[10][0]` to `tone.weights[790]` | +1251 |
+| czf_seq | 12,729 | 2,047 | `u_txv.in_tsf[0]` to `u_txv.fmt_oldest[63]` | +646 |
+| czf_tone | 146,635 | 19,760 | `u_winterp/tone.weights[565]` to `product_ii[2][7][26]` | +627 |
 
 Layout of each unit on its own die (`make pnr-UNIT`). Cells and area are those of the routed
 design with its macros, and slacks are in picoseconds. czf_wprod is laid out by its parts and the
@@ -136,7 +144,7 @@ weight memory at 64 words a bank.
 
 | target | cells | area (um2) | setup WC | hold WC | setup BC | hold BC | router DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
-| pnr-czf_regs | 42,110 | 34,025 | 681.0 | 58.0 | 1,296.2 | 10.4 | 0 | equal |
+| pnr-czf_regs | 40,477 | 33,890 | 518.7 | 60.8 | 1,218.1 | 9.0 | 0 | equal |
 | pnr-czf_jobctl | 12,715 | 1,625 | 849.5 | 27.7 | 1,698.7 | 23.3 | 0 | equal |
 | pnr-czf_rdma | 20,844 | 8,320 | 1,184.1 | 33.6 | 1,935.2 | 9.4 | 0 | equal |
 | pnr-czf_unpack | 10,240 | 1,367 | 1,562.1 | 36.5 | 1,826.0 | 19.9 | 0 | equal |
@@ -153,8 +161,9 @@ weight memory at 64 words a bank.
 | pnr-czf_wprod_transpose | 17,859 | 4,788 | 1,688.7 | 72.1 | 2,098.9 | 29.4 | 0 | equal |
 | pnr-czf_wprod_wrows | 14,893 | 4,438 | 1,804.4 | 40.4 | 2,134.7 | 18.0 | 0 | equal |
 | pnr-czf_wprod_collect | 1,996 | 248 | 1,592.1 | 28.4 | 1,732.1 | 35.4 | 0 | equal |
-| pnr-czf_wmem (as czf_wmem_layout) | 26,230 | 36,209 | 1,825.8 | 10.5 | 2,145.7 | 38.1 | 0 | equal |
-| pnr-czf_seq | 15,670 | 2,259 | 637.6 | 41.3 | 1,634.9 | 20.5 | 0 | equal |
-| pnr-czf_tone | 175,540 | 22,368 | 390.5 | 49.5 | 1,522.4 | 19.6 | 0 | equal |
+| pnr-czf_wmem (as czf_wmem_layout) | 57,096 | 72,794 | 1,398.0 | 25.2 | 1,994.6 | 35.1 | 0 | equal |
+| pnr-czf_winterp | 44,051 | 5,382 | 978.0 | 74.2 | 1,777.7 | 37.1 | 0 | equal |
+| pnr-czf_seq | 16,902 | 2,380 | 643.5 | 43.1 | 1,662.0 | 17.4 | 0 | equal |
+| pnr-czf_tone | 177,582 | 22,474 | 439.8 | 52.5 | 1,548.2 | 17.5 | 0 | equal |
 
 See `doc/known_issues.rst` for what is missing or failing.
