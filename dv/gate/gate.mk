@@ -2,7 +2,7 @@
 
 GATE_BUILD ?= $(BUILD)/gate
 GATE_NETLIST ?= $(SYN_DIR)/$(TOP)/$(TOP).v
-GATE_CASE ?= job_u2s4_g1
+GATE_CASE ?= interp_ng1
 GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 GATE_MAX_CYCLES ?= 2000000
 
