@@ -52,12 +52,13 @@ one. None of them is a data corruption, a hang or a missing feature.
        been laid out. czf_wprod is laid out by its ten parts, and czf_wprod itself holds only their
        instances.
    * - Netlist runs
-     - The netlist of ``make synth`` runs one top-level case (``job_u2s4_g1``) from a random and
-       from an unknown start, and the reset check. No other case has run on a netlist, and no
-       routed netlist has run a test. The two copies of the descriptor table keep their copy tables
+     - The netlist of ``make synth`` runs one top-level case (``interp_ng1`` by default) from a
+       random and from an unknown start, and the reset check. For release 1.1.0 the netlist also
+       ran ``interp_unwritten_next`` and ``job_u2s4_g1`` from both starts. No other case has run
+       on a netlist, and no routed netlist has run a test. The two copies of the descriptor table keep their copy tables
        across reset by design, so a netlist started from unknown values reads unknown descriptor
-       words until firmware writes them. That case writes the entries of the layouts it uses
-       before its job.
+       words until firmware writes them. These cases write the entries of the layouts they use
+       before their jobs.
    * - One-cycle reset at power-up
      - The reset copies in czf_top start random in the random-start runs, so a unit whose copy is
        low in cycle 0 and high in cycle 1 is judged by its checker in cycle 1, before the reset has

@@ -709,8 +709,11 @@ m039 were proved equivalent on their own copies, and m004 and m018 are waived wi
 Sign-off runs
 -------------
 
-These runs stay outside CI because of their time. For release 1.0 each was run on a revision
-whose RTL is that of the release, and the README gives their figures.
+These runs stay outside CI because of their time. For release 1.1.0 each was run on a revision
+whose RTL is that of the release, and the README gives their figures. Layout was run again for the
+units whose RTL changed (czf_regs, czf_wmem as its reduced copy, czf_winterp, czf_seq and
+czf_tone), and the other units keep the layouts of release 1.0, whose RTL and settings they still
+have.
 
 .. list-table::
    :header-rows: 1
@@ -728,8 +731,8 @@ whose RTL is that of the release, and the README gives their figures.
      - the netlist, and the RTL, from unknown values: every control output known from the first
        cycle out of reset, and no handshake output high during it
    * - ``make gate-top``, ``make gate-top-x``
-     - ``job_u2s4_g1`` on the netlist from a random and from an unknown start, with every check of
-       the testbench
+     - ``interp_ng1`` (``GATE_CASE``) on the netlist from a random and from an unknown start, with
+       every check of the testbench
    * - ``make accuracy-rtl``
      - the 10,000 accuracy groups through czf_top at ``JOB_GAIN`` 1.0 and 1.25, every weight word
        back through the tone path and compared with the model
