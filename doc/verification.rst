@@ -486,29 +486,27 @@ below, in which several units took such a one-cycle reset.
 Results
 ~~~~~~~
 
-The runs below used case seed 1 and the starts 2 and 5, on two cores (``JOBS=2``) of a shared
-machine. Every check of every run passed.
+The runs below used case seed 1 and the starts 2 and 5, in the ``.ci/run`` of release 1.1.0 on
+six cores of a shared machine. Every check of every run passed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 40 30 30
 
    * - target
      - runs
      - result
-     - wall time
    * - ``make test-top-random``
-     - 7 cases from 2 starts
-     - 14 passed, 0 failed
-     - 52 s, generation included
+     - 8 cases from 2 starts
+     - 16 passed, 0 failed
    * - ``make test-top-random-sim``
-     - the same 14
-     - 14 passed, 0 failed
-     - 3 min 6 s, the Verilator runs included
+     - the same 16
+     - 16 passed, 0 failed
 
-In the event simulator both starts drew the shared reset stage high and several unit copies low in
-cycle 0 (czf_regs among them from start 5), so those units took a one-cycle reset in cycle 0 and
-were judged in cycle 1. Which units took one in the Verilator runs was not recorded.
+In the event-simulator runs of release 1.0 both starts drew the shared reset stage high and
+several unit copies low in cycle 0 (czf_regs among them from start 5), so those units took a
+one-cycle reset in cycle 0 and were judged in cycle 1. Which units took one in the Verilator runs,
+and in the runs of release 1.1.0, was not recorded.
 
 The runs can fail. With the checkers as they were before this start rule, case ``job_u2s4_g1``
 from a random start fired assertions in cycle 0 in both simulators (czf_gram ``a_hrow_resident``
@@ -656,8 +654,8 @@ Code is never excluded only because no test reaches it.
 Results
 -------
 
-The figures below come from ``make coverage`` with seed 1 over the 70 top-level cases and the four
-unit testbenches, in the ``.ci/run`` of release 1.0. The data of 74 runs was merged.
+The figures below come from ``make coverage`` with seed 1 over the 81 top-level cases and the four
+unit testbenches, in the ``.ci/run`` of release 1.1.0. The data of 85 runs was merged.
 
 .. list-table::
    :header-rows: 1
@@ -667,13 +665,13 @@ unit testbenches, in the ``.ci/run`` of release 1.0. The data of 74 runs was mer
      - result
      - limit
    * - line coverage of the RTL
-     - 100% (1,317 of 1,317 points)
+     - 100% (1,320 of 1,320 points)
      - 90%
    * - branch coverage of the RTL
-     - 99.3% (850 of 856 points)
+     - 99.3% (856 of 862 points)
      - 90%
    * - cover points of this plan
-     - 88 of 88 hit, none open
+     - 95 of 95 hit, none open
      - all
 
 The six missed branch points are the ``if`` arms of ``response_code`` in czf_seq_txv, each of
@@ -690,7 +688,7 @@ whose notes in ``dv/mutants`` give the details). Each row of ``dv/mutants/mutant
 the fault and the test that must fail. The runner applies the row to a copy of the RTL, builds the
 test from that copy and runs it, and never changes the RTL itself.
 
-The table holds 32 rows, 16 in control logic and 16 in the datapath. The lines are drawn by
+The table holds 36 rows, 18 in control logic and 18 in the datapath. The lines are drawn by
 ``draw.py`` with a seeded shuffle, and each fault comes from a fixed list of operators. Draws only
 append rows, the table is committed before its new rows run, and a row leaves the table only when
 it no longer builds or its line is gone.
@@ -702,9 +700,13 @@ result. ``make mutants`` runs that command on the survivor's own copy under a wa
 the prover passes. A failed, undecided or timed-out proof leaves the row a survivor and fails the
 run.
 
-In the ``.ci/run`` of release 1.0, 27 of the 32 rows were killed by their tests, m009, m038 and
-m039 were proved equivalent on their own copies, and m004 and m018 are waived with the reasons in
-``dv/mutants/waivers.txt``. No row is open.
+The four rows m040 to m043 were drawn from the lines of weight interpolation only (the mutation
+notes in ``dv/mutants`` give the command), and each names ``ppdu_random_alpha_200``.
+
+In the ``.ci/run`` of release 1.1.0, 31 of the 36 rows were killed by their tests, m040 to m043
+among them (m040 by an assertion of czf_seq_check, the other three by the IFFT sink), m009, m038
+and m039 were proved equivalent on their own copies, and m004 and m018 are waived with the
+reasons in ``dv/mutants/waivers.txt``. No row is open.
 
 Sign-off runs
 -------------

@@ -69,10 +69,10 @@ make lint elab test formal coverage mutants
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the block and on the simulation build, and a check that every RTL file is as Verible's formatter writes it |
 | `make elab` | the elaboration check for latches, combinational loops, undriven and multiply driven nets |
-| `make test` | model self-tests, the czf_arith, czf_givens, czf_gj and czf_wprod unit testbenches (Verilator and the event simulator), every top-level case (Verilator and the event simulator), seven top-level cases from two random starts in each simulator (`test-top-random`, `test-top-random-sim`) and `make accuracy` |
+| `make test` | model self-tests, the czf_arith, czf_givens, czf_gj and czf_wprod unit testbenches (Verilator and the event simulator), every top-level case (Verilator and the event simulator), eight top-level cases from two random starts in each simulator (`test-top-random`, `test-top-random-sim`) and `make accuracy` |
 | `make formal` | SymbiYosys proofs on czf_seq and czf_regs, and their properties as SVA in the event simulator |
 | `make coverage` | line, branch and cover-point coverage of every test in Verilator, with the exclusions of `dv/cov/exclusions.txt` |
-| `make mutants` | the 32 deliberate test bugs of `dv/mutants/mutants.tsv` (16 control, 16 datapath), each applied to a copy of the RTL and run against its test, and the equivalence proof of each survivor listed in `dv/mutants/equivalent.tsv`, run on that copy |
+| `make mutants` | the 36 deliberate test bugs of `dv/mutants/mutants.tsv` (18 control, 18 datapath), each applied to a copy of the RTL and run against its test, and the equivalence proof of each survivor listed in `dv/mutants/equivalent.tsv`, run on that copy |
 | `make accuracy` | the inter-stream leakage measure over 10,000 groups on the bit-true model |
 | `make accuracy-rtl` | the same measure on the weights that the RTL returns through the tone path, 20 jobs of up to 1,024 groups (outside CI, about 12 minutes with its build) |
 | `make synth` | synthesis of the whole block at the slow corner, with figures per unit |
@@ -91,33 +91,35 @@ Python 3.11 with NumPy, SciPy and pytest runs the model (`dv/requirements.txt`).
 
 ## Measured results
 
-The figures of release 1.0, each with the target that measured it. The CI figures come from
-`.ci/run` on fresh clones with an empty `HOME`: on eight cores of revision 468989f, which differs
-from this revision only in the README and the known issues, and on two cores of revision b73e501,
-which lacks the proof harness changes of m038 and m039 and a fix to the file lists of the SVA runs
-of `make formal`. Synthesis, layout, the netlist runs and `make accuracy-rtl` ran on revision
-b73e501, whose RTL and layout settings are those of this revision. Units that b73e501 did not
-change were laid out on earlier revisions with the same RTL and settings for them
+The figures of release 1.1.0, each with the target that measured it. The CI figures come from
+`.ci/run` on fresh clones of revision 3934eb3 with an empty `HOME`, on six cores (`taskset -c
+2-7`) and on two cores (`taskset -c 0,1`) of the development machine at the same time. That
+revision differs from this one only in documents, in the default case of `make gate-top` and in a
+comment of the top-level testbench's makefile. Synthesis, the layouts of the changed units, the
+netlist runs and `make accuracy-rtl` ran on revisions whose RTL and layout settings are those of
+this revision. Units whose RTL did not change keep their layouts of release 1.0
 (`syn/README.rst`, section Results).
 
 | figure | target | result |
 |---|---|---|
-| tone latency L | `make test` (IFFT sink checks every cycle) | 16 cycles in every tested mode |
+| tone latency L | `make test` (IFFT sink checks every cycle) | 16 cycles in every tested mode, interpolated or not |
+| random PPDUs on random interpolated maps, 200 PPDUs | `make test`, case `ppdu_random_alpha_200` | 113,476 passed, 0 failed, every tone bit-exact on its cycle |
 | worst job time (8 antennas, 8 users, 1,024 groups) | `make test`, case `job_u8s1_g1024` | 67,067 cycles from doorbell to `irq`, equal to the formula |
 | job time against the formula | `make test`, every job case | equal to the cycle, both counts, reads at random latency up to 256 cycles |
-| top-level cases from random initial values, 7 cases from 2 starts | `make test-top-random`, `make test-top-random-sim` | 14 passed, 0 failed in each simulator |
+| top-level cases in each simulator | `make test-top`, `make test-top-sim` | 81 passed, 0 failed in each |
+| top-level cases from random initial values, 8 cases from 2 starts | `make test-top-random`, `make test-top-random-sim` | 16 passed, 0 failed in each simulator |
 | czf_wprod against the model, 1,527 words, 10 overflow groups, 11 flushed jobs | `make test-wprod` | 1,549 passed, 0 failed in each simulator |
 | inter-stream leakage, 99th percentile, 10,000 groups, `JOB_GAIN` 1.25 | `make accuracy` (bit-true model) | -42.1 dB i.i.d. (70 saturated parts), -40.6 dB correlated (25 saturated parts) |
 | the same, on the RTL's own weights | `make accuracy-rtl` | `JOB_GAIN` 1.25: -42.1 dB i.i.d., -40.6 dB correlated, both met; 1.0: -40.4 dB and -38.8 dB, the correlated set misses; all 20,000 weight words of both gains bit-exact with the model |
-| line and branch coverage of `rtl/` | `make coverage` | 100% of lines (1,317) and 99.3% of branches (850 of 856); all 88 cover points of the plan |
+| line and branch coverage of `rtl/` | `make coverage` | 100% of lines (1,320) and 99.3% of branches (856 of 862); all 95 cover points of the plan |
 | formal proofs | `make formal` | 14 of 14 (12 unbounded proofs and 2 cover runs) |
-| mutants | `make mutants` | 27 of 32 killed, m009, m038 and m039 proved equivalent by proofs run on their copies, m004 and m018 waived (see known issues) |
-| whole CI run on the development machine (8 cores) | `.ci/run` | 33 minutes, 170,359 checks passed and none failed |
-| whole CI run on two cores (`taskset -c 0,1`) | `.ci/run` | 91 minutes on b73e501, 170,357 checks passed and 1 failed: the SVA runs of `make formal`, whose file lists lacked the reset-start checker (fixed in e44ad50, which passes them). The proofs of m038 and m039, open in that revision, add about three minutes |
-| synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 785,484 cells, area 303,981 um2, +38 ps by the layout estimate |
-| layout of every unit | `make pnr-UNIT`, `make pnr-table` | 20 of 20 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below) |
+| mutants | `make mutants` | 31 of 36 killed (m040 to m043 of weight interpolation among them), m009, m038 and m039 proved equivalent by proofs run on their copies, m004 and m018 waived (see known issues) |
+| whole CI run, six cores, beside the two-core run | `.ci/run` | 46 minutes, 170,405 checks passed and none failed |
+| whole CI run on two cores | `.ci/run` | CI2_RESULT |
+| synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 827,338 cells, area 309,487 um2, +2.6 ps by the layout estimate |
+| layout of every unit | `make pnr-UNIT`, `make pnr-table` | 21 of 21 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below) |
 | netlist from unknown values: control outputs in and after reset | `make gate-reset` | 1,413 passed, 0 failed |
-| netlist, case `job_u2s4_g1`, random and unknown start | `make gate-top`, `make gate-top-x` | 3,166 passed, 0 failed, each |
+| netlist, case `interp_ng1` (interpolated maps), random and unknown start | `make gate-top`, `make gate-top-x` | 3,406 passed, 0 failed, each |
 
 Cells, area and the worst path of each unit inside the synthesized block (`make synth`). Slack is
 by ideal clocks with no buffering, which is pessimistic on wide nets, and the whole block meets
