@@ -48,7 +48,7 @@ the input's delayed by ``L``.
        at ``g`` = 1,023), odd half at ``g >> 1``
    * - 9
      - czf_wmem
-     - both halves of the tone's bank read
+     - the half of group ``g`` read, and the other half of the same bank when the tone blends
    * - 10
      - czf_wmem, czf_seq
      - bank and parity select into ``w0`` and ``w1``, registered (czf_wmem), ``valid`` and
