@@ -297,13 +297,27 @@ def random_case(seed, total=200, alpha=False):
 # MODE SWITCH
 
 
-def mode_switch_case(seed):
-    case = Case("ppdu_mode_switch", seed, "a 4,096-tone PPDU for eight users, a 256-tone single-user "
-                "PPDU and a four-user PPDU, each at the minimum gap: every tone is exact at its input cycle "
-                "plus L", [], use_cases=[4])
+def mode_switch_case(seed, interpolated=False):
+    if interpolated:
+        case = Case("ppdu_mode_switch_alpha", seed, "the PPDUs of ppdu_mode_switch at the minimum gap, "
+                    "the 4,096-tone eight-user PPDU on a map with random alpha on every tone, the 256-tone "
+                    "single-user PPDU on a plain map and the four-user PPDU back on the interpolated map: "
+                    "every tone is exact at its input cycle plus L across both switches", [21],
+                    use_cases=[4])
+    else:
+        case = Case("ppdu_mode_switch", seed, "a 4,096-tone PPDU for eight users, a 256-tone single-user "
+                    "PPDU and a four-user PPDU, each at the minimum gap: every tone is exact at its input "
+                    "cycle plus L", [], use_cases=[4])
     single = case.add_job(0x41, [2], 8, 256, 16, 0, "iid", ant_mask=0x3C, su=True, gain=1.25)
     eight = case.add_job(0x42, [1] * 8, 64, 4096, 16, 1, "correlated")
-    setup(case, [single, eight])
+    if interpolated:
+        case.preamble()
+        case.program_layouts()
+        case.program_tone_map(0, standard_map(case, 256, 8), 256)
+        alpha_map = with_alpha(standard_map(case, 4096, 64), 4096, 64, case.rng, "random")
+        case.program_tone_map(1, alpha_map, 4096)
+    else:
+        setup(case, [single, eight])
     case.run_job(single)
     case.signal("single_done", "fw")
     commit(case, single, "single_done", "single_used", case.random_symbols(256, 1))
@@ -319,39 +333,8 @@ def mode_switch_case(seed):
              Ppdu(eight, four, case.random_symbols(4096, 1, 16384))]
     configs = run_train(case, ppdus, TXV_LEAD + 10, [0, 0])
     assert [c.bank for c in configs] == [eight.bank, single.bank, eight.bank]
-    case.idle(DRAIN)
-    case.signal("tones_done", "tones")
-    finish_case(case, "tones_done")
-    return case
-
-
-def mode_switch_alpha_case(seed):
-    case = Case("ppdu_mode_switch_alpha", seed, "the PPDUs of ppdu_mode_switch at the minimum gap, the "
-                "4,096-tone eight-user PPDU on a map with random alpha on every tone, the 256-tone "
-                "single-user PPDU on a plain map and the four-user PPDU back on the interpolated map: every "
-                "tone is exact at its input cycle plus L across both switches", [21], use_cases=[4])
-    single = case.add_job(0x41, [2], 8, 256, 16, 0, "iid", ant_mask=0x3C, su=True, gain=1.25)
-    eight = case.add_job(0x42, [1] * 8, 64, 4096, 16, 1, "correlated")
-    case.preamble()
-    case.program_layouts()
-    case.program_tone_map(0, standard_map(case, 256, 8), 256)
-    interpolated = with_alpha(standard_map(case, 4096, 64), 4096, 64, case.rng, "random")
-    case.program_tone_map(1, interpolated, 4096)
-    case.run_job(single)
-    case.signal("single_done", "fw")
-    commit(case, single, "single_done", "single_used", case.random_symbols(256, 1))
-    case.wait("single_used", "fw")
-    case.run_job(eight)
-    case.signal("eight_done", "fw")
-
-    case.wait("eight_done", "tones")
-    four = model.TxVector(eight.bank, eight.job.nfft_code, 0xFF, [6, 1, 3, 4], [1, 1, 1, 1])
-    ppdus = [Ppdu(eight, case.full_txv(eight), case.random_symbols(4096, 1, 16384)),
-             Ppdu(single, case.full_txv(single), case.random_symbols(256, 1, 16384)),
-             Ppdu(eight, four, case.random_symbols(4096, 1, 16384))]
-    configs = run_train(case, ppdus, TXV_LEAD + 10, [0, 0])
-    assert [c.bank for c in configs] == [eight.bank, single.bank, eight.bank]
-    assert [c.slot for c in configs] == [1, 0, 1]
+    if interpolated:
+        assert [c.slot for c in configs] == [1, 0, 1]
     case.idle(DRAIN)
     case.signal("tones_done", "tones")
     finish_case(case, "tones_done")
@@ -469,6 +452,6 @@ def cases():
         "ppdu_random_200": random_case,
         "ppdu_random_alpha_200": lambda seed: random_case(seed, alpha=True),
         "ppdu_mode_switch": mode_switch_case,
-        "ppdu_mode_switch_alpha": mode_switch_alpha_case,
+        "ppdu_mode_switch_alpha": lambda seed: mode_switch_case(seed, interpolated=True),
         "txv_commit_same_cycle": same_cycle_case,
     }
