@@ -68,9 +68,15 @@ one. None of them is a data corruption, a hang or a missing feature.
        where a seed draws a value that matters. A planted unreset result count failed from one of
        the two starts and passed from the other.
    * - CI time on two cores
-     - ``.ci/run`` took 91 minutes on two cores of the development machine, of the 120 that CI
-       allows, and 33 minutes on all eight. It aims at 30 minutes. On two cores the mutant runs,
-       which build a testbench for each row, took 54 of the 91 minutes.
+     - ``.ci/run`` took 129 minutes on two cores of the development machine, past the 120 that CI
+       allows, while a six-core run shared the machine for most of that time. Every check passed.
+       The six-core run took 50 minutes, and the aim is 30. In release 1.0 the same pair of runs
+       took 91 and 38 minutes. The two-core run grew in the mutant runs, which build a testbench
+       for each of the 36 rows (83 minutes, from 54 for 32 rows), and in the event-simulator and
+       coverage runs of the 11 new cases. Mutant builds run one at a time on two cores, so one
+       core idles while Verilator converts or a test runs. Two mutants at once, or a compiler cache
+       for the design files that a row does not change (about 90% of the generated C++ of a row
+       is the same as the base build's), would cut that, but neither is in place.
    * - Past values of loop nets in Verilator
      - While the interpolation checker was written, ``$past`` of a net declared inside a generate
        loop returned the value of the first iteration in every iteration under Verilator 5.052.

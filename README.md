@@ -92,13 +92,14 @@ Python 3.11 with NumPy, SciPy and pytest runs the model (`dv/requirements.txt`).
 ## Measured results
 
 The figures of release 1.1.0, each with the target that measured it. The CI figures come from
-`.ci/run` on fresh clones of revision 3934eb3 with an empty `HOME`, on six cores (`taskset -c
-2-7`) and on two cores (`taskset -c 0,1`) of the development machine at the same time. That
-revision differs from this one only in documents, in the default case of `make gate-top` and in a
-comment of the top-level testbench's makefile. Synthesis, the layouts of the changed units, the
-netlist runs and `make accuracy-rtl` ran on revisions whose RTL and layout settings are those of
-this revision. Units whose RTL did not change keep their layouts of release 1.0
-(`syn/README.rst`, section Results).
+`.ci/run` on fresh clones with an empty `HOME` on the development machine: on six cores (`taskset
+-c 2-7`) of revision 7655508, and on two cores (`taskset -c 0,1`) of revision 3934eb3, each while
+the other cores ran another CI run. 7655508 differs from this revision only in documents, and
+3934eb3 differs from 7655508 in documents, the default case of `make gate-top`, a makefile comment
+and a change to the generator of the two mode-switch cases, whose case files stay byte for byte
+the same. Synthesis, the layouts of the changed units, the netlist runs and `make accuracy-rtl`
+ran on revisions whose RTL and layout settings are those of this revision. Units whose RTL did not
+change keep their layouts of release 1.0 (`syn/README.rst`, section Results).
 
 | figure | target | result |
 |---|---|---|
@@ -114,8 +115,8 @@ this revision. Units whose RTL did not change keep their layouts of release 1.0
 | line and branch coverage of `rtl/` | `make coverage` | 100% of lines (1,320) and 99.3% of branches (856 of 862); all 95 cover points of the plan |
 | formal proofs | `make formal` | 14 of 14 (12 unbounded proofs and 2 cover runs) |
 | mutants | `make mutants` | 31 of 36 killed (m040 to m043 of weight interpolation among them), m009, m038 and m039 proved equivalent by proofs run on their copies, m004 and m018 waived (see known issues) |
-| whole CI run, six cores, beside the two-core run | `.ci/run` | 46 minutes, 170,405 checks passed and none failed |
-| whole CI run on two cores | `.ci/run` | CI2_RESULT |
+| whole CI run on six cores, beside the two-core run | `.ci/run` | 50 minutes, 170,405 checks passed and none failed |
+| whole CI run on two cores, beside the six-core run | `.ci/run` | 129 minutes, past the 120 that CI allows, with 170,405 checks passed and none failed; the mutant runs took 83 of them (see known issues) |
 | synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 827,338 cells, area 309,487 um2, +2.6 ps by the layout estimate |
 | layout of every unit | `make pnr-UNIT`, `make pnr-table` | 21 of 21 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below) |
 | netlist from unknown values: control outputs in and after reset | `make gate-reset` | 1,413 passed, 0 failed |
