@@ -1,7 +1,7 @@
 Known issues
 ============
 
-This is the list of release 1.0. Every item is a missed target, a check that is not run, a
+This is the list of release 1.1.0. Every item is a missed target, a check that is not run, a
 failing test or a weakness found by review. Each has its reason and its best figure where there is
 one. None of them is a data corruption, a hang or a missing feature.
 
@@ -31,23 +31,34 @@ one. None of them is a data corruption, a hang or a missing feature.
        lost, is not tested.
    * - Ideal-clock slack of the float multiplier
      - In the synthesized block (``make synth``) the second stage of czf_fmul shows negative slack
-       with ideal clocks and no buffering: -226 ps in czf_wprod, -121 ps in czf_gj, -100 ps in czf_gram and -19 ps in czf_givens. The block meets 3,125 ps by the layout
-       estimate (+38 ps), and every one of these units meets both corners after layout
+       with ideal clocks and no buffering: -175 ps
+       in czf_givens, -144 ps in czf_wprod, -122 ps in czf_gj and -117 ps in czf_gram. These units
+       did not change in release 1.1.0, and the figures move from one synthesis to the next (-19,
+       -226, -121 and -100 ps in release 1.0). Every one of them meets both corners after layout
        (``make pnr-UNIT``), so the figure is the pessimism of the ideal model on wide nets. No
        timing exception is set.
+   * - Thin margin of the whole block by the layout estimate
+     - ``make synth`` meets 3,125 ps by 2.6 ps by its estimate of the layout (38 ps in release
+       1.0), on the APB read path from the address register of czf_regs to ``PRDATA``. The next
+       path, at +17 ps, is the fraction register of czf_seq, which drives the row selects of the
+       128 folded products of czf_winterp through a fan-out of about 1,500. Both units meet both
+       corners with room in their own layouts. Copies of the fraction register, one per antenna
+       row, would cut that fan-out, but were not made in this release.
    * - Layout of czf_wmem
-     - The weight memory is laid out as ``czf_wmem_layout`` with 64-word banks, 12 macros of the 48
-       at full depth, so its address and data bits drive a quarter of the macros that they drive
-       at full depth and the row select after the macros is not timed. The full czf_wmem has not
+     - The weight memory is laid out as ``czf_wmem_layout`` with 64-word banks, 24 macros of the 48
+       at full depth (one row of six in each parity half of each bank), so its address and data
+       bits drive half the macros that they drive at full depth and the row select after the
+       macros is not timed. The full czf_wmem has not
        been laid out. czf_wprod is laid out by its ten parts, and czf_wprod itself holds only their
        instances.
    * - Netlist runs
-     - The netlist of ``make synth`` runs one top-level case (``job_u2s4_g1``) from a random and
-       from an unknown start, and the reset check. No other case has run on a netlist, and no
-       routed netlist has run a test. The two copies of the descriptor table keep their copy tables
+     - The netlist of ``make synth`` runs one top-level case (``interp_ng1`` by default) from a
+       random and from an unknown start, and the reset check. For release 1.1.0 the netlist also
+       ran ``interp_unwritten_next`` and ``job_u2s4_g1`` from both starts. No other case has run
+       on a netlist, and no routed netlist has run a test. The two copies of the descriptor table keep their copy tables
        across reset by design, so a netlist started from unknown values reads unknown descriptor
-       words until firmware writes them. That case writes the entries of the layouts it uses
-       before its job.
+       words until firmware writes them. These cases write the entries of the layouts they use
+       before their jobs.
    * - One-cycle reset at power-up
      - The reset copies in czf_top start random in the random-start runs, so a unit whose copy is
        low in cycle 0 and high in cycle 1 is judged by its checker in cycle 1, before the reset has
@@ -57,6 +68,19 @@ one. None of them is a data corruption, a hang or a missing feature.
        where a seed draws a value that matters. A planted unreset result count failed from one of
        the two starts and passed from the other.
    * - CI time on two cores
-     - ``.ci/run`` took 91 minutes on two cores of the development machine, of the 120 that CI
-       allows, and 33 minutes on all eight. It aims at 30 minutes. On two cores the mutant runs,
-       which build a testbench for each row, took 54 of the 91 minutes.
+     - ``.ci/run`` took 129 minutes on two cores of the development machine, past the 120 that CI
+       allows, while a six-core run shared the machine for most of that time. Every check passed.
+       The six-core run took 50 minutes, and the aim is 30. In release 1.0 the same pair of runs
+       took 91 and 38 minutes. The two-core run grew in the mutant runs, which build a testbench
+       for each of the 36 rows (83 minutes, from 54 for 32 rows), and in the event-simulator and
+       coverage runs of the 11 new cases. Mutant builds run one at a time on two cores, so one
+       core idles while Verilator converts or a test runs. Two mutants at once, or a compiler cache
+       for the design files that a row does not change (about 90% of the generated C++ of a row
+       is the same as the base build's), would cut that, but neither is in place.
+   * - Past values of loop nets in Verilator
+     - While the interpolation checker was written, ``$past`` of a net declared inside a generate
+       loop returned the value of the first iteration in every iteration under Verilator 5.052.
+       czf_winterp_check takes ``$past`` of slices of its ports instead, and was shown to fire on
+       planted faults. A text search of the bound checkers, the cover module and the proof
+       harnesses found no other ``$past`` of a net declared in a generate loop, but nothing stops a
+       later assertion of that form from judging the wrong value without failing.

@@ -64,7 +64,8 @@ stays unhit until one is written.
        every case then runs as from zero (see Random start below)
      - ``make test-top-random`` and ``make test-top-random-sim``: ``ppdu_random_200``,
        ``job_u4s2_g1024``, ``ppdu_mode_switch``, ``reset_mid_job_ppdu``, ``reset_first_cycle``,
-       ``err_slverr_mid_job`` and ``err_abort_slow``, each from two random starts
+       ``err_slverr_mid_job``, ``err_abort_slow`` and ``interp_unwritten_next``, each from two
+       random starts
      - none (cover points are sampled in the runs from zero)
    * - registers
      - Register map, reset values, read-only and write-one-to-clear registers, ``STATUS``
@@ -348,6 +349,90 @@ stays unhit until one is written.
      - Mode switches between PPDUs at the minimum gap with no change in ``L`` (use case 4)
      - ``ppdu_mode_switch``
      - ``cg_commit.swap``
+   * - interpolation
+     - Each real part of a tone's weight is ``w0 + ((α(w1 - w0) + 128) >>> 8)``, between ``w0`` and
+       ``w1``, and the tone is bit-exact ``L`` cycles after it enters
+     - model self-tests against exact fractions over every α and corner words;
+       ``ppdu_random_alpha_200``, ``ppdu_mode_switch_alpha``, ``interp_alpha_1_255``,
+       ``interp_extremes``, ``interp_groups_even_odd``, ``interp_ng1``
+     - ``c_interp_even``, ``c_interp_odd``
+   * - interpolation
+     - With α = 0 the tone equals the release 1.0 tone path, whatever the word of group ``g + 1``
+     - model self-test against the release 1.0 product; ``interp_alpha0_plain``, the plain maps of
+       ``ppdu_random_alpha_200`` and every release 1.0 case
+     - ``c_interp_zero_even``, ``c_interp_zero_odd``
+   * - interpolation
+     - α is taken as 0 when ``g + 1`` is at or above Ngroups, with nothing flagged, and
+       ``g`` = 1,023 does not wrap to group 0
+     - model self-tests of the last group and of ``g`` = 1,023 with Ngroups 1,024 and 1,023;
+       ``interp_last_group``, ``ppdu_random_alpha_200``
+     - ``c_interp_last_forced``, ``c_interp_group_1023``
+   * - interpolation
+     - A word that no job wrote never reaches the arithmetic: a one-group job and the group after
+       the last of a short job (finding 21)
+     - ``interp_unwritten_next``, ``ppdu_mode_switch_alpha``, ``ppdu_random_alpha_200``,
+       ``reset_mid_ppdu_alpha``
+     - ``c_interp_last_forced``
+   * - interpolation
+     - Unoccupied tones, tones past Ngroups and tones out of range give zero data whatever
+       their α
+     - ``ppdu_random_alpha_200``, ``ppdu_mode_switch_alpha``, ``reset_mid_ppdu_alpha``,
+       ``interp_alpha_1_255``
+     - ``c_interp_zeroed_forced``
+   * - interpolation
+     - Mode switches at the minimum gap from an interpolated map to a plain one and back
+       (use case 4)
+     - ``ppdu_mode_switch_alpha``
+     - ``cg_commit.swap``
+   * - interpolation
+     - Reset in the middle of a PPDU on an interpolated map mutes the rest on time, the map keeps
+       its α, and the next job's PPDUs on an interpolated map are exact
+     - ``reset_mid_ppdu_alpha``
+     - ``c_reset_mid_ppdu``
+   * - registers
+     - A tone-map entry stores group (9:0), occupied (11) and α (23:16) in every slot, and the
+       reserved bits 10, 15:12 and 31:24 read as zero (finding 24)
+     - ``tmap_readback``, ``interp_alpha0_plain``; model self-test of the stored bits
+     - line and branch of czf_regs_tables
+   * - registers
+     - A plain map written with ones in the reserved bits gives the plain result (finding 24)
+     - ``tmap_readback``, ``ppdu_random_alpha_200``, ``interp_alpha0_plain``
+     - ``c_interp_zero_even``, ``c_interp_zero_odd``
+
+Interpolation cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interpolation points are sampled on a tone of a PPDU that is not muted, at the stage where
+czf_seq holds the tone-map entry and the forced α. A weighted tone is one that is in range,
+occupied and of a group below Ngroups. The cases named hit each point with seed 1, as counted in
+their own coverage data. A plain map, which every release 1.0 case writes, hits the first two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - cover point
+     - tone
+     - hit by
+   * - ``c_interp_zero_even``, ``c_interp_zero_odd``
+     - weighted, entry α of 0, even or odd group
+     - ``interp_alpha0_plain``, ``tmap_readback``, ``ppdu_random_alpha_200``,
+       ``ppdu_mode_switch_alpha``
+   * - ``c_interp_even``, ``c_interp_odd``
+     - weighted, forced α not 0, even or odd group
+     - ``ppdu_random_alpha_200``, ``ppdu_mode_switch_alpha``, ``reset_mid_ppdu_alpha``, every
+       ``interp_*`` case but ``interp_alpha0_plain``
+   * - ``c_interp_last_forced``
+     - weighted, entry α not 0, ``g + 1`` at or above Ngroups
+     - ``interp_unwritten_next``, ``interp_last_group``, ``ppdu_random_alpha_200``,
+       ``ppdu_mode_switch_alpha``, ``reset_mid_ppdu_alpha``
+   * - ``c_interp_group_1023``
+     - weighted, entry α not 0, ``g`` = 1,023
+     - ``interp_last_group``
+   * - ``c_interp_zeroed_forced``
+     - looked up but zeroed (unoccupied or past Ngroups), entry α not 0
+     - ``ppdu_random_alpha_200``, ``ppdu_mode_switch_alpha``, ``reset_mid_ppdu_alpha``,
+       ``interp_alpha_1_255``, ``interp_last_group``
 
 Random start
 ------------
@@ -401,29 +486,27 @@ below, in which several units took such a one-cycle reset.
 Results
 ~~~~~~~
 
-The runs below used case seed 1 and the starts 2 and 5, on two cores (``JOBS=2``) of a shared
-machine. Every check of every run passed.
+The runs below used case seed 1 and the starts 2 and 5, in the ``.ci/run`` of release 1.1.0 on
+six cores of a shared machine. Every check of every run passed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 40 30 30
 
    * - target
      - runs
      - result
-     - wall time
    * - ``make test-top-random``
-     - 7 cases from 2 starts
-     - 14 passed, 0 failed
-     - 52 s, generation included
+     - 8 cases from 2 starts
+     - 16 passed, 0 failed
    * - ``make test-top-random-sim``
-     - the same 14
-     - 14 passed, 0 failed
-     - 3 min 6 s, the Verilator runs included
+     - the same 16
+     - 16 passed, 0 failed
 
-In the event simulator both starts drew the shared reset stage high and several unit copies low in
-cycle 0 (czf_regs among them from start 5), so those units took a one-cycle reset in cycle 0 and
-were judged in cycle 1. Which units took one in the Verilator runs was not recorded.
+In the event-simulator runs of release 1.0 both starts drew the shared reset stage high and
+several unit copies low in cycle 0 (czf_regs among them from start 5), so those units took a
+one-cycle reset in cycle 0 and were judged in cycle 1. Which units took one in the Verilator runs,
+and in the runs of release 1.1.0, was not recorded.
 
 The runs can fail. With the checkers as they were before this start rule, case ``job_u2s4_g1``
 from a random start fired assertions in cycle 0 in both simulators (czf_gram ``a_hrow_resident``
@@ -571,8 +654,8 @@ Code is never excluded only because no test reaches it.
 Results
 -------
 
-The figures below come from ``make coverage`` with seed 1 over the 70 top-level cases and the four
-unit testbenches, in the ``.ci/run`` of release 1.0. The data of 74 runs was merged.
+The figures below come from ``make coverage`` with seed 1 over the 81 top-level cases and the four
+unit testbenches, in the ``.ci/run`` of release 1.1.0. The data of 85 runs was merged.
 
 .. list-table::
    :header-rows: 1
@@ -582,13 +665,13 @@ unit testbenches, in the ``.ci/run`` of release 1.0. The data of 74 runs was mer
      - result
      - limit
    * - line coverage of the RTL
-     - 100% (1,317 of 1,317 points)
+     - 100% (1,320 of 1,320 points)
      - 90%
    * - branch coverage of the RTL
-     - 99.3% (850 of 856 points)
+     - 99.3% (856 of 862 points)
      - 90%
    * - cover points of this plan
-     - 88 of 88 hit, none open
+     - 95 of 95 hit, none open
      - all
 
 The six missed branch points are the ``if`` arms of ``response_code`` in czf_seq_txv, each of
@@ -605,7 +688,7 @@ whose notes in ``dv/mutants`` give the details). Each row of ``dv/mutants/mutant
 the fault and the test that must fail. The runner applies the row to a copy of the RTL, builds the
 test from that copy and runs it, and never changes the RTL itself.
 
-The table holds 32 rows, 16 in control logic and 16 in the datapath. The lines are drawn by
+The table holds 36 rows, 18 in control logic and 18 in the datapath. The lines are drawn by
 ``draw.py`` with a seeded shuffle, and each fault comes from a fixed list of operators. Draws only
 append rows, the table is committed before its new rows run, and a row leaves the table only when
 it no longer builds or its line is gone.
@@ -617,15 +700,22 @@ result. ``make mutants`` runs that command on the survivor's own copy under a wa
 the prover passes. A failed, undecided or timed-out proof leaves the row a survivor and fails the
 run.
 
-In the ``.ci/run`` of release 1.0, 27 of the 32 rows were killed by their tests, m009, m038 and
-m039 were proved equivalent on their own copies, and m004 and m018 are waived with the reasons in
-``dv/mutants/waivers.txt``. No row is open.
+The four rows m040 to m043 were drawn from the lines of weight interpolation only (the mutation
+notes in ``dv/mutants`` give the command), and each names ``ppdu_random_alpha_200``.
+
+In the ``.ci/run`` of release 1.1.0, 31 of the 36 rows were killed by their tests, m040 to m043
+among them (m040 by an assertion of czf_seq_check, the other three by the IFFT sink), m009, m038
+and m039 were proved equivalent on their own copies, and m004 and m018 are waived with the
+reasons in ``dv/mutants/waivers.txt``. No row is open.
 
 Sign-off runs
 -------------
 
-These runs stay outside CI because of their time. For release 1.0 each was run on a revision
-whose RTL is that of the release, and the README gives their figures.
+These runs stay outside CI because of their time. For release 1.1.0 each was run on a revision
+whose RTL is that of the release, and the README gives their figures. Layout was run again for the
+units whose RTL changed (czf_regs, czf_wmem as its reduced copy, czf_winterp, czf_seq and
+czf_tone), and the other units keep the layouts of release 1.0, whose RTL and settings they still
+have.
 
 .. list-table::
    :header-rows: 1
@@ -643,8 +733,8 @@ whose RTL is that of the release, and the README gives their figures.
      - the netlist, and the RTL, from unknown values: every control output known from the first
        cycle out of reset, and no handshake output high during it
    * - ``make gate-top``, ``make gate-top-x``
-     - ``job_u2s4_g1`` on the netlist from a random and from an unknown start, with every check of
-       the testbench
+     - ``interp_ng1`` (``GATE_CASE``) on the netlist from a random and from an unknown start, with
+       every check of the testbench
    * - ``make accuracy-rtl``
      - the 10,000 accuracy groups through czf_top at ``JOB_GAIN`` 1.0 and 1.25, every weight word
        back through the tone path and compared with the model
