@@ -4,9 +4,9 @@ import czf_channel as ch
 import czf_float as fp
 import czf_model as model
 from cases_recovery import finish_case
-from make_case import DRAIN, MODES, REPORT_BASE, REPORT_REGION, Case, Plan, tone_map
+from make_case import (
+    DRAIN, MODES, REPORT_BASE, REPORT_REGION, RESERVED_BITS, Case, Plan, set_alpha, tone_map)
 
-RESERVED_BITS = 0xFF00F400  # 31:24, 15:12 and 10 of a tone-map entry
 Q11_MIN = -2048
 Q11_MAX = 2047
 
@@ -22,14 +22,7 @@ def edge_map(case, nfft, ngroups, alpha=0):
     guard = [nfft // 2 - 1, nfft // 2, nfft // 2 + 1]
     beyond = [nfft // 2 + 5] if ngroups < model.MAX_GROUPS else []
     entries = tone_map(nfft, ngroups, case.rng, unoccupied=[0] + guard, beyond=beyond)
-    return with_alpha(entries, nfft, alpha)
-
-
-def with_alpha(entries, nfft, alpha):
-    fraction = np.zeros(model.NTONE, dtype=np.int64)
-    fraction[:nfft] = alpha
-    cleared = entries & ~(model.ALPHA_MASK << model.TMAP_ALPHA_LSB)
-    return cleared | (fraction << model.TMAP_ALPHA_LSB)
+    return set_alpha(entries, nfft, alpha)
 
 
 def random_alpha(rng, count, zero_share=0.0):
@@ -191,7 +184,7 @@ def alpha0_case(seed):
     explicit = same_reports(case, plain, 0xA2, 1)
 
     entries = edge_map(case, nfft, ngroups)
-    loaded = with_alpha(entries, nfft, random_alpha(case.rng, nfft))
+    loaded = set_alpha(entries, nfft, random_alpha(case.rng, nfft))
     junk = case.rng.integers(0, 1 << 32, size=model.NTONE, dtype=np.int64) & RESERVED_BITS
     rewritten = entries | junk
     sample = [0, 1, nfft // 2, nfft // 2 + 5, nfft - 1] + [int(t) for t in case.rng.integers(2, nfft - 1, 4)]
@@ -260,8 +253,8 @@ def alpha_1_255_case(seed):
 
     case.preamble()
     case.program_layouts()
-    case.program_tone_map(2, with_alpha(entries, nfft, 1), nfft)
-    case.program_tone_map(3, with_alpha(entries, nfft, 255), nfft)
+    case.program_tone_map(2, set_alpha(entries, nfft, 1), nfft)
+    case.program_tone_map(3, set_alpha(entries, nfft, 255), nfft)
     case.program_tone_map(0, entries, nfft)
 
     users, nss = mode.subset

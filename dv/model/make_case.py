@@ -725,9 +725,19 @@ def standard_map(case, nfft, ngroups):
 ALPHA_KINDS = ("plain", "positional", "random", "partial")
 
 
-def with_alpha(entries, nfft, ngroups, rng, kind):
-    """The map with alpha in bits 23:16 of its first nfft entries, zeroed tones included."""
+def set_alpha(entries, nfft, alpha):
+    """The map with alpha in bits 23:16 of its first nfft entries, zeroed tones included.
+
+    alpha is one fraction for every tone or an array of nfft.
+    """
     entries = np.array(entries, dtype=np.int64)
+    entries[:nfft] = (entries[:nfft] & ~(model.ALPHA_MASK << model.TMAP_ALPHA_LSB)) | (
+        np.asarray(alpha, dtype=np.int64) << model.TMAP_ALPHA_LSB)
+    return entries
+
+
+def with_alpha(entries, nfft, ngroups, rng, kind):
+    """The map with alpha of the given kind on its first nfft entries."""
     tones = np.arange(nfft)
     if kind == "positional":
         alpha = (tones * ngroups % nfft) * 256 // nfft
@@ -738,9 +748,7 @@ def with_alpha(entries, nfft, ngroups, rng, kind):
     else:
         assert kind == "plain", kind
         alpha = np.zeros(nfft, dtype=np.int64)
-    entries[:nfft] = (entries[:nfft] & ~(model.ALPHA_MASK << model.TMAP_ALPHA_LSB)) | (
-        alpha << model.TMAP_ALPHA_LSB)
-    return entries
+    return set_alpha(entries, nfft, alpha)
 
 
 RESERVED_BITS = (0xFF << 24) | (0xF << 12) | (1 << 10)
