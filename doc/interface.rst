@@ -172,8 +172,26 @@ Outputs other than the valids are meaningful only while their valid is high.
 Registers
 ---------
 
-APB accesses complete with ``PREADY`` in the access phase (no wait states), except reads of the
-descriptor and tone-map windows, which take at most two wait states. Bits not listed read as zero and are ignored on write. ``PSLVERR`` is given for:
+APB writes complete with ``PREADY`` in the first cycle of the access phase, with no wait state.
+``PRDATA`` and the ``PSLVERR`` of a read come from registers, so every read takes one wait state
+more than the selection of its data needs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - read
+     - wait states
+   * - a register (below ``0x1000``), an address that maps to nothing, or a locked tone-map
+       slot
+     - exactly 1
+   * - an entry of the descriptor window, or of an unlocked tone-map slot
+     - exactly 3
+
+A read returns the value that its register or entry held in the first cycle of its access phase,
+and its lock and decode are judged in that cycle. ``PRDATA`` is zero in every cycle without a
+successful read completing. Bits not listed read as zero and are ignored on write. ``PSLVERR`` is
+given for:
 
 * an address that maps to nothing;
 * a write to a locked descriptor layout, layout register or tone-map slot, and a read of a locked
@@ -199,7 +217,7 @@ seen at the tone or TX-vector ports one cycle after the event.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010100 (release 1.1.0: major in 31:16, minor in 15:8, patch in 7:0)
+     - 0x00010101 (release 1.1.1: major in 31:16, minor in 15:8, patch in 7:0)
    * - 0x008
      - ``CTRL``
      - WO
