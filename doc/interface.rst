@@ -189,9 +189,18 @@ more than the selection of its data needs:
      - exactly 3
 
 A read returns the value that its register or entry held in the first cycle of its access phase,
-and its lock and decode are judged in that cycle. ``PRDATA`` is zero in every cycle without a
-successful read completing. Bits not listed read as zero and are ignored on write. ``PSLVERR`` is
-given for:
+and its lock and decode are judged in that cycle. A read refused by a lock or by the decode raises
+its fault bit in that cycle only, once for the transfer. ``PRDATA`` is zero in every cycle without
+a successful read completing.
+
+No transfer completes while the internal reset is asserted. A transfer that the requester holds in
+its access phase through a reset starts its access phase again in the first cycle out of reset, and
+its wait states, value, lock and decode are taken from there. A requester that lowers ``PSEL`` or
+``PENABLE`` before ``PREADY``, which APB does not allow, abandons the read: it never completes, and
+the next transfer is served as if it had not been made, except that a fault bit it raised stays
+set.
+
+Bits not listed read as zero and are ignored on write. ``PSLVERR`` is given for:
 
 * an address that maps to nothing;
 * a write to a locked descriptor layout, layout register or tone-map slot, and a read of a locked

@@ -62,6 +62,8 @@ module czf_regs
 
   // ADDRESS DECODE
   logic       access;
+  logic       access_start;  // first access cycle, where the transfer is decided
+  logic       read_busy;
   logic [5:0] offset;
   logic       csr_area;
   logic       job_area;
@@ -73,6 +75,7 @@ module czf_regs
   logic       decode_error;
 
   assign access = rst_n && psel && penable;
+  assign access_start = access && !read_busy;
   assign offset = addr[7:2];
   assign csr_area = (addr[APB_ADDR_W-1:8] == REG_ID[APB_ADDR_W-1:8]);
   assign job_area = (addr[APB_ADDR_W-1:8] == REG_JOB_MODE[APB_ADDR_W-1:8]);
@@ -88,7 +91,10 @@ module czf_regs
   logic                  locked;
   logic                  bad_entry;
   logic                  refused;
-  logic                  wait_state;
+  logic                  table_read;
+  logic                  table_busy;
+  logic                  table_valid;
+  logic [APB_DATA_W-1:0] layout_rdata;
   logic [APB_DATA_W-1:0] table_rdata;
   logic [APB_DATA_W-1:0] job_rdata;
   logic [           2:0] queue_count;
@@ -102,9 +108,10 @@ module czf_regs
   czf_regs_tables u_tables (
       .clk            (clk),
       .rst_n          (rst_n),
-      .sel_layout     (access && layout_area),
-      .sel_desc       (access && desc_area),
-      .sel_tmap       (access && tmap_area),
+      .sel_layout     (access_start && layout_area),
+      .sel_desc       (access_start && desc_area),
+      .sel_tmap       (access_start && tmap_area),
+      .access         (access),
       .write          (pwrite),
       .addr           (addr[TABLE_ADDR_W-1:2]),
       .wdata          (pwdata),
@@ -112,8 +119,11 @@ module czf_regs
       .slot_lock      (queue_slots | jobq.run_slots | tmap.slot_ref),
       .locked         (locked),
       .bad_entry      (bad_entry),
-      .wait_state     (wait_state),
-      .rdata          (table_rdata),
+      .table_read     (table_read),
+      .read_busy      (table_busy),
+      .read_valid     (table_valid),
+      .layout_rdata   (layout_rdata),
+      .table_rdata    (table_rdata),
       .layout_overlong(jobq.layout_overlong),
       .desc           (desc),
       .tmap           (tmap)
@@ -123,7 +133,7 @@ module czf_regs
       .clk          (clk),
       .rst_n        (rst_n),
       .tsf          (tsf),
-      .sel          (access && job_area),
+      .sel          (access_start && job_area),
       .write        (pwrite),
       .offset       (offset),
       .wdata        (pwdata),
@@ -141,13 +151,27 @@ module czf_regs
   );
 
   // APB RESPONSE
-  logic error;
-  logic csr_write;
+  // A write completes in its first access cycle. A read is decided in its first access cycle, or
+  // when its table data arrive, into the response registers, and completes in the next cycle.
+  logic                  error;
+  logic                  write_done;
+  logic                  register_read;
+  logic                  read_decided;
+  logic                  read_ready;
+  logic                  read_error;
+  logic [APB_DATA_W-1:0] read_data;
+  logic                  read_done;
+  logic                  csr_write;
 
-  assign error     = decode_error || locked || bad_entry || refused;
-  assign pready    = access && !wait_state;
-  assign pslverr   = pready && error;
-  assign csr_write = access && pwrite && csr_hit;
+  assign error         = decode_error || locked || bad_entry || refused;
+  assign write_done    = access_start && pwrite;
+  assign register_read = access_start && !pwrite && !table_read;
+  assign read_decided  = register_read || table_valid;
+  assign read_busy     = read_ready || table_busy;
+  assign read_done     = access && read_ready;
+  assign pready        = write_done || read_done;
+  assign pslverr       = (write_done && error) || (read_done && read_error);
+  assign csr_write     = write_done && csr_hit;
 
   // COMMANDS
   // The abort reaches czf_jobctl in the write cycle itself, so an abort written in the cycle of a
@@ -204,8 +228,8 @@ module czf_regs
   always_comb begin
     fault_event                      = '0;
     fault_event[FAULT_DOORBELL_FULL] = refused;
-    fault_event[FAULT_LOCKED_WRITE]  = access && locked;
-    fault_event[FAULT_APB_DECODE]    = access && decode_error;
+    fault_event[FAULT_LOCKED_WRITE]  = locked;
+    fault_event[FAULT_APB_DECODE]    = access_start && decode_error;
     fault_event[FAULT_ACTIVE_WRITE]  = seqctl.active_write;
     fault_event[FAULT_PPDU_MUTED]    = seqctl.ppdu_muted;
     fault_event[FAULT_TONE_RANGE]    = seqctl.tone_range;
@@ -216,7 +240,7 @@ module czf_regs
     fault_event[FAULT_AXI_ERROR]     = jobq.axi_error;
     fault_event[FAULT_JOB_ERROR]     = result_failed;
     fault_event[FAULT_SINGULAR]      = jobq.group_singular;
-    fault_event[FAULT_BAD_ENTRY]     = access && bad_entry;
+    fault_event[FAULT_BAD_ENTRY]     = bad_entry;
   end
 
   assign irq_set[IRQ_JOB_DONE] = result_pushed;
@@ -305,13 +329,32 @@ module czf_regs
     endcase
   end
 
+  // The read data are registered and held until the read completes. PRDATA is gated by the
+  // completion, so it stays zero while a transfer waits and through a reset.
+  logic [APB_DATA_W-1:0] decided_rdata;
+
   always_comb begin
-    prdata = '0;
-    if (pready && !pwrite && !error) begin
-      if (csr_area) prdata = csr_rdata;
-      else if (job_area) prdata = job_rdata;
-      else prdata = table_rdata;
+    if (table_valid) decided_rdata = table_rdata;
+    else if (error) decided_rdata = '0;
+    else if (csr_area) decided_rdata = csr_rdata;
+    else if (job_area) decided_rdata = job_rdata;
+    else decided_rdata = layout_rdata;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_ready <= 1'b0;
+      read_error <= 1'b0;
+    end else begin
+      read_ready <= read_decided;
+      read_error <= register_read && error;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (read_decided) read_data <= decided_rdata;
+  end
+
+  assign prdata = read_done ? read_data : '0;
 
 endmodule

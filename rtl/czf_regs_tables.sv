@@ -5,10 +5,11 @@ module czf_regs_tables
     input logic clk,
     input logic rst_n,
 
-    // Register access, each select high in the access phase
+    // Register access, each select high in the first access cycle only
     input  logic                  sel_layout,
     input  logic                  sel_desc,
     input  logic                  sel_tmap,
+    input  logic                  access,          // transfer still in its access phase
     input  logic                  write,
     input  logic [          15:2] addr,
     input  logic [APB_DATA_W-1:0] wdata,
@@ -16,8 +17,11 @@ module czf_regs_tables
     input  logic [     NSLOT-1:0] slot_lock,
     output logic                  locked,
     output logic                  bad_entry,
-    output logic                  wait_state,
-    output logic [APB_DATA_W-1:0] rdata,
+    output logic                  table_read,      // read that waits for RAM data
+    output logic                  read_busy,
+    output logic                  read_valid,      // table_rdata holds the read's entry
+    output logic [APB_DATA_W-1:0] layout_rdata,
+    output logic [APB_DATA_W-1:0] table_rdata,
     output logic [   NLAYOUT-1:0] layout_overlong, // field widths add up to more than a group
 
     czf_desc_if.regs desc,
@@ -67,23 +71,12 @@ module czf_regs_tables
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ACCESS CHECKS
-  // A table read takes wait states. Its lock is decided in the first access cycle and is not looked
-  // at again while it waits.
-  logic read_issued;
-  logic read_done;
-  logic read_busy;
-  logic table_read;
-  logic read_start;
-
-  assign read_busy = read_issued || read_done;
-
+  // The selects are high in the first access cycle only, so a lock is judged once per transfer.
   always_comb begin
     locked = 1'b0;
-    if (!read_busy) begin
-      if (sel_tmap) locked = slot_lock[tmap_slot];
-      if (sel_desc && write) locked = layout_lock[desc_layout];
-      if (sel_layout && write) locked = layout_lock[reg_layout];
-    end
+    if (sel_tmap) locked = slot_lock[tmap_slot];
+    if (sel_desc && write) locked = layout_lock[desc_layout];
+    if (sel_layout && write) locked = layout_lock[reg_layout];
   end
 
   assign bad_entry = sel_desc && write && !locked && !(entry_valid(
@@ -93,8 +86,6 @@ module czf_regs_tables
   ));
 
   assign table_read = (sel_desc || sel_tmap) && !write && !locked;
-  assign read_start = table_read && !read_busy;
-  assign wait_state = table_read && !read_done;
 
   // LAYOUT REGISTERS
   layout_cfg_t [NLAYOUT-1:0] layout_cfg;
@@ -128,7 +119,7 @@ module czf_regs_tables
   logic [DESC_ADDR_W-1:0] desc_waddr;
   logic [ APB_DATA_W-1:0] desc_wdata;
 
-  assign desc_issue = read_start && sel_desc;
+  assign desc_issue = table_read && sel_desc;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -293,7 +284,7 @@ module czf_regs_tables
   logic [SLOT_W-1:0]                   seq_slot_request;
   logic [SLOT_W-1:0]                   seq_slot_data;
 
-  assign tmap_apb = sel_tmap && !locked && (write || read_start);
+  assign tmap_apb = sel_tmap && !locked;
 
   // Entry fields from PWDATA, reserved bits dropped
   tmap_entry_t tmap_write_entry;
@@ -349,36 +340,58 @@ module czf_regs_tables
 
   assign tmap.rd_data = tmap_entry_t'(slot_rdata[seq_slot_data]);
 
+  // LAYOUT REGISTER READ
+  always_comb begin
+    layout_rdata = '0;
+    if (reg_group_bits) begin
+      layout_rdata[10:0] = layout_cfg[reg_layout].group_bits;
+    end else begin
+      layout_rdata[FIELD_W:0] = layout_cfg[reg_layout].num_fields;
+      layout_rdata[26:16]     = layout_cfg[reg_layout].header_bits;
+    end
+  end
+
   // APB TABLE READS
+  // The request is registered in the first access cycle, the RAM is read in the next, and its
+  // data are valid in the third. A transfer that leaves its access phase ends the read, so a
+  // requester that drops PSEL early finds no read in flight at its next transfer.
+  logic              read_issued;
+  logic              read_done;
+  logic              read_desc;
+  logic [SLOT_W-1:0] read_slot;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_issued <= 1'b0;
       read_done   <= 1'b0;
     end else begin
-      read_issued <= desc_issue || (read_start && sel_tmap);
-      read_done   <= read_issued;
+      read_issued <= table_read;
+      read_done   <= read_issued && access;
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (table_read) begin
+      read_desc <= sel_desc;
+      read_slot <= tmap_slot;
+    end
+  end
+
+  assign read_busy  = read_issued || read_done;
+  assign read_valid = read_done && access;
+
   tmap_entry_t tmap_read_entry;
 
-  assign tmap_read_entry = tmap_entry_t'(slot_rdata[tmap_slot]);
+  assign tmap_read_entry = tmap_entry_t'(slot_rdata[read_slot]);
 
   always_comb begin
-    rdata = '0;
-    if (sel_layout) begin
-      if (reg_group_bits) begin
-        rdata[10:0] = layout_cfg[reg_layout].group_bits;
-      end else begin
-        rdata[FIELD_W:0] = layout_cfg[reg_layout].num_fields;
-        rdata[26:16]     = layout_cfg[reg_layout].header_bits;
-      end
-    end else if (sel_desc) begin
-      rdata = apb_desc_rdata;
-    end else if (sel_tmap) begin
-      rdata[TMAP_GROUP_LSB+:GROUP_W] = tmap_read_entry.group;
-      rdata[TMAP_OCCUPIED_BIT]       = tmap_read_entry.occupied;
-      rdata[TMAP_ALPHA_LSB+:ALPHA_W] = tmap_read_entry.alpha;
+    table_rdata = '0;
+    if (read_desc) begin
+      table_rdata = apb_desc_rdata;
+    end else begin
+      table_rdata[TMAP_GROUP_LSB+:GROUP_W] = tmap_read_entry.group;
+      table_rdata[TMAP_OCCUPIED_BIT]       = tmap_read_entry.occupied;
+      table_rdata[TMAP_ALPHA_LSB+:ALPHA_W] = tmap_read_entry.alpha;
     end
   end
 

@@ -15,9 +15,7 @@ module czf_regs_check
     input logic                  pslverr,
     input logic [APB_DATA_W-1:0] prdata,
     input logic [APB_ADDR_W-1:2] addr,
-    input logic                  access,
-    input logic                  desc_area,
-    input logic                  tmap_area,
+    input logic                  access_start,
 
     // Job queue
     input logic [           2:0]       queue_count,
@@ -101,7 +99,46 @@ module czf_regs_check
 
   localparam int QUEUE_W = 3;
 
-  // APB
+  // APB TRANSFERS
+  // The first access cycle and the class of a read are taken from the bus and the lock inputs,
+  // not from the decode of the design. A transfer that leaves its access phase owes nothing, and
+  // neither does one cut by reset, which starts again in the first cycle out of reset.
+  localparam int TABLE_WAITS = 3;
+
+  logic                 bus_access;
+  logic                 waiting;
+  logic                 start;
+  logic                 desc_window;
+  logic                 tmap_window;
+  logic                 table_class;
+  logic                 register_start;
+  logic                 table_start;
+  logic                 register_due;
+  logic [TABLE_WAITS:1] table_due;
+  logic                 ready_due;
+  logic                 bus_fault;
+  logic                 read_refused;
+
+  assign bus_access = rst_n && psel && penable;
+  assign start = bus_access && !waiting;
+  assign desc_window = (paddr[APB_ADDR_W-1:10] == DESC_WINDOW_BASE[APB_ADDR_W-1:10]);
+  assign tmap_window = (paddr[APB_ADDR_W-1:16] == TMAP_WINDOW_BASE[APB_ADDR_W-1:16]);
+  assign table_class = desc_window || (tmap_window && !slot_lock[paddr[15:14]]);
+  assign register_start = start && !pwrite && !table_class;
+  assign table_start = start && !pwrite && table_class;
+  assign ready_due = (start && pwrite) || (bus_access && (register_due || table_due[TABLE_WAITS]));
+
+  always_ff @(posedge clk) begin
+    waiting      <= bus_access && !pready;
+    register_due <= register_start;
+    table_due[1] <= table_start;
+    for (int k = 2; k <= TABLE_WAITS; k++) table_due[k] <= table_due[k-1] && bus_access;
+  end
+
+  assign bus_fault = fault_event[FAULT_DOORBELL_FULL] || fault_event[FAULT_LOCKED_WRITE] ||
+      fault_event[FAULT_APB_DECODE] || fault_event[FAULT_BAD_ENTRY];
+  assign read_refused = fault_event[FAULT_LOCKED_WRITE] || fault_event[FAULT_APB_DECODE];
+
   a_no_ready_in_reset :
   assert property (disable iff (!started) !rst_n |-> !pready && !pslverr);
 
@@ -111,8 +148,8 @@ module czf_regs_check
   a_error_with_ready :
   assert property (pslverr |-> pready);
 
-  a_error_reads_zero :
-  assert property (pslverr |-> (prdata == '0));
+  a_read_data_zero :
+  assert property (!(pready && !pwrite && !pslverr) |-> (prdata == '0));
 
   a_setup_before_access :
   assert property (disable iff (!settled[1]) psel && penable |-> $past(psel));
@@ -129,21 +166,42 @@ module czf_regs_check
   a_decode_copy :
   assert property (psel && penable |-> addr == paddr[APB_ADDR_W-1:2]);
 
+  a_first_cycle :
+  assert property (disable iff (!settled[1]) access_start == start);
+
+  // Wait states by class, and PREADY exactly where a transfer is owed it
   a_write_no_wait :
-  assert property (access && pwrite |-> pready);
+  assert property (start && pwrite |-> pready);
 
-  a_register_no_wait :
-  assert property (access && !desc_area && !tmap_area |-> pready);
+  a_register_read_wait :
+  assert property (register_start |-> !pready ##1 pready);
 
-  a_tmap_read_wait :
-  assert property (disable iff (!settled[1]) access && tmap_area && !pwrite && !$past(
-      access
-  ) |-> ##[0:2] pready);
+  a_table_read_wait :
+  assert property (table_start |-> !pready ##1 !pready ##1 !pready ##1 pready);
 
-  a_desc_read_wait :
-  assert property (disable iff (!settled[1]) access && desc_area && !pwrite && !$past(
-      access
-  ) |-> ##[0:2] pready);
+  a_ready_owed :
+  assert property (disable iff (!settled[1]) pready == ready_due);
+
+  a_ready_once :
+  assert property (pready |=> !pready);
+
+  // A refused read raises its fault once, in its first access cycle, and ends with PSLVERR.
+  a_bus_fault_first_cycle :
+  assert property (disable iff (!settled[1]) bus_fault |-> start);
+
+  a_read_refused :
+  assert property (start && !pwrite && read_refused ##1 psel && penable |-> pready && pslverr);
+
+  a_read_error_raised :
+  assert property (disable iff (!settled[1]) pready && pslverr && !pwrite |-> $past(read_refused));
+
+  // Register values are those of the first access cycle.
+  a_status_first_cycle :
+  assert property (pready && !pwrite && (paddr[APB_ADDR_W-1:2] == REG_STATUS[APB_ADDR_W-1:2]) |-> (prdata[2:0] == $past(
+      queue_count
+  )) && (prdata[6:4] == $past(
+      result_count
+  )));
 
   // JOB QUEUE
   a_queue_bound :
@@ -247,10 +305,12 @@ module czf_regs_check
   a_locked_desc_unwritten :
   assert property (disable iff (!settled[1]) desc_write |-> !layout_lock_before[desc_wlayout]);
 
-  a_locked_tmap_refused :
-  assert property (disable iff (!settled[1]) access && tmap_area && slot_lock[tmap_slot] && !$past(
-      access
-  ) |-> pready && pslverr);
+  a_locked_tmap_write_refused :
+  assert property (start && pwrite && tmap_window && slot_lock[paddr[15:14]] |-> pready && pslverr);
+
+  a_locked_tmap_read_refused :
+  assert property (start && !pwrite && tmap_window && slot_lock[paddr[15:14]] ##1 psel && penable
+                   |-> pready && pslverr);
 
   // FIELD BITS
   // The reference sum is taken straight from the register copy of the widths, in 32-bit
@@ -391,9 +451,7 @@ bind czf_regs czf_regs_check u_regs_check (
     .pslverr           (pslverr),
     .prdata            (prdata),
     .addr              (addr),
-    .access            (access),
-    .desc_area         (desc_area),
-    .tmap_area         (tmap_area),
+    .access_start      (access_start),
     .queue_count       (u_jobs.queue_count),
     .queue_stamp       (u_jobs.queue_stamp),
     .queue_valid       (u_jobs.queue_valid),
