@@ -67,6 +67,8 @@ module czf_regs_fv
   localparam bit CHECK_JOB_FULL = CHECK_ALL || PROOF == "job_full";
   localparam bit CHECK_RESULT_ORDER = CHECK_ALL || PROOF == "result_order";
   localparam bit CHECK_RESULT_BOUND = CHECK_ALL || PROOF == "result_bound";
+  localparam bit CHECK_APB = CHECK_ALL || PROOF == "apb";
+  localparam bit EARLY_DROP = PROOF == "apb";  // requester may leave an access phase early
   localparam bit CHECK_COVER = PROOF == "cover";
 
   // DESIGN
@@ -152,7 +154,9 @@ module czf_regs_fv
   end
 
   // APB REQUESTER
-  // A transfer is a setup cycle, then access cycles with the same request until PREADY.
+  // A transfer is a setup cycle, then access cycles with the same request until PREADY. In the APB
+  // proof the requester may also drop PSEL or PENABLE before PREADY, which APB does not allow, so
+  // that an abandoned read is covered.
   logic                  last_sel;
   logic                  last_enable;
   logic                  last_ready;
@@ -174,8 +178,8 @@ module czf_regs_fv
 
   always @(posedge clk) begin
     if (started) begin
-      assume (!penable || transfer_open);
-      if (transfer_open) begin
+      assume (!penable || (psel && transfer_open));
+      if (transfer_open && (!EARLY_DROP || (psel && penable))) begin
         assume (psel && penable);
         assume (paddr == last_addr && pwrite == last_write && pwdata == last_wdata);
       end
@@ -263,6 +267,27 @@ module czf_regs_fv
       .full       (result_full)
   );
 
+  // FIRST ACCESS CYCLE
+  // A read returns what its register held in its first access cycle, so the reference is kept
+  // from that cycle. A transfer held through reset starts again in the first cycle out of reset.
+  logic               waiting;
+  logic               access_start;
+  logic [QUEUE_W-1:0] start_job_count;
+  logic [QUEUE_W-1:0] start_result_count;
+  logic [  TAG_W-1:0] start_result_head;
+
+  always_ff @(posedge clk) waiting <= rst_n && psel && penable && !pready;
+
+  assign access_start = rst_n && psel && penable && !waiting;
+
+  always_ff @(posedge clk) begin
+    if (access_start) begin
+      start_job_count    <= job_count;
+      start_result_count <= result_count;
+      start_result_head  <= result_head;
+    end
+  end
+
   // PROPERTIES
   logic check;
 
@@ -290,7 +315,7 @@ module czf_regs_fv
         job_count_ref : assert (dut.u_jobs.queue_count == job_count);
       end
       if (check && read_status) begin
-        job_count_status : assert (prdata[2:0] == job_count && !pslverr);
+        job_count_status : assert (prdata[2:0] == start_job_count && !pslverr);
       end
     end
   end
@@ -311,10 +336,10 @@ module czf_regs_fv
         result_head_tag : assert (dut.u_jobs.result_entry[0].id == result_head);
       end
       if (check && read_result) begin
-        result_info_valid : assert (prdata[13] == (result_count != '0) && !pslverr);
-        if (result_count != '0)
+        result_info_valid : assert (prdata[13] == (start_result_count != '0) && !pslverr);
+        if (start_result_count != '0)
           result_info_tag :
-          assert (prdata[7:0] == result_head);
+          assert (prdata[7:0] == start_result_head);
           else result_info_empty : assert (prdata == '0);
       end
     end
@@ -330,7 +355,65 @@ module czf_regs_fv
         result_space : assert (jobq.result_space == !result_full);
       end
       if (check && read_status) begin
-        result_count_status : assert (prdata[6:4] == result_count);
+        result_count_status : assert (prdata[6:4] == start_result_count);
+      end
+    end
+  end
+
+  // APB TIMING
+  // Reads are classed from the bus and the lock inputs. A register, unmapped or locked tone-map
+  // read completes one cycle after its first access cycle, a table read three cycles after, and
+  // either only while the access phase lasts.
+  localparam int TABLE_WAITS = 3;
+
+  logic                 desc_window;
+  logic                 tmap_window;
+  logic                 slot_locked;
+  logic                 table_class;
+  logic                 register_due;
+  logic [TABLE_WAITS:1] table_due;
+  logic                 ready_due;
+  logic                 bus_fault;
+  logic                 read_refused;
+  logic                 refused_last;
+  logic                 locked_read_last;
+
+  assign desc_window = (paddr[APB_ADDR_W-1:10] == DESC_WINDOW_BASE[APB_ADDR_W-1:10]);
+  assign tmap_window = (paddr[APB_ADDR_W-1:16] == TMAP_WINDOW_BASE[APB_ADDR_W-1:16]);
+  assign slot_locked = dut.u_tables.slot_lock[paddr[15:14]];
+  assign table_class = desc_window || (tmap_window && !slot_locked);
+  assign ready_due = (access_start && pwrite) ||
+      (rst_n && psel && penable && (register_due || table_due[TABLE_WAITS]));
+  assign bus_fault = dut.fault_event[FAULT_DOORBELL_FULL] || dut.fault_event[FAULT_LOCKED_WRITE] ||
+      dut.fault_event[FAULT_APB_DECODE] || dut.fault_event[FAULT_BAD_ENTRY];
+  assign read_refused = dut.fault_event[FAULT_LOCKED_WRITE] || dut.fault_event[FAULT_APB_DECODE];
+
+  always_ff @(posedge clk) begin
+    register_due     <= access_start && !pwrite && !table_class;
+    table_due[1]     <= access_start && !pwrite && table_class;
+    table_due[2]     <= table_due[1] && rst_n && psel && penable;
+    table_due[3]     <= table_due[2] && rst_n && psel && penable;
+    refused_last     <= access_start && !pwrite && read_refused;
+    locked_read_last <= access_start && !pwrite && tmap_window && slot_locked;
+  end
+
+  if (CHECK_APB) begin : g_apb
+    always @(posedge clk) begin
+      if (started && !rst_n) begin
+        no_ready_in_reset : assert (!pready && !pslverr);
+      end
+      if (check) begin
+        first_cycle : assert (dut.access_start == access_start);
+        ready_owed : assert (pready == ready_due);
+        error_with_ready : assert (!pslverr || pready);
+        read_data_zero : assert ((pready && !pwrite && !pslverr) || prdata == '0);
+        bus_fault_first_cycle : assert (!bus_fault || access_start);
+        if (refused_last && psel && penable) read_refused : assert (pready && pslverr);
+        if (pready && pslverr && !pwrite) read_error_raised : assert (refused_last);
+        if (access_start && pwrite && tmap_window && slot_locked)
+          locked_tmap_write_refused : assert (pready && pslverr);
+        if (locked_read_last && psel && penable)
+          locked_tmap_read_refused : assert (pready && pslverr);
       end
     end
   end
@@ -346,7 +429,7 @@ module czf_regs_fv
         cover_flushed_head : cover (job_head_flushed && pop && job_count == QUEUE_W'(2));
         cover_result_full : cover (result_full);
         cover_result_pop_full : cover (result_pop && result_full);
-        cover_result_read : cover (read_result && result_count == QUEUE_W'(2));
+        cover_result_read : cover (read_result && start_result_count == QUEUE_W'(2));
       end
     end
   end

@@ -153,41 +153,51 @@ module czf_regs_fv_tb;
   int refused;
   int pops;
   int result_reads;
+  int table_reads;
+  int refused_reads;
 
   always @(posedge clk) begin
     if (u_fv.check) begin
       if (u_fv.doorbell && !u_fv.pslverr) doorbells <= doorbells + 1;
       if (u_fv.doorbell && u_fv.pslverr) refused <= refused + 1;
       if (pop) pops <= pops + 1;
-      if (u_fv.read_result && u_fv.result_count != '0) result_reads <= result_reads + 1;
+      if (u_fv.read_result && u_fv.start_result_count != '0) result_reads <= result_reads + 1;
+      if (u_fv.pready && !pwrite && u_fv.table_due[u_fv.TABLE_WAITS]) begin
+        table_reads <= table_reads + 1;
+      end
+      if (u_fv.pready && !pwrite && u_fv.pslverr) refused_reads <= refused_reads + 1;
     end
   end
 
   initial begin
-    clk          = 1'b0;
-    rst_n        = 1'b0;
-    paddr        = '0;
-    psel         = 1'b0;
-    penable      = 1'b0;
-    pwrite       = 1'b0;
-    pwdata       = '0;
-    tsf          = '0;
-    pop          = 1'b0;
-    result_push  = 1'b0;
-    result_id    = '0;
-    bus          = BUS_IDLE;
-    gap          = 2;
-    cycle        = 0;
-    reset_left   = 3;
-    doorbells    = 0;
-    refused      = 0;
-    pops         = 0;
-    result_reads = 0;
+    clk           = 1'b0;
+    rst_n         = 1'b0;
+    paddr         = '0;
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    pwdata        = '0;
+    tsf           = '0;
+    pop           = 1'b0;
+    result_push   = 1'b0;
+    result_id     = '0;
+    bus           = BUS_IDLE;
+    gap           = 2;
+    cycle         = 0;
+    reset_left    = 3;
+    doorbells     = 0;
+    refused       = 0;
+    pops          = 0;
+    result_reads  = 0;
+    table_reads   = 0;
+    refused_reads = 0;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
     wait (cycle == cycles);
     $display("czf_regs_fv_tb: %0d cycles, %0d doorbells, %0d refused, %0d pops, %0d result reads",
              cycles, doorbells, refused, pops, result_reads);
-    if (doorbells == 0 || refused == 0 || pops == 0 || result_reads == 0) begin
+    $display("czf_regs_fv_tb: %0d table reads, %0d refused reads", table_reads, refused_reads);
+    if (doorbells == 0 || refused == 0 || pops == 0 || result_reads == 0 || table_reads == 0 ||
+        refused_reads == 0) begin
       $error("stimulus left an event unexercised");
     end
     $finish;

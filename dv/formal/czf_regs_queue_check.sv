@@ -125,6 +125,25 @@ module czf_regs_queue_check
       .full       (result_full)
   );
 
+  // FIRST ACCESS CYCLE
+  logic               waiting;
+  logic               access_start;
+  logic [QUEUE_W-1:0] start_job_count;
+  logic [QUEUE_W-1:0] start_result_count;
+  logic [  TAG_W-1:0] start_result_head;
+
+  always_ff @(posedge clk) waiting <= rst_n && psel && penable && !pready;
+
+  assign access_start = rst_n && psel && penable && !waiting;
+
+  always_ff @(posedge clk) begin
+    if (access_start) begin
+      start_job_count    <= job_count;
+      start_result_count <= result_ref_count;
+      start_result_head  <= result_head;
+    end
+  end
+
   // CZF_JOBCTL CONTRACT
   m_pop_valid :
   assert property (pop |-> head_valid)
@@ -161,8 +180,8 @@ module czf_regs_queue_check
   else $error("job queue count %0d, reference %0d", queue_count, job_count);
 
   a_job_count_status :
-  assert property (read_status |-> prdata[2:0] == job_count && !pslverr)
-  else $error("STATUS shows %0d queued jobs, reference %0d", prdata[2:0], job_count);
+  assert property (read_status |-> prdata[2:0] == start_job_count && !pslverr)
+  else $error("STATUS shows %0d queued jobs, reference %0d", prdata[2:0], start_job_count);
 
   a_job_doorbell_refused :
   assert property (doorbell |-> pslverr == job_full)
@@ -174,15 +193,15 @@ module czf_regs_queue_check
   else $error("result head tag %0h, reference %0h", result_head_id, result_head);
 
   a_result_info_valid :
-  assert property (read_result |-> prdata[13] == (result_ref_count != '0) && !pslverr)
+  assert property (read_result |-> prdata[13] == (start_result_count != '0) && !pslverr)
   else $error("RESULT_INFO valid bit disagrees with the reference");
 
   a_result_info_tag :
-  assert property (read_result && result_ref_count != '0 |-> prdata[7:0] == result_head)
-  else $error("RESULT_INFO tag %0h, reference %0h", prdata[7:0], result_head);
+  assert property (read_result && start_result_count != '0 |-> prdata[7:0] == start_result_head)
+  else $error("RESULT_INFO tag %0h, reference %0h", prdata[7:0], start_result_head);
 
   a_result_info_empty :
-  assert property (read_result && result_ref_count == '0 |-> prdata == '0)
+  assert property (read_result && start_result_count == '0 |-> prdata == '0)
   else $error("RESULT_INFO not zero with the FIFO empty");
 
   a_result_count_bound :
@@ -198,8 +217,8 @@ module czf_regs_queue_check
   else $error("result space disagrees with the reference count");
 
   a_result_count_status :
-  assert property (read_status |-> prdata[6:4] == result_ref_count)
-  else $error("STATUS shows %0d results, reference %0d", prdata[6:4], result_ref_count);
+  assert property (read_status |-> prdata[6:4] == start_result_count)
+  else $error("STATUS shows %0d results, reference %0d", prdata[6:4], start_result_count);
 
 endmodule
 
