@@ -15,13 +15,13 @@ The unit is split into three modules.
    * - module
      - contents
    * - czf_regs
-     - APB front end, address decode, CTRL commands, STATUS, IRQ, FAULT, settings, counters, the
-       read mux and the lock masks
+     - APB front end, address decode, response registers, CTRL commands, STATUS, IRQ, FAULT,
+       settings, counters, the read mux and the lock masks
    * - czf_regs_jobs
      - staging registers, derived job fields, the job queue, the cycle counter, the result FIFO
    * - czf_regs_tables
      - layout registers, descriptor RAM, tone-map RAMs, port sharing, entry validation and the
-       wait states of table reads
+       read pipeline of the tables
 
 APB access
 ----------
@@ -31,8 +31,19 @@ cycle and decode the access phase from that copy. This keeps the decode off the 
 inputs to ``pready``. An access presented in the first cycle out of reset completes normally,
 because the copy is taken during reset as well.
 
-Every write and every register read completes in its first access cycle. Table reads take wait
-states.
+A transfer is decided in its first access cycle (``access_start``), an access cycle with no read in
+flight. The selects of the two submodules, and with them the locks, the queue refusal, the entry
+check and every APB fault event, are qualified by ``access_start``. A read that waits is therefore
+judged once and raises its fault once.
+
+Writes complete in their first access cycle. The ``prdata`` and ``pslverr`` of a read come from
+registers:
+
+* A register read, a read of an unmapped address and a read of a locked tone-map slot are decided
+  in the first access cycle. The data, or zero for a refused read, are loaded into ``read_data``,
+  the refusal into ``read_error``, and ``read_ready`` gives ``pready`` in the next cycle.
+* A table read registers its request in the first access cycle, and the RAM is read in the next.
+  The data arrive in the third cycle, where they are loaded into ``read_data`` in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -40,22 +51,26 @@ states.
    * - access
      - wait states
      - notes
-   * - register read or write
+   * - write
      - 0
-     -
-   * - table write
-     - 0
-     - the RAM is written in the next cycle
-   * - tone-map read
-     - 2
-     - request register, RAM, data on ``prdata``
-   * - descriptor read
-     - 2 plus the cycles in which czf_unpack holds the read port
-     - czf_unpack always wins the port
+     - a table RAM is written in the next cycle
+   * - register read, unmapped read, locked tone-map read
+     - 1
+     - data and refusal registered in the first access cycle
+   * - descriptor read, unlocked tone-map read
+     - 3
+     - request register, RAM, data registered, ``pready``
 
-A lock refusal, a bad entry, a full queue and an unmapped address all complete in the first access
-cycle with ``pslverr``. A locked table read is refused in its first access cycle and the lock is
-not looked at again while a read waits.
+``prdata`` is ``read_data`` gated by the completion (``psel``, ``penable``, reset and
+``read_ready``), so it is zero in every other cycle, reset included. The decode and the read
+multiplexers end at ``read_data``, and only that register and one gate drive the port.
+
+The table read pipeline advances only while the access phase lasts. A requester that drops
+``psel`` or ``penable`` before ``pready`` leaves nothing in flight, and its next transfer starts
+clean. Reset
+clears the pipeline and ``read_ready``, so a transfer held through reset starts again in the first
+cycle out of reset and no stale ``pready`` follows it. Reads have no side effects (``RESULT_POP``
+is a write), so an abandoned read leaves only the fault bit it may have raised.
 
 The decode follows the ``REG_*`` constants of the package. The user window covers ``NUSER`` blocks
 of 16 bytes from ``USER_BASE``, and where one of its words has the address of a ``RESULT_*``
@@ -111,8 +126,7 @@ Descriptor table
 The eight layouts of 64 entries are 256 words of 32 bits. Word ``32l + j`` holds entries ``2j``
 (15:0) and ``2j + 1`` (31:16) of layout ``l``, so one read gives czf_unpack a pair. The table is
 held twice, in two ``czf_ram_1r1w`` written together, one read by czf_unpack and one by APB, so
-an APB read never waits for the unpack port and keeps its bound of two wait states while a job
-runs.
+an APB read never waits for the unpack port and keeps its three wait states while a job runs.
 
 .. list-table::
    :header-rows: 1
@@ -128,6 +142,9 @@ runs.
      - request register drives the APB copy
    * - r + 2
      - ``rd_data`` (``DESC_LAT`` = 2)
+     - data loaded into ``read_data``
+   * - r + 3
+     -
      - ``prdata`` with ``pready``
 
 A descriptor write checks both entries. φ needs ``col <= row <= 6`` and a width of at most 9, ψ
@@ -227,17 +244,25 @@ Checker
 
 czf_regs_check is bound into czf_regs. It asserts:
 
-* APB: no ``pready`` during reset or outside an access, ``pslverr`` only with ``pready`` and with
-  zero data, a stable request while waiting, the address copy equal to ``paddr`` in every access,
-  no wait state on writes and register reads, at most 2 on tone-map reads, and completion two
-  cycles after a pending descriptor read finds the port free;
+* APB: no ``pready`` during reset or outside an access, ``pslverr`` only with ``pready``,
+  ``prdata`` zero in every cycle without a successful read completing, a stable request while
+  waiting, and the address copy equal to ``paddr`` in every access;
+* APB timing: the checker finds the first access cycle and the class of a read from the bus and
+  the lock inputs, and requires ``access_start`` in exactly that cycle, no wait state on writes,
+  exactly one on register, unmapped and locked tone-map reads, exactly three on descriptor and
+  unlocked tone-map reads, ``pready`` only where a transfer is owed one, and never in two cycles
+  running;
+* APB faults and data: the APB fault events only in a first access cycle, a read that raises
+  ``LOCKED_WRITE`` or ``APB_DECODE`` ending one cycle later with ``pslverr`` and no other read
+  ending with it, and ``STATUS`` returning the queue and result counts of the first access cycle;
 * job queue: count bound, valid bits equal to the count, write pointer ahead of the read pointer by
   the count, doorbell accepted or refused by the count at the start of the cycle, pop only with a
   valid head, head held without a pop, doorbell order of the stamps, flush marking and a new entry
   unflushed;
 * result FIFO: count bound and update, push only with space;
 * locks: no RAM write to a slot locked in the cycle before, no descriptor or layout-register change
-  under a lock, a locked tone-map access refused in its first cycle;
+  under a lock, a locked tone-map write refused in its first access cycle and a locked tone-map
+  read one cycle later;
 * field bits: the stored sum of a layout with no sum in flight equals the sum of its width copy
   below the field count, no sum is in flight for a layout locked for two cycles, and
   ``layout_overlong`` is the compare of the stored sum with ``GROUP_BITS``;
