@@ -37,6 +37,7 @@ module czf_seq
   localparam int LOOKUP_STAGE = 3;
   localparam int LOOKUP_LAT = tmap.TMAP_LAT;
   localparam int PAIR_STAGE = SEQ_STAGES - pair.INTERP_LAT;
+  localparam int ALPHA_STAGE = PAIR_STAGE - pair.ALPHA_LEAD;
   localparam int REQUEST_STAGE = PAIR_STAGE - wread.WREAD_LAT;
 
   ppdu_cfg_t                   tone_cfg;
@@ -128,6 +129,7 @@ module czf_seq
       .LOOKUP_STAGE (LOOKUP_STAGE),
       .LOOKUP_LAT   (LOOKUP_LAT),
       .REQUEST_STAGE(REQUEST_STAGE),
+      .ALPHA_STAGE  (ALPHA_STAGE),
       .PAIR_STAGE   (PAIR_STAGE)
   ) u_tone (
       .clk           (clk),

@@ -6,7 +6,8 @@ module czf_seq_tone
     parameter int LOOKUP_STAGE  = 3,   // tone-map request
     parameter int LOOKUP_LAT    = 2,   // tone-map rd_en to rd_data
     parameter int REQUEST_STAGE = 7,   // weight request
-    parameter int PAIR_STAGE    = 10   // fraction on czf_wpair_if, beside the word pair
+    parameter int ALPHA_STAGE   = 9,   // fraction on czf_wpair_if, ahead of the word pair
+    parameter int PAIR_STAGE    = 10   // valid on czf_wpair_if, beside the word pair
 ) (
     input logic clk,
     input logic rst_n,
@@ -57,6 +58,10 @@ module czf_seq_tone
 
   if (PAIR_STAGE <= REQUEST_STAGE || PAIR_STAGE > STAGES) begin : g_pair_stage_error
     $error("word pair stage must lie after the weight request and before czf_tone_if");
+  end
+
+  if (ALPHA_STAGE < REQUEST_STAGE || ALPHA_STAGE > PAIR_STAGE) begin : g_alpha_stage_error
+    $error("fraction stage must lie between the weight request and the word pair");
   end
 
   typedef struct packed {
@@ -166,8 +171,9 @@ module czf_seq_tone
   assign wread_rd_blend = wread_rd_en & (ctl[REQUEST_STAGE].alpha != '0);
 
   // TO CZF_WINTERP
+  // The fraction leaves a stage early, so that czf_winterp can register one copy per antenna row.
   assign pair_valid = valid[PAIR_STAGE];
-  assign pair_alpha = ctl[PAIR_STAGE].alpha;
+  assign pair_alpha = ctl[ALPHA_STAGE].alpha;
 
   // TO CZF_TONE
   assign out_valid = valid[STAGES];

@@ -13,6 +13,7 @@ module czf_winterp
 );
 
   localparam int NPART = WWORD_W / WQ_W;  // real parts of a word
+  localparam int ROW_PARTS = NPART / NANT;  // parts of one antenna row
   localparam int SUM_W = WQ_W + ALPHA_W;  // w0 * (256 - alpha) + w1 * alpha + 128
   localparam logic signed [SUM_W-1:0] HALF = SUM_W'(1) <<< (ALPHA_W - 1);
 
@@ -35,10 +36,23 @@ module czf_winterp
     return sum[SUM_W-1-:WQ_W];
   endfunction
 
+  // FRACTION COPIES
+  // Each antenna row takes its own copy of alpha, which selects in the row muxes of its 16 parts
+  // only, to cut the fan-out of one register from 1,536 loads a bit to 192. The block carries keep
+  // because synthesis may otherwise join the equal copies back into one register. On the block
+  // rather than the variable, it leaves the output nets free for buffering.
+  alpha_t [NANT-1:0] alpha_row;
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    for (int m = 0; m < NANT; m++) alpha_row[m] <= pair.alpha;
+  end
+
   // WEIGHT REGISTER
   always_ff @(posedge clk) begin
     for (int k = 0; k < NPART; k++) begin
-      tone.weights[WQ_W*k+:WQ_W] <= blend(pair.w0[WQ_W*k+:WQ_W], pair.w1[WQ_W*k+:WQ_W], pair.alpha);
+      tone.weights[WQ_W*k+:WQ_W] <=
+          blend(pair.w0[WQ_W*k+:WQ_W], pair.w1[WQ_W*k+:WQ_W], alpha_row[k/ROW_PARTS]);
     end
   end
 

@@ -6,6 +6,7 @@ module czf_seq_check
     parameter int LOOKUP_STAGE = 3,
     parameter int LOOKUP_LAT = 2,
     parameter int REQUEST_STAGE = 7,
+    parameter int ALPHA_STAGE = 9,
     parameter int PAIR_STAGE = 10
 ) (
     input logic clk,
@@ -50,6 +51,7 @@ module czf_seq_check
 );
 
   localparam int WREAD_LAT = PAIR_STAGE - REQUEST_STAGE;
+  localparam int ALPHA_LEAD = PAIR_STAGE - ALPHA_STAGE;  // fraction ahead of its pair
   localparam int INTERP_LAT = SEQ_STAGES - PAIR_STAGE;
   localparam int READ_TO_TONE = SEQ_STAGES - REQUEST_STAGE;
   localparam int ENTRY_TO_REQUEST = REQUEST_STAGE - LOOKUP_STAGE - LOOKUP_LAT;  // rd_data to request
@@ -308,15 +310,19 @@ module czf_seq_check
   ))
   else $error("fraction at czf_winterp without an input tone");
 
+  // The fraction leaves ALPHA_LEAD cycles ahead of its word pair, so both are judged at the pair
+  // stage of their tone.
   a_pair_alpha :
-  assert property (disable iff (!settled[PAIR_STAGE]) pair_valid |-> pair_alpha == $past(
+  assert property (disable iff (!settled[PAIR_STAGE]) pair_valid |-> $past(
+      pair_alpha, ALPHA_LEAD
+  ) == $past(
       request_alpha, WREAD_LAT
   ))
   else $error("fraction differs from the tone-map entry after forcing");
 
   a_pair_alpha_zeroed :
-  assert property (disable iff (!settled[INTERP_LAT]) tone_valid && tone_zero |-> $past(
-      pair_alpha, INTERP_LAT
+  assert property (disable iff (!settled[INTERP_LAT+ALPHA_LEAD]) tone_valid && tone_zero |-> $past(
+      pair_alpha, INTERP_LAT + ALPHA_LEAD
   ) == '0)
   else $error("nonzero fraction on a zeroed tone");
 
@@ -346,6 +352,7 @@ bind czf_seq czf_seq_check #(
     .LOOKUP_STAGE (LOOKUP_STAGE),
     .LOOKUP_LAT   (LOOKUP_LAT),
     .REQUEST_STAGE(REQUEST_STAGE),
+    .ALPHA_STAGE  (ALPHA_STAGE),
     .PAIR_STAGE   (PAIR_STAGE)
 ) u_seq_check (
     .clk            (clk),

@@ -3,6 +3,7 @@ interface czf_wpair_if;
   import czf_pkg::*;
 
   localparam int INTERP_LAT = 1;  // pair to czf_tone_if.weights
+  localparam int ALPHA_LEAD = 1;  // alpha ahead of the pair of its tone
 
   // From czf_seq. Only the bound checker of czf_winterp reads valid.
   /* verilator lint_off UNUSEDSIGNAL */
