@@ -167,10 +167,12 @@ valid or not. Nothing stalls, and the stage of every step is fixed.
    * - 7
      - occupancy and group below Ngroups decide the weight read, the fraction is forced, request
        with ``rd_blend`` on czf_wread_if
-   * - 8, 9
+   * - 8
      - data waits for the word pair (``WREAD_LAT`` = 3)
+   * - 9
+     - ``alpha`` on czf_wpair_if, one cycle ahead of the word pair (``ALPHA_LEAD`` = 1)
    * - 10
-     - ``valid`` and ``alpha`` on czf_wpair_if, beside the word pair of czf_wmem
+     - ``valid`` on czf_wpair_if, beside the word pair of czf_wmem
    * - 11
      - lane select, then czf_tone_if, beside the interpolated weights of czf_winterp
 
@@ -190,12 +192,16 @@ it. The stages follow from the interface latencies:
    * - ``PAIR_STAGE``
      - ``SEQ_STAGES - INTERP_LAT``
      - 10
+   * - ``ALPHA_STAGE``
+     - ``PAIR_STAGE - ALPHA_LEAD``
+     - 9
    * - ``REQUEST_STAGE``
      - ``PAIR_STAGE - WREAD_LAT``
      - 7
 
-czf_seq_tone refuses to elaborate when the tone-map entry would arrive after the request stage or
-when the pair stage does not lie between the request stage and czf_tone_if.
+czf_seq_tone refuses to elaborate when the tone-map entry would arrive after the request stage,
+when the pair stage does not lie between the request stage and czf_tone_if, or when the fraction
+stage does not lie between the request stage and the pair stage.
 
 Interpolation fraction
 ----------------------
@@ -207,10 +213,14 @@ next group. ``rd_blend`` is asserted with ``rd_en`` when the forced fraction is 
 czf_wmem then reads group ``g + 1`` as ``w1``. With ``rd_blend`` low, czf_wmem gives ``w0`` on both
 outputs, so the word of group ``g + 1`` never reaches czf_winterp.
 
-The forced fraction travels with the tone's control and is presented on czf_wpair_if at stage 10
-with ``valid``. We do not reset the control fields, only the valid bits. A tone that was in flight
-at a reset can therefore reach the request stage with a fraction and its valid bit clear, so
-``rd_blend`` is gated by ``rd_en`` like the rest of the request.
+The forced fraction travels with the tone's control and is presented on czf_wpair_if at stage 9,
+one cycle ahead of ``valid`` and the word pair. czf_winterp registers a copy of it for each
+antenna row in stage 10, so that no single register drives the row muxes of all 128 parts, a
+fan-out of 1,536 (see :doc:`winterp`).
+
+We do not reset the control fields, only the valid bits. A tone that was in flight at a reset can
+therefore reach the request stage with a fraction and its valid bit clear, so ``rd_blend`` is
+gated by ``rd_en`` like the rest of the request.
 
 The lane select moves each input lane to the W column that it feeds, so that the products in
 czf_tone start from a register. The lane map of a PPDU is one-to-one from used lanes to columns,
@@ -245,5 +255,6 @@ czf_seq_check is bound into czf_seq and asserts:
   for it;
 * ``rd_blend`` is asserted only with ``rd_en``, never on the last group of the bank
   (``g + 1 >= Ngroups``), and exactly when the forced fraction is nonzero;
-* the fraction on czf_wpair_if equals the entry's ``alpha`` after forcing, computed in the checker
-  from the tone-map data and Ngroups at the ports, and is 0 for every zeroed tone.
+* the fraction on czf_wpair_if, taken ``ALPHA_LEAD`` cycles before the pair stage of its tone,
+  equals the entry's ``alpha`` after forcing, computed in the checker from the tone-map data and
+  Ngroups at the ports, and is 0 for every zeroed tone.

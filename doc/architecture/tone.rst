@@ -47,12 +47,13 @@ the input's delayed by ``L``.
      - request register, addresses of the two halves: even half at ``(g + 1) >> 1`` (held in range
        at ``g`` = 1,023), odd half at ``g >> 1``
    * - 9
-     - czf_wmem
-     - the half of group ``g`` read, and the other half of the same bank when the tone blends
-   * - 10
      - czf_wmem, czf_seq
-     - bank and parity select into ``w0`` and ``w1``, registered (czf_wmem), ``valid`` and
-       ``alpha`` (czf_seq), czf_wpair_if
+     - the half of group ``g`` read, and the other half of the same bank when the tone blends
+       (czf_wmem), ``alpha`` on czf_wpair_if (czf_seq)
+   * - 10
+     - czf_wmem, czf_winterp, czf_seq
+     - bank and parity select into ``w0`` and ``w1``, registered (czf_wmem), ``alpha`` registered
+       in one copy per antenna row (czf_winterp), ``valid`` (czf_seq), czf_wpair_if
    * - 11
      - czf_winterp, czf_seq
      - 128 folded products into the weight register (czf_winterp), lane select into columns
@@ -74,7 +75,9 @@ the input's delayed by ``L``.
      - arithmetic shift, saturation, antenna mask and zeroing, output register
 
 The registers on both sides of the tone-map read in czf_regs (stages 3 and 6) keep logic off both
-sides of that unit boundary in any one cycle. Interpolation takes stage 11. czf_tone gives that
+sides of that unit boundary in any one cycle. The fraction leaves czf_seq a stage before the word
+pair, because each bit of it selects in 1,536 muxes of czf_winterp and is copied there once per
+antenna row to share out that fan-out. Interpolation takes stage 11. czf_tone gives that
 stage back by adding the rounding term in its last adder level, because the term
 ``2^(shift-1)`` is a constant for the PPDU and needs no stage of its own, so ``L`` stays 16.
 
