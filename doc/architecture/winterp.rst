@@ -2,11 +2,11 @@ czf_winterp
 ===========
 
 czf_winterp forms the weights of each tone from two words of the PPDU's bank. czf_wmem gives
-``w0``, the word of the tone's group ``g``, and ``w1``, the word of group ``g + 1``, and czf_seq
-gives the tone's fraction ``alpha`` beside them on czf_wpair_if. For each of the 128 real parts
-of the word, czf_winterp forms the interpolated weight of the interface specification (section
-Tone path) and registers it onto czf_tone_if. It takes one tone every cycle and has no state
-apart from that register.
+``w0``, the word of the tone's group ``g``, and ``w1``, the word of group ``g + 1``, on
+czf_wpair_if, and czf_seq gives the tone's fraction ``alpha`` there one cycle ahead of them. For
+each of the 128 real parts of the word, czf_winterp forms the interpolated weight of the interface
+specification (section Tone path) and registers it onto czf_tone_if. It takes one tone every cycle
+and has no state apart from the copies of the fraction and the weight register.
 
 .. list-table::
    :header-rows: 1
@@ -21,10 +21,13 @@ apart from that register.
    * - ``rst_n``
      -
      - unit reset, used only by the bound checker
-   * - ``pair.valid``, ``pair.alpha``
+   * - ``pair.alpha``
      - czf_wpair_if (czf_seq)
-     - a tone is in the stage, and its fraction (0 when group ``g + 1`` is not in the bank or the
-       tone is zeroed)
+     - the fraction of the tone whose words come one cycle later (``ALPHA_LEAD`` = 1), 0 when group
+       ``g + 1`` is not in the bank or the tone is zeroed
+   * - ``pair.valid``
+     - czf_wpair_if (czf_seq)
+     - a tone is in the stage of the words
    * - ``pair.w0``, ``pair.w1``
      - czf_wpair_if (czf_wmem)
      - the words of groups ``g`` and ``g + 1``, or ``w0`` on both when ``alpha`` is 0
@@ -45,13 +48,31 @@ Timing
 
    * - stage
      - work
+   * - 9
+     - fraction on czf_wpair_if
    * - 10
-     - word pair and fraction on czf_wpair_if
+     - word pair on czf_wpair_if, fraction registered in eight copies
    * - 11
      - 128 folded products and the weight register, weights on czf_tone_if (``INTERP_LAT`` = 1)
 
-The weight register is not reset and has no enable. It loads every cycle, and czf_tone ignores
-the weights of a tone that is not valid or is zeroed.
+The weight register and the copies are not reset and have no enable. They load every cycle, and
+czf_tone ignores the weights of a tone that is not valid or is zeroed.
+
+Fraction copies
+---------------
+
+Each bit of the fraction selects a row in every one of the 128 parts, 1,536 muxes in all. In
+release 1.1.0 a single register in czf_seq drove them, and its path was the second latest of the
+synthesized block by the layout estimate (``make synth``, +17 ps), so we register the fraction
+once per antenna row to cut that fan-out. Copy ``m`` drives only the 16 parts of antenna ``m``
+(bits ``192m`` to ``192m + 191`` of the word), 192 muxes a bit. With the copies, no path from the
+fraction is among the latest paths that ``make synth`` reports.
+
+czf_seq presents the fraction one stage early to make room for the copies, so ``INTERP_LAT`` and
+``L`` are unchanged. The block that writes the copies carries the ``keep`` attribute, because
+synthesis may join equal registers into one. With the attribute on the block, the copies stay apart
+and their output nets can still be buffered. On the variable it held each output net as written,
+which cost 268 ps of slack by the layout estimate (``make synth-czf_winterp``).
 
 Folded product
 --------------
@@ -91,8 +112,8 @@ difference ``w1 - w0`` is never formed.
      - 12
      - between ``w0`` and ``w1``
 
-Each bit of ``alpha`` selects in 1,536 muxes (12 bits of 128 parts). This is the widest net of the
-unit and the start of its latest path.
+Each bit of ``alpha`` selects in 1,536 muxes (12 bits of 128 parts), split over the eight copies
+of the fraction (Fraction copies).
 
 Why there is no saturation
 --------------------------
@@ -114,10 +135,12 @@ weight in simulation either. czf_wmem gives ``w0`` on both outputs in that case 
 Synthesis
 ---------
 
-A synthesis of czf_winterp alone (``make synth-czf_winterp``) at the slow corner gives 34,438
-cells, of which 1,536 are registers, and 4,639 um2. It meets 3,125 ps with 543 ps to spare by the
-layout estimate and 957 ps with ideal clocks, on a path from ``pair.alpha`` through the row
-muxes and the tree into the weight register.
+A synthesis of czf_winterp alone (``make synth-czf_winterp``) at the slow corner gives 36,751
+cells, of which 1,600 are registers (the weight register and the 64 bits of the copies), and
+4,791 um2. It meets 3,125 ps with 962 ps to spare by the layout estimate, on a path from a copy
+of the fraction through the row muxes and the tree into the weight register, and with 1,000 ps
+with ideal clocks, from ``pair.w0``. Before the copies the unit had 34,438 cells and 543 ps by the
+estimate, on a path from ``pair.alpha``.
 
 We synthesized two other ways of writing the same arithmetic in the same setup. Forming
 ``w1 - w0`` first and multiplying it by ``alpha`` with the multiply operator gave 29,853 cells and
@@ -129,8 +152,9 @@ multiply operator.
 Checker
 -------
 
-czf_winterp_check is bound into czf_winterp. For every part, one cycle after a valid tone on
-czf_wpair_if, it asserts:
+czf_winterp_check is bound into czf_winterp. In every cycle it asserts that the fraction copies
+hold the fraction of the cycle before, and for every part, one cycle after a valid tone on
+czf_wpair_if, it judges the weight with the copy of the part's antenna row:
 
 .. list-table::
    :header-rows: 1
@@ -138,14 +162,24 @@ czf_wpair_if, it asserts:
 
    * - assertion
      - property
+   * - ``a_alpha_copy``
+     - copy 0 equals ``pair.alpha`` of the cycle before, unknown bits included
+   * - ``a_copies_equal``
+     - copies 1 to 7 equal copy 0, unknown bits included
    * - ``a_between``
      - the weight lies between ``w0`` and ``w1`` of the part, both included
    * - ``a_alpha_zero``
-     - with ``alpha`` = 0 the weight equals ``w0``
+     - with the row's copy of ``alpha`` at 0 the weight equals ``w0``
    * - ``a_known``
-     - the weight is known when ``alpha``, ``w0`` and ``w1`` of the part were known
+     - the weight is known when the row's copy of ``alpha``, ``w0`` and ``w1`` of the part were
+       known
 
 A zeroed tone is valid on czf_wpair_if but may come with words that were never read, so
 ``a_between`` and ``a_known`` apply only when the inputs of the part were known, and
 ``a_alpha_zero`` only when ``w0`` was. The checker starts judging from the start flags of
 czf_check_reset, one cycle after the reset has been seen.
+
+The copy checks use ``===``, because the copies load in every cycle and an unknown fraction
+between tones is copied as it is. In the event simulator on ``interp_ng1``, a copy of row 7 left
+unloaded fired ``a_copies_equal``, and the fraction given at the pair stage instead of a stage
+early fired ``a_pair_alpha`` of czf_seq_check. The testbench's IFFT sink failed both runs too.
