@@ -69,7 +69,9 @@ module czf_tb_apb_fw
   longint release_cycle;
   longint reset_start;
   longint wait_start;
+  longint access_cycle;  // first cycle of the access phase
   int access_waits;
+  int expected_waits;
   bit wait_flagged;
 
   // Recorded events
@@ -208,14 +210,14 @@ module czf_tb_apb_fw
   end
 
   // HELPERS
-  function automatic bit is_window_read(command_t command);
-    logic [APB_ADDR_W-1:0] word_addr;
-    word_addr = command.addr & ~APB_ADDR_W'(3);
-    if (command.kind inside {CMD_WRITE, CMD_WRITE_ERR, CMD_DOORBELL, CMD_DOORBELL_ERR}) return 1'b0;
-    return (word_addr >= DESC_WINDOW_BASE &&
-            word_addr < DESC_WINDOW_BASE + APB_ADDR_W'(NLAYOUT * 128)) ||
-        (word_addr >= TMAP_WINDOW_BASE &&
-         word_addr < TMAP_WINDOW_BASE + APB_ADDR_W'(NSLOT * 'h4000));
+  function automatic bit is_read(command_t command);
+    return command.kind inside {CMD_READ, CMD_READ_ERR, CMD_READ_SLOTS, CMD_READ_SLOT_FLAG};
+  endfunction
+
+  // A read_err in the tone-map window is refused by a lock, every other one by the decode.
+  function automatic int command_waits(command_t command);
+    if (!is_read(command)) return APB_WRITE_WAITS;
+    return read_waits(command.addr, command.kind == CMD_READ_ERR);
   endfunction
 
   function automatic string describe(command_t command);
@@ -234,11 +236,14 @@ module czf_tb_apb_fw
     endcase
   endfunction
 
-  // Judges the transfer that completed in the given cycle.
-  function automatic void complete_transfer(longint at_cycle);
+  // Judges the transfer that has just completed.
+  function automatic void complete_transfer();
     string what;
-    what = {"firmware ", describe(current)};
+    what = {"firmware ", describe(current), $sformatf(" (access from cycle %0d)", access_cycle)};
     transfers_done++;
+    if (!wait_flagged && access_waits != expected_waits) begin
+      fail($sformatf("%s: %0d wait states, expected %0d", what, access_waits, expected_waits));
+    end
     case (current.kind)
       CMD_WRITE: begin
         check(pslverr === 1'b0, $sformatf("%s: PSLVERR is %b, expected 0", what, pslverr));
@@ -299,7 +304,7 @@ module czf_tb_apb_fw
       end
       CMD_DOORBELL: begin
         check(pslverr === 1'b0, $sformatf("%s: PSLVERR is %b, expected 0", what, pslverr));
-        doorbell_cycle = at_cycle;
+        doorbell_cycle = access_cycle;
         slot_delay = -1;
         doorbells_done++;
       end
@@ -310,9 +315,16 @@ module czf_tb_apb_fw
     endcase
   endfunction
 
+  function automatic void late_transfer();
+    string what;
+    what = {"firmware ", describe(current), $sformatf(" (access from cycle %0d)", access_cycle)};
+    fail($sformatf(
+         "%s: no PREADY after %0d wait states, expected %0d", what, access_waits, expected_waits));
+  endfunction
+
   task automatic start_transfer(command_t command);
     bit is_write;
-    is_write = !(command.kind inside {CMD_READ, CMD_READ_ERR, CMD_READ_SLOTS, CMD_READ_SLOT_FLAG});
+    is_write = !is_read(command);
     current  = command;
     psel <= 1'b1;
     penable <= 1'b0;
@@ -464,23 +476,22 @@ module czf_tb_apb_fw
       FW_START: if (drive_cycle >= FIRST_CYCLE_OUT_OF_RESET - 1) state = FW_RUN;
       FW_SETUP: begin
         penable <= 1'b1;
+        access_cycle = drive_cycle;
         access_waits = 0;
+        expected_waits = command_waits(current);
         wait_flagged = 1'b0;
         state = FW_ACCESS;
       end
+      // The transfer is held until PREADY whatever its count, so a late PREADY
+      // is reported once here and the transfer is still judged.
       FW_ACCESS: begin
         if (pready === 1'b1) begin
-          complete_transfer(sample_cycle);
+          complete_transfer();
           state = FW_RUN;
         end else begin
           access_waits++;
-          if (!wait_flagged && !is_window_read(current)) begin
-            fail($sformatf("firmware %s: wait state on an access that takes none", describe(current)
-                 ));
-            wait_flagged = 1'b1;
-          end else if (!wait_flagged && access_waits > APB_WINDOW_WAIT_MAX) begin
-            fail($sformatf(
-                 "firmware %s: more than %0d wait states", describe(current), APB_WINDOW_WAIT_MAX));
+          if (!wait_flagged && access_waits > expected_waits) begin
+            late_transfer();
             wait_flagged = 1'b1;
           end
         end

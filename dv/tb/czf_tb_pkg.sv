@@ -7,7 +7,9 @@ package czf_tb_pkg;
   localparam longint FIRST_CYCLE_OUT_OF_RESET =
       longint'(INITIAL_RESET_CYCLES) + longint'(RESET_LAG);
   localparam logic [TSF_W-1:0] TSF_START = 64'h0000_0000_ffff_f000;
-  localparam int APB_WINDOW_WAIT_MAX = 2;
+  localparam int APB_WRITE_WAITS = 0;
+  localparam int APB_READ_WAITS = 1;  // register, unmapped address or locked tone-map slot
+  localparam int APB_TABLE_READ_WAITS = 3;  // descriptor entry or unlocked tone-map slot
   localparam int MESSAGE_LIMIT = 40;
 
   // AXI CONTRACT
@@ -18,6 +20,23 @@ package czf_tb_pkg;
   localparam int AXI_LATENCY_MIN_DEFAULT = 1;
   localparam int AXI_LATENCY_MAX_DEFAULT = 256;
   localparam int AXI_ARREADY_DELAY_DEFAULT = 4;
+
+  // APB WINDOWS
+  function automatic bit in_descriptor_window(logic [APB_ADDR_W-1:0] address);
+    return address >= DESC_WINDOW_BASE && address < DESC_WINDOW_BASE + APB_ADDR_W'(NLAYOUT * 128);
+  endfunction
+
+  function automatic bit in_tone_map_window(logic [APB_ADDR_W-1:0] address);
+    return address >= TMAP_WINDOW_BASE && address < TMAP_WINDOW_BASE + APB_ADDR_W'(NSLOT * 'h4000);
+  endfunction
+
+  // Wait states of a read from its address and PSLVERR. A tone-map read refused by a lock
+  // takes the wait states of a register read.
+  function automatic int read_waits(logic [APB_ADDR_W-1:0] address, logic refused);
+    if (in_descriptor_window(address)) return APB_TABLE_READ_WAITS;
+    if (in_tone_map_window(address) && !refused) return APB_TABLE_READ_WAITS;
+    return APB_READ_WAITS;
+  endfunction
 
   // RESULTS
   longint current_cycle;

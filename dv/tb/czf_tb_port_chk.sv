@@ -8,6 +8,9 @@ module czf_tb_port_chk
     input logic                   psel,
     input logic                   penable,
     input logic                   pwrite,
+    input logic [ APB_DATA_W-1:0] pwdata,
+    input logic [            3:0] pstrb,
+    input logic [            2:0] pprot,
     input logic                   pready,
     input logic [ APB_DATA_W-1:0] prdata,
     input logic                   pslverr,
@@ -135,10 +138,87 @@ module czf_tb_port_chk
   else reject("in reset: m_axis_tvalid is not low");
 
   // APB
+  // Wait states of the transfer in its access phase, counted before the cycle
+  int access_waits = 0;
+
+  always @(posedge clk) begin
+    if (psel && penable && pready !== 1'b1) access_waits <= access_waits + 1;
+    else access_waits <= 0;
+  end
+
+  wire apb_access = psel && penable;
+  wire apb_waiting = apb_access && pready !== 1'b1;
+  wire apb_read_done = apb_access && !pwrite && pready === 1'b1;
+  wire apb_read_data = apb_read_done && pslverr === 1'b0;
+  localparam int APB_REQUEST_W = APB_ADDR_W + 1 + APB_DATA_W + 4 + 3;
+
+  wire  [APB_REQUEST_W-1:0] apb_request = {paddr, pwrite, pwdata, pstrb, pprot};
+  logic [APB_REQUEST_W-1:0] apb_request_last = '0;
+
+  always @(posedge clk) apb_request_last <= apb_request;
+
+  wire apb_held = apb_request === apb_request_last;
+
+  // A tone-map read may take the longer count until PSLVERR shows that its slot was locked.
+  int  read_waits_done;
+  int  read_waits_most;
+
+  always_comb begin
+    read_waits_done = read_waits(paddr, pslverr);
+    read_waits_most = read_waits(paddr, 1'b0);
+  end
+
+  // Describes the transfer that an assertion rejected.
+  function automatic string apb_text();
+    logic [APB_ADDR_W-1:0] address;
+    logic error;
+    int waits;
+    string kind;
+    address = $sampled(paddr);
+    error   = $sampled(pslverr);
+    waits   = $sampled(access_waits);
+    if ($sampled(pwrite)) kind = "write";
+    else kind = "read";
+    return $sformatf(
+        "%s of %h, PSLVERR %b, %0d wait states before this cycle", kind, address, error, waits
+    );
+  endfunction
+
   a_apb_error_data :
   assert property (@(posedge clk) disable iff (!running)
       psel && penable && pready && pslverr && !pwrite |-> prdata == '0)
   else reject("a read ends with PSLVERR and PRDATA not zero");
+
+  a_apb_data_idle :
+  assert property (@(posedge clk) disable iff (!known) !apb_read_data |-> prdata === '0)
+  else reject("PRDATA is not zero in a cycle without a read completing without PSLVERR");
+
+  a_apb_error_ready :
+  assert property (@(posedge clk) disable iff (!running) pslverr === 1'b0 || pready === 1'b1)
+  else reject("PSLVERR without PREADY");
+
+  a_apb_write_waits :
+  assert property (@(posedge clk) disable iff (!running) apb_access && pwrite |-> !apb_waiting)
+  else reject({"wait state on a write: ", apb_text()});
+
+  a_apb_read_waits :
+  assert property (@(posedge clk) disable iff (!running)
+      apb_read_done |-> access_waits == read_waits_done)
+  else reject({"wrong number of wait states: ", apb_text()});
+
+  a_apb_read_late :
+  assert property (@(posedge clk) disable iff (!running)
+      apb_waiting && !pwrite |-> access_waits < read_waits_most)
+  else reject({"no PREADY within the wait states of the read: ", apb_text()});
+
+  a_apb_setup_hold :
+  assert property (@(posedge clk) disable iff (!running)
+      psel && !penable |=> apb_access && apb_held)
+  else reject("the access phase does not follow its setup phase with the same request");
+
+  a_apb_wait_hold :
+  assert property (@(posedge clk) disable iff (!running) apb_waiting |=> apb_access && apb_held)
+  else reject("the request changed or was withdrawn before PREADY");
 
   // AXI READ ADDRESS
   a_arlen :
