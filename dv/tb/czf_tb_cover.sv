@@ -501,6 +501,67 @@ module czf_tb_cover
   c_irq_raised :
   cover property (running && !irq ##1 irq);
 
+  // READ TIMING
+  // The class of a read follows from its address and PSLVERR: descriptor reads are never
+  // refused, and a tone-map read is refused only by a lock.
+  logic [2:0] read_waits;  // wait states so far, saturating
+  logic read_done;
+  logic read_desc_window;
+  logic read_map_window;
+  logic read_register;
+  logic read_unmapped;
+
+  always_ff @(posedge clk) begin
+    if (!(psel && penable) || pready) read_waits <= '0;
+    else if (read_waits != '1) read_waits <= read_waits + 1'b1;
+  end
+
+  assign read_done = apb_done && !pwrite;
+  assign read_desc_window = paddr >= DESC_WINDOW_BASE
+      && paddr < DESC_WINDOW_BASE + APB_ADDR_W'(NLAYOUT * 128);
+  assign read_map_window = paddr >= TMAP_WINDOW_BASE
+      && paddr < TMAP_WINDOW_BASE + APB_ADDR_W'(NSLOT * 'h4000);
+  assign read_register = paddr < DESC_WINDOW_BASE && !pslverr;
+  assign read_unmapped = pslverr && !read_map_window;
+
+  c_apb_read_register :
+  cover property (read_done && read_register && read_waits == 3'd1);
+
+  c_apb_read_unmapped :
+  cover property (read_done && read_unmapped && read_waits == 3'd1);
+
+  c_apb_read_map_locked :
+  cover property (read_done && read_map_window && pslverr && read_waits == 3'd1);
+
+  c_apb_read_descriptor :
+  cover property (read_done && read_desc_window && read_waits == 3'd3);
+
+  c_apb_read_map :
+  cover property (read_done && read_map_window && !pslverr && read_waits == 3'd3);
+
+  c_apb_read_error_after_wait :
+  cover property (read_done && pslverr && read_waits != '0);
+
+  c_apb_read_back_to_back :
+  cover property (read_done ##1 psel && !penable && !pwrite ##1 psel && penable && !pwrite);
+
+  c_apb_write_after_read :
+  cover property (read_done ##1 psel && !penable && pwrite ##1 psel && penable && pwrite);
+
+  c_apb_read_map_during_job :
+  cover property (read_done && busy && read_map_window && !pslverr);
+
+  // A value that changes while the read waits, which it must not return
+  logic read_waiting;
+
+  assign read_waiting = running && psel && penable && !pwrite && !pready;
+
+  c_apb_read_push_in_wait :
+  cover property (read_waiting && result_push);
+
+  c_apb_read_count_in_wait :
+  cover property (read_waiting && counter_event != '0);
+
   // LAYOUTS NAMED BY UNUSED USERS
   // The staging registers and the layouts of every queued job are followed from the APB writes, so
   // the point does not depend on how the block stores its queue.
@@ -598,6 +659,9 @@ module czf_tb_cover
 
   c_first_cycle_apb :
   cover property ($rose(unit_rst_n) && psel && penable);
+
+  c_first_cycle_read :
+  cover property ($rose(unit_rst_n) && psel && penable && !pwrite);
 
   c_first_cycle_txv :
   cover property ($rose(unit_rst_n) && txv_valid);
