@@ -3,15 +3,17 @@ import czf_model as model
 from cases_cover import add_job_with_layout
 from cases_recovery import active_ppdu, commit, finish_case, setup
 from make_case import (
-    APB_CYCLES, CTRL_ABORT, FAULT_DOORBELL_FULL, REG_CTRL, REG_JOB_GROUPS, REG_JOB_ID, REPORT_BASE, REPORT_REGION,
-    RESP_SLVERR, Case, Plan)
+    APB_READ_CYCLES, APB_WRITE_CYCLES, CTRL_ABORT, FAULT_DOORBELL_FULL, REG_CTRL, REG_JOB_GROUPS, REG_JOB_ID,
+    REPORT_BASE, REPORT_REGION, RESP_SLVERR, Case, Plan)
 
 CTRL_RELEASE = (1 << 3, 1 << 4)
 # The czf_wprod architecture note (section Latency) puts the first X row of a group 114 + 4P cycles
 # before the write of the group's word.
 X_ROW_LEAD = 114
 X_ROW_LEAD_PERIODS = 4
-RESULT_READ_COMMANDS = 6  # info, saturation, two cycle counts, slot delay, pop
+# Reads of one result before its pop: info, saturation and the two cycle counts. The slot delay is
+# left out, so that the results drain faster than the queued jobs push them.
+RESULT_READS = 4
 
 
 def read_results(case, start, results):
@@ -25,7 +27,7 @@ def read_results(case, start, results):
     for push, read in results:
         assert setup_cycle > push
         read()
-        setup_cycle += RESULT_READ_COMMANDS * APB_CYCLES
+        setup_cycle += RESULT_READS * APB_READ_CYCLES + APB_WRITE_CYCLES
         pops.append(setup_cycle - 1)
     for push, _ in results:
         held = sum(1 for other, _ in results if other < push) - sum(1 for pop in pops if pop < push)
@@ -60,21 +62,21 @@ def doorbell_take_case(seed):
 
         # four jobs with no groups fill the queue
         case.write(REG_JOB_GROUPS, 0)
-        access = APB_CYCLES
+        access = APB_WRITE_CYCLES
         queued = []
         for k in range(model.JOB_QUEUE_DEPTH):
             case.write(REG_JOB_ID, 0x80 + 8 * n + k)
             case.fw("doorbell")
-            access += 2 * APB_CYCLES
+            access += 2 * APB_WRITE_CYCLES
             queued.append((0x80 + 8 * n + k, access))
         late = 0x80 + 8 * n + model.JOB_QUEUE_DEPTH
         case.write(REG_JOB_ID, late)
         case.status_fields(queue=model.JOB_QUEUE_DEPTH, busy=1, results=0)
-        access += 2 * APB_CYCLES
+        access += APB_WRITE_CYCLES + APB_READ_CYCLES
 
         # the queue count is taken at the start of the cycle, so the take frees no entry in its own cycle
         bell = take + offset
-        case.fw("idle %d" % (bell - access - APB_CYCLES))
+        case.fw("idle %d" % (bell - access - APB_WRITE_CYCLES))
         refused = bell <= take
         if refused:
             case.fw("doorbell_err")
@@ -98,11 +100,11 @@ def doorbell_take_case(seed):
         start = take + 4
         case.fw("idle %d" % (start - 1 - bell))
         case.finish(plan)
-        results = [(push, lambda: case.plan_result(plan, cycles_doorbell=job_time))]
+        results = [(push, lambda: case.plan_result(plan, cycles_doorbell=job_time, slot_delay=None))]
         for tag, doorbell, done in checked:
             cycles = done + model.PUSH_TO_IRQ - doorbell
-            results.append((done, (lambda t, c: lambda: case.result_read(t, model.JOB_BAD_MODE, cycles_doorbell=c,
-                                                                         cycles_dispatch=0))(tag, cycles)))
+            results.append((done, (lambda t, c: lambda: case.result_read(
+                t, model.JOB_BAD_MODE, cycles_doorbell=c, cycles_dispatch=0, slot_delay=None))(tag, cycles)))
         read_results(case, start, results)
         case.clear_irq()
         case.status_fields(queue=0, busy=0, results=0, owed=0)
@@ -153,7 +155,7 @@ def abort_error_case(seed):
         case.grant(plan)
         case.signal(name, "fw")
         abort = beat + offset
-        case.fw("idle %d" % (abort - APB_CYCLES))
+        case.fw("idle %d" % (abort - APB_WRITE_CYCLES))
         case.write(REG_CTRL, CTRL_ABORT)
 
         # an error beat in the cycle of the abort wins, and an abort after the beat finds the job ended
@@ -267,7 +269,7 @@ def abort_x_rows_case(seed):
         case.stage(aborted)
         case.fw("doorbell")
         case.grant(aborted)
-        case.fw("idle %d" % (abort - APB_CYCLES))
+        case.fw("idle %d" % (abort - APB_WRITE_CYCLES))
         case.write(REG_CTRL, CTRL_ABORT)
         cycles = abort + model.ERR_LAT + model.PUSH_TO_IRQ
         case.error_result(aborted, model.JOB_ABORTED, cycles + 20, cycles, bank=aborted.bank, singular=None,

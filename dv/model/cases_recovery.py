@@ -1,6 +1,6 @@
 import czf_model as model
 from make_case import (
-    APB_CYCLES, APB_SETUP_CYCLES, CTRL_ABORT, CTRL_FLUSH, DESC_WINDOW_BASE, DRAIN, FAULT_DOORBELL_FULL, REG_CTRL,
+    APB_READ_CYCLES, APB_SETUP_CYCLES, CTRL_ABORT, CTRL_FLUSH, DESC_WINDOW_BASE, DRAIN, FAULT_DOORBELL_FULL, REG_CTRL,
     REG_IRQ_STATUS, REG_JOB_ID, REG_LAYOUT_BASE, REG_RESULT_INFO, RESP_DECERR, RESP_SLVERR, Case, Plan,
     standard_map)
 
@@ -422,7 +422,7 @@ def abort_case(seed):
     case.write(REG_CTRL, CTRL_ABORT)
     case.fw("wait_irq %d" % (model.ERR_LAT + model.PUSH_TO_IRQ))
     # from the doorbell's access cycle: the idle, one read and the abort write
-    span = 1 + 200 + APB_CYCLES + APB_SETUP_CYCLES + model.ERR_LAT + model.PUSH_TO_IRQ
+    span = 1 + 200 + APB_READ_CYCLES + APB_SETUP_CYCLES + model.ERR_LAT + model.PUSH_TO_IRQ
     case.fw("expect_job_cycles %d" % span)
     case.job_error(aborted, model.JOB_ABORTED)
     case.status_fields(queue=0, busy=1, results=1, owed=1)

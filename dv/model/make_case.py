@@ -12,9 +12,12 @@ import czf_model as model
 
 # Testbench timing assumed where a case races the two threads to the cycle. `signal` and `wait`
 # take no cycle, so a thread released by `wait` issues its next line in the cycle the signal was
-# raised, and an APB transfer spends one setup cycle before its access cycle.
+# raised, and an APB transfer spends one setup cycle before its access phase. A read returns the
+# value of the first cycle of its access phase, however many wait states follow.
 APB_SETUP_CYCLES = 1
-APB_CYCLES = APB_SETUP_CYCLES + 1  # a register access takes no wait state
+APB_WRITE_CYCLES = APB_SETUP_CYCLES + 1  # no wait state
+APB_READ_CYCLES = APB_WRITE_CYCLES + 1  # a register, an unmapped address or a locked tone-map slot
+APB_TABLE_READ_CYCLES = APB_WRITE_CYCLES + 3  # a descriptor entry or an unlocked tone-map slot
 
 REPORT_BASE = 0x12_3400_0000
 REPORT_REGION = 0x10_0000
