@@ -44,9 +44,10 @@ stays unhit until one is written.
      - tests
      - cover point
    * - reset
-     - An access, a TX vector and a tone in the first cycle out of reset are taken
-     - ``reset_first_cycle``, ``reset_mid_job_ppdu``
-     - ``c_first_cycle_apb``, ``c_first_cycle_txv``, ``c_first_cycle_tone``
+     - An access, a TX vector and a tone in the first cycle out of reset are taken, and a read
+       there takes its wait states like any other
+     - ``reset_first_cycle``, ``reset_mid_job_ppdu``, ``reset_first_tables``
+     - ``c_first_cycle_apb``, ``c_first_cycle_read``, ``c_first_cycle_txv``, ``c_first_cycle_tone``
    * - reset
      - No port accepts a transfer in reset, so ``PREADY`` stays low and tones are dropped
      - ``reset_first_cycle``, ``reset_mid_job_ppdu`` (port checker)
@@ -69,7 +70,8 @@ stays unhit until one is written.
      - none (cover points are sampled in the runs from zero)
    * - registers
      - Register map, reset values, read-only and write-one-to-clear registers, ``STATUS``
-     - every case (preamble and result reads)
+     - every case (preamble and result reads), ``apb_read_timing`` (every register of each class,
+       the write-only ones included)
      - line and branch of czf_regs and czf_regs_jobs
    * - registers
      - ``STATUS`` engine busy while a job is in the engine, waiting for its grant or holding its
@@ -77,14 +79,14 @@ stays unhit until one is written.
      - ``err_abort_slow``, ``err_flush_queue``, ``err_stale_burst``, ``lock_slots``
      - ``c_take_waits_for_beats``
    * - registers
-     - ``PSLVERR`` on an unmapped address
-     - ``lock_slots``
-     - ``c_apb_decode_error``
+     - ``PSLVERR`` on an unmapped address, in the register space and past both windows
+     - ``lock_slots``, ``apb_read_timing``
+     - ``c_apb_decode_error``, ``c_apb_read_error_after_wait``
    * - registers
      - ``PSLVERR`` on a locked layout register, descriptor word and tone-map slot, write and read
-     - ``lock_slots``, ``lock_load_ppdu``, ``lock_swap_cycle``
+     - ``lock_slots``, ``lock_load_ppdu``, ``lock_swap_cycle``, ``apb_read_timing``
      - ``c_apb_locked_layout``, ``c_apb_locked_descriptor``, ``c_apb_locked_map_write``,
-       ``c_apb_locked_map_read``
+       ``c_apb_locked_map_read``, ``c_apb_read_map_locked``
    * - registers
      - A layout that only the ``USER_CFG`` of users beyond the user count of a queued job names is
        not locked, and the job runs without reading it
@@ -106,10 +108,28 @@ stays unhit until one is written.
        the take of a queued job, one offset a round
      - ``c_doorbell_at_take``
    * - registers
-     - Table-window reads take at most two wait states, also while a job runs
-     - ``lock_slots``, ``lock_load_ppdu``, ``lock_swap_cycle``, ``cover_table_read_busy``
-       (descriptor reads during an eight-user job)
-     - ``c_table_read_wait``, ``c_table_read_during_job``
+     - Every APB transfer takes exactly the wait states of its class: none on a write, one on a
+       read of a register, an unmapped address or a locked tone-map slot, and three on a read of a
+       descriptor entry or an unlocked slot, also while a job runs
+     - every case (firmware and port checker), ``apb_read_timing``, ``lock_slots``,
+       ``cover_table_read_busy`` (descriptor reads during an eight-user job)
+     - ``c_apb_read_register``, ``c_apb_read_unmapped``, ``c_apb_read_map_locked``,
+       ``c_apb_read_descriptor``, ``c_apb_read_map``, ``c_table_read_wait``,
+       ``c_table_read_during_job``, ``c_apb_read_map_during_job``
+   * - registers
+     - A read returns the value of the first cycle of its access phase, where its lock is also
+       judged: ``COUNT_MUTED`` and ``PPDU_MUTED`` read while a muted PPDU starts in every cycle,
+       ``STATUS`` read with its first access cycle one cycle before, in and one cycle after the
+       result push of a failing job, ``RESULT_INFO`` and ``IRQ_STATUS`` in the push cycle, and the
+       job's tone-map slot in the push cycle, still locked, and in the cycle after it
+     - ``apb_read_timing``
+     - ``c_apb_read_count_in_wait``, ``c_apb_read_push_in_wait``
+   * - registers
+     - Reads back to back and a write right after a read, ``PRDATA`` zero in every cycle without a
+       read that completes without ``PSLVERR``, ``PSLVERR`` only with ``PREADY``, and the request
+       held until ``PREADY``
+     - ``apb_read_timing``, every case (port checker)
+     - ``c_apb_read_back_to_back``, ``c_apb_write_after_read``
    * - registers
      - A counter cleared in the cycle of an event reads 1, and a fault bit set and cleared in
        one cycle stays set

@@ -1195,6 +1195,7 @@ def registry():
 
     # the further cases build on this module, so they are imported here
     import cases_mutants
+    import cases_apb
     import cases_cover
     import cases_edges
     import cases_interp
@@ -1210,6 +1211,7 @@ def registry():
     cases.update(cases_edges.cases())
     cases.update(cases_interp.cases())
     cases.update(cases_mutants.cases())
+    cases.update(cases_apb.cases())
     return cases
 
 
