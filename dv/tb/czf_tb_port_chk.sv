@@ -138,11 +138,12 @@ module czf_tb_port_chk
   else reject("in reset: m_axis_tvalid is not low");
 
   // APB
-  // Wait states of the transfer in its access phase, counted before the cycle
+  // Wait states of the transfer in its access phase, counted before the cycle. A transfer held
+  // through a reset starts its access phase again in the first cycle out of reset.
   int access_waits = 0;
 
   always @(posedge clk) begin
-    if (psel && penable && pready !== 1'b1) access_waits <= access_waits + 1;
+    if (psel && penable && pready !== 1'b1 && !in_reset) access_waits <= access_waits + 1;
     else access_waits <= 0;
   end
 
