@@ -447,60 +447,6 @@ module czf_tb_cover
   c_read_to_4k_boundary :
   cover property (running && arvalid && arready && burst_to_boundary);
 
-  // REGISTERS
-  logic counter_cleared;  // a counter written in the cycle of its event
-  logic fault_cleared;  // a fault bit written 1 in the cycle of its event
-
-  assign counter_cleared = csr_write && |(counter_select & counter_event);
-  assign fault_cleared = csr_write && csr_offset == REG_FAULT[7:2]
-      && |(pwdata[FAULT_W-1:0] & fault_event);
-
-  logic descriptor_read_in_job;  // a descriptor read completed while a job runs
-
-  assign descriptor_read_in_job = running && busy && apb_done && apb_desc && !pwrite;
-
-  c_apb_decode_error :
-  cover property (apb_done && apb_decode_error && pslverr);
-
-  c_apb_locked_layout :
-  cover property (apb_done && apb_locked && apb_layout && pwrite && pslverr);
-
-  c_apb_locked_descriptor :
-  cover property (apb_done && apb_locked && apb_desc && pwrite && pslverr);
-
-  c_apb_locked_map_write :
-  cover property (apb_done && apb_locked && apb_tmap && pwrite && pslverr);
-
-  c_apb_locked_map_read :
-  cover property (apb_done && apb_locked && apb_tmap && !pwrite && pslverr);
-
-  c_apb_bad_entry :
-  cover property (apb_done && apb_bad_entry && pslverr);
-
-  c_doorbell_refused :
-  cover property (apb_done && apb_refused && pslverr);
-
-  c_doorbell_at_take :
-  cover property (apb_done && apb_refused && take);
-
-  c_table_read_wait :
-  cover property (running && psel && penable && !pready);
-
-  c_table_read_during_job :
-  cover property (descriptor_read_in_job);
-
-  c_apb_in_reset :
-  cover property (!unit_rst_n && psel && penable);
-
-  c_counter_clear_at_event :
-  cover property (apb_done && counter_cleared);
-
-  c_fault_clear_at_event :
-  cover property (apb_done && fault_cleared);
-
-  c_irq_raised :
-  cover property (running && !irq ##1 irq);
-
   // READ TIMING
   // The class of a read follows from its address and PSLVERR: descriptor reads are never
   // refused, and a tone-map read is refused only by a lock.
@@ -561,6 +507,61 @@ module czf_tb_cover
 
   c_apb_read_count_in_wait :
   cover property (read_waiting && counter_event != '0);
+
+  // REGISTERS
+  logic counter_cleared;  // a counter written in the cycle of its event
+  logic fault_cleared;  // a fault bit written 1 in the cycle of its event
+
+  assign counter_cleared = csr_write && |(counter_select & counter_event);
+  assign fault_cleared = csr_write && csr_offset == REG_FAULT[7:2]
+      && |(pwdata[FAULT_W-1:0] & fault_event);
+
+  logic descriptor_read_in_job;  // a descriptor read completed while a job runs
+
+  assign descriptor_read_in_job = running && busy && apb_done && apb_desc && !pwrite;
+
+  c_apb_decode_error :
+  cover property (apb_done && apb_decode_error && pslverr);
+
+  c_apb_locked_layout :
+  cover property (apb_done && apb_locked && apb_layout && pwrite && pslverr);
+
+  c_apb_locked_descriptor :
+  cover property (apb_done && apb_locked && apb_desc && pwrite && pslverr);
+
+  c_apb_locked_map_write :
+  cover property (apb_done && apb_locked && apb_tmap && pwrite && pslverr);
+
+  // From the ports, because a read completes after the cycle in which its lock is judged
+  c_apb_locked_map_read :
+  cover property (read_done && read_map_window && pslverr);
+
+  c_apb_bad_entry :
+  cover property (apb_done && apb_bad_entry && pslverr);
+
+  c_doorbell_refused :
+  cover property (apb_done && apb_refused && pslverr);
+
+  c_doorbell_at_take :
+  cover property (apb_done && apb_refused && take);
+
+  c_table_read_wait :
+  cover property (running && psel && penable && !pready);
+
+  c_table_read_during_job :
+  cover property (descriptor_read_in_job);
+
+  c_apb_in_reset :
+  cover property (!unit_rst_n && psel && penable);
+
+  c_counter_clear_at_event :
+  cover property (apb_done && counter_cleared);
+
+  c_fault_clear_at_event :
+  cover property (apb_done && fault_cleared);
+
+  c_irq_raised :
+  cover property (running && !irq ##1 irq);
 
   // LAYOUTS NAMED BY UNUSED USERS
   // The staging registers and the layouts of every queued job are followed from the APB writes, so
