@@ -51,6 +51,11 @@ if {$opt(-keep) ne ""} {
 }
 set_design_rules -same_polarity
 read_sdc $opt(-sdc)
+
+# Gates are sized for 98.5% of the period, about 47 ps short of the clock at 320 MHz. Sized for
+# the whole period, the adder trees of czf_tone were built just to meet it and the block estimate
+# moved between +3 and +32 ps from run to run, leaving layout nothing.
+set_layout_estimate -figures {aim 0.985}
 set instances {}
 foreach module $opt(-keep) {
   foreach cell [get_cells -hierarchical -filter "is_hierarchical == true && ref_name == $module"] {
@@ -82,10 +87,17 @@ foreach key {cells area} {
   }
 }
 
-# The estimate of the layout buffers ports and wide nets, and the ideal timing does not.
+# The estimate of the layout buffers ports and wide nets, and the ideal timing does not. Its paths
+# are timed against the aim, so the share of the period that the aim leaves is added back to give
+# the slack against the clock.
+set estimate [read_text $out/estimate.rpt]
 set worst ""
+if {![regexp -line {period \S+, of which the aim leaves (\S+) unused} $estimate -> unused]} {
+  set estimate ""
+}
 foreach {-> start end slack} [regexp -all -inline -line \
-    {^Path from (\S+) to (\S+): .*, slack (\S+)$} [read_text $out/estimate.rpt]] {
+    {^Path from (\S+) to (\S+): .*, slack (\S+)$} $estimate] {
+  set slack [format %.3f [expr {$slack + $unused}]]
   if {$worst eq "" || $slack < $worst_slack} {
     set worst "$start -> $end slack $slack"
     set worst_slack $slack
