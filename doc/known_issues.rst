@@ -1,7 +1,7 @@
 Known issues
 ============
 
-This is the list of release 1.1.0. Every item is a missed target, a check that is not run, a
+This is the list of release 1.1.1. Every item is a missed target, a check that is not run, a
 failing test or a weakness found by review. Each has its reason and its best figure where there is
 one. None of them is a data corruption, a hang or a missing feature.
 
@@ -37,13 +37,15 @@ one. None of them is a data corruption, a hang or a missing feature.
        -226, -121 and -100 ps in release 1.0). Every one of them meets both corners after layout
        (``make pnr-UNIT``), so the figure is the pessimism of the ideal model on wide nets. No
        timing exception is set.
-   * - Thin margin of the whole block by the layout estimate
-     - ``make synth`` meets 3,125 ps by 2.6 ps by its estimate of the layout (38 ps in release
-       1.0), on the APB read path from the address register of czf_regs to ``PRDATA``. The next
-       path, at +17 ps, is the fraction register of czf_seq, which drives the row selects of the
-       128 folded products of czf_winterp through a fan-out of about 1,500. Both units meet both
-       corners with room in their own layouts. Copies of the fraction register, one per antenna
-       row, would cut that fan-out, but were not made in this release.
+   * - Whole-block margin rests on the synthesis aim
+     - ``make synth`` meets 3,125 ps by 52 ps by its estimate of the layout. Synthesis sizes the
+       gates for 98.5% of the period (tool notes, section Synthesis and layout). With the RTL of
+       this release and the whole period as the aim, the estimate was +3 ps, and the same path,
+       from the column register of czf_seq into the products of czf_tone, came out between +3 and
+       +32 ps from run to run, because synthesis trades spare time on that path for area. A copy
+       of the column register for each antenna of czf_tone was tried and gave +4 ps, so it was not
+       kept. The layouts of units whose RTL did not change were synthesized before the aim was
+       set.
    * - Layout of czf_wmem
      - The weight memory is laid out as ``czf_wmem_layout`` with 64-word banks, 24 macros of the 48
        at full depth (one row of six in each parity half of each bank), so its address and data
@@ -53,12 +55,13 @@ one. None of them is a data corruption, a hang or a missing feature.
        instances.
    * - Netlist runs
      - The netlist of ``make synth`` runs one top-level case (``interp_ng1`` by default) from a
-       random and from an unknown start, and the reset check. For release 1.1.0 the netlist also
-       ran ``interp_unwritten_next`` and ``job_u2s4_g1`` from both starts. No other case has run
-       on a netlist, and no routed netlist has run a test. The two copies of the descriptor table keep their copy tables
-       across reset by design, so a netlist started from unknown values reads unknown descriptor
-       words until firmware writes them. These cases write the entries of the layouts they use
-       before their jobs.
+       random and from an unknown start, and the reset check. For release 1.1.1 the netlist also
+       ran ``apb_read_timing`` from both starts, and earlier netlists ran
+       ``interp_unwritten_next`` and ``job_u2s4_g1``. No other case has run on a netlist, and no
+       routed netlist has run a test. The two copies of the descriptor table keep their copy
+       tables across reset by design, so a netlist started from unknown values reads unknown
+       descriptor words until firmware writes them. These cases write the entries of the layouts
+       they use before their jobs.
    * - One-cycle reset at power-up
      - The reset copies in czf_top start random in the random-start runs, so a unit whose copy is
        low in cycle 0 and high in cycle 1 is judged by its checker in cycle 1, before the reset has
