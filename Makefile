@@ -10,6 +10,11 @@ SEED ?= 1
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 
+# $(call serial_jobs,N): -j N for a make or a Verilator build below a serial make. Below a parallel
+# make they take their jobs from its shared slots instead.
+serial_jobs = $(if $(filter -j%,$(MAKEFLAGS)),,-j $(1))
+VERILATOR_BUILD_JOBS = $(call serial_jobs,$(JOBS))
+
 include tools/tools.mk
 
 TOP := czf_top

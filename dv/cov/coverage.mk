@@ -8,8 +8,11 @@ COV_MAX_CYCLES ?= $(TOP_MAX_CYCLES)
 VERILATOR_COVERAGE ?= verilator_coverage
 
 # The counters make the generated functions too large for the default optimization level, where
-# one file took over fifteen minutes, so functions are split and compiled at -O1.
-COV_FLAGS := --coverage-line --coverage-user --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=-O1
+# one file took over fifteen minutes, so functions are split and compiled at -O1. No mutant reuses
+# these objects, so the generated files are compiled in JOBS groups, which costs less in all than
+# compiling each one on its own.
+COV_FLAGS := --coverage-line --coverage-user --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=-O1 \
+  --output-groups $(JOBS)
 
 COV_TOP := $(COV_BUILD)/top/czf_tb
 COV_ARITH := $(COV_BUILD)/arith/czf_arith_tb

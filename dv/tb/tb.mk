@@ -7,7 +7,10 @@ TB_FILES := $(shell cat $(TB_LISTS))
 TB_RTL_LISTS ?= rtl/czf_top.f $(wildcard rtl/czf_check.f rtl/czf_ram_models.f dv/formal/czf_formal_check.f)
 TB_RTL_SOURCES := $(shell find rtl -name '*.sv' 2>/dev/null)
 TB_BINARY := $(TB_BUILD)/verilator/czf_tb
-TB_VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal --top-module czf_tb
+# Every generated file is compiled on its own, so that a mutant copy, whose RTL differs on one line,
+# finds all but a few of its objects in the compiler cache.
+TB_VERILATOR_FLAGS := --binary --timing --assert $(VERILATOR_BUILD_JOBS) --output-groups 0 -Wno-fatal \
+  --top-module czf_tb
 
 TOP_SEED ?= $(SEED)
 TOP_MAX_CYCLES ?= 5000000

@@ -7,7 +7,8 @@ ARITH_COUNT ?= 5000
 ARITH_TB_FILES := $(shell sed -e 's/\#.*//' rtl/czf_arith.f) dv/unit/arith/czf_arith_tb.sv
 
 # UNUSEDPARAM is off because the shared packages hold constants for every unit.
-ARITH_VERILATOR_FLAGS := --binary --assert -Wall -Wno-UNUSEDPARAM -j $(JOBS)
+ARITH_VERILATOR_FLAGS := --binary --assert -Wall -Wno-UNUSEDPARAM $(VERILATOR_BUILD_JOBS) \
+  --output-groups 0
 
 .PHONY: test-arith test-arith-verilator test-arith-sim
 

@@ -13,7 +13,7 @@ GIVENS_MODEL := dv/model/gen_unit_vectors.py dv/model/czf_model.py dv/model/czf_
 # Class members read through handles and interface signals this unit leaves to others look
 # unused to the linter, so those two warnings are off for the testbench build only.
 GIVENS_VERILATOR_FLAGS := --binary --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-	-Wno-DECLFILENAME -j 0
+	-Wno-DECLFILENAME $(VERILATOR_BUILD_JOBS) --output-groups 0
 
 .PHONY: test-givens test-givens-verilator test-givens-sim givens-vectors
 

@@ -14,7 +14,7 @@ GJ_MODEL := dv/model/gen_unit_vectors.py dv/model/czf_model.py dv/model/czf_floa
 # The shared packages and interfaces carry constants and members for every unit, so unused
 # parameters and interface members not driven by this bench are expected.
 GJ_VERILATOR_FLAGS := --binary --assert --timing -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-  -Wno-UNDRIVEN -j $(JOBS)
+  -Wno-UNDRIVEN $(VERILATOR_BUILD_JOBS) --output-groups 0
 
 .PHONY: test-gj test-gj-verilator test-gj-sim
 

@@ -18,7 +18,7 @@ WPROD_MODEL := dv/model/gen_unit_vectors.py dv/model/czf_model.py dv/model/czf_f
 # The shared packages and interfaces carry constants and members for every unit, so unused
 # parameters and interface members not driven by this bench are expected.
 WPROD_VERILATOR_FLAGS := --binary --assert --timing -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-  -Wno-UNDRIVEN -Wno-DECLFILENAME -j $(JOBS)
+  -Wno-UNDRIVEN -Wno-DECLFILENAME $(VERILATOR_BUILD_JOBS) --output-groups 0
 
 .PHONY: test-wprod test-wprod-verilator test-wprod-sim wprod-vectors
 
