@@ -32,12 +32,14 @@ SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 FORMAT_SOURCES := $(shell find rtl -name '*.sv' | sort)
 
-.PHONY: all lint lint-format test elab model clean
+.PHONY: all lint lint-format test elab model clean FORCE
 
 all: lint test elab
 
 $(LOGS):
 	mkdir -p $@
+
+FORCE:
 
 # LINT
 # The block with the macro models standing in for the PDK's macros, then the simulation build with

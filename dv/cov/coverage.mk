@@ -24,9 +24,13 @@ COV_VECTORS := $(COV_BUILD)/vectors/arith/fadd.txt $(COV_BUILD)/vectors/givens/g
 
 .PHONY: coverage
 
-coverage: $(COV_TOP) $(COV_ARITH) $(COV_GIVENS) $(COV_GJ) $(COV_WPROD) $(COV_VECTORS) | $(LOGS)
+# With the seed of test-top the runs read its generated cases.
+COV_CASES_FROM := $(if $(filter $(TOP_SEED),$(COV_SEED)),$(TB_CASES))
+
+coverage: $(COV_TOP) $(COV_ARITH) $(COV_GIVENS) $(COV_GJ) $(COV_WPROD) $(COV_VECTORS) \
+  $(if $(COV_CASES_FROM),$(TB_CASE_LIST)) | $(LOGS)
 	sh dv/cov/run_coverage.sh $(COV_BUILD) $(COV_SEED) $(COV_MAX_CYCLES) $(COV_JOBS) \
-	  $(VERILATOR_COVERAGE) 2>&1 | tee $(LOGS)/coverage.log
+	  $(VERILATOR_COVERAGE) $(COV_CASES_FROM) 2>&1 | tee $(LOGS)/coverage.log
 
 # BUILDS
 $(COV_TOP): $(TB_LISTS) $(TB_FILES) $(TB_RTL_LISTS) $(TB_RTL_SOURCES)

@@ -5,6 +5,7 @@ seed=$2
 max_cycles=$3
 jobs=$4
 tool=$5
+source=${6:-}
 runs=$build/runs
 rm -rf "$runs" "$build/merged.dat"
 mkdir -p "$runs"
@@ -31,6 +32,12 @@ unit wprod "$build/wprod/czf_wprod_tb" +verilator+quiet +vectors="$build/vectors
   +seed="$seed"
 
 # TOP-LEVEL CASES
+# The runs link to the cases of test-top when SOURCE names them, and generate their own otherwise.
+if [ -n "$source" ]; then
+  sh dv/tb/run_cases.sh --link "$source" "$build/cases" $(cat "$source/names.txt")
+else
+  sh dv/tb/run_cases.sh --generate "$build/cases" "$seed" "$jobs" >"$build/generate.log" 2>&1
+fi
 COV_TB_BINARY=$build/top/czf_tb
 export COV_TB_BINARY
 sh dv/tb/run_cases.sh dv/cov/cov_tb.sh "$build/cases" "$seed" "$max_cycles" "$jobs" |

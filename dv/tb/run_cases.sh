@@ -1,6 +1,20 @@
 #!/bin/sh
 set -u
 
+# parallel JOBS: runs each line of standard input as a command, with at most JOBS at once. Under a
+# parallel make the lines take that make's job slots instead, through its job server's fifo, so
+# that they share the cores with every other target.
+parallel() {
+  jobs=$1
+  case " ${MAKEFLAGS:-} " in
+    *" --jobserver-auth=fifo:"*) slots="" ;;
+    *) slots="-j $jobs" ;;
+  esac
+  awk '{ gsub(/\$/, "$$"); printf "all: run%d\nrun%d:\n\t@%s\n", NR, NR, $0 }
+       END { print "all:"; print ".PHONY: all" }' |
+    ${MAKE:-make} -s -k --no-print-directory $slots -f -
+}
+
 # run_one NAME DIR LOG BINARY SEED MAX_CYCLES [PLUSARGS...]: runs a generated case and prints
 # one PASS or FAIL line
 run_one() {
@@ -11,6 +25,10 @@ run_one() {
   seed=$5
   max_cycles=$6
   shift 6
+  if [ ! -e "$dir/case.txt" ]; then
+    echo "FAIL $name: the case was not generated"
+    return
+  fi
   "$binary" +case="$dir" +seed="$seed" +max_cycles="$max_cycles" "$@" >"$log" 2>&1
   status=$?
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
@@ -27,6 +45,7 @@ run_one() {
 generate() {
   rm -rf "$2/$1"
   if ! python3 dv/model/make_case.py "$1" --out "$2/$1" --seed "$3" >"$2/$1.make_case.log" 2>&1; then
+    rm -rf "$2/$1"
     echo "FAIL $1: the case was not generated, see $2/$1.make_case.log"
     return 1
   fi
@@ -36,7 +55,6 @@ generate() {
 if [ "${1:-}" = "--one" ]; then
   name=$2
   cases=$4
-  generate "$name" "$cases" "$5" || exit 0
   run_one "$name" "$cases/$name" "$cases/$name/run.log" "$3" "$5" "$6"
   exit 0
 fi
@@ -52,20 +70,62 @@ if [ "${1:-}" = "--one-start" ]; then
   exit 0
 fi
 
-# GENERATION ONLY
-if [ "${1:-}" = "--generate" ]; then
+# ONE GENERATION
+if [ "${1:-}" = "--generate-one" ]; then
   generate "$2" "$3" "$4"
   exit 0
 fi
 
+# EVERY CASE GENERATED
+# --generate CASES SEED JOBS writes a folder for each listed case and the list in CASES/names.txt.
+# A case that fails is listed as well, so that its runs fail, and the generation fails.
+if [ "${1:-}" = "--generate" ]; then
+  cases=$2
+  seed=$3
+  jobs=$4
+  mkdir -p "$cases"
+  rm -f "$cases/names.txt"
+  names=$(python3 dv/model/make_case.py --list) || names=""
+  count=$(printf '%s\n' $names | grep -c .)
+  if [ "$count" -eq 0 ]; then
+    echo "no top-level case: python3 dv/model/make_case.py --list gave none"
+    exit 1
+  fi
+  printf '%s\n' $names | sed "s|.*|sh $0 --generate-one & $cases $seed|" | parallel "$jobs" |
+    tee "$cases/generate.txt"
+  printf '%s\n' $names >"$cases/names.txt"
+  failed=$(grep -c '^FAIL' "$cases/generate.txt")
+  echo "$((count - failed)) of $count cases generated"
+  [ "$failed" -eq 0 ]
+  exit
+fi
+
+# LINKED CASES
+# --link SOURCE CASES NAME...: a folder in CASES for each named case, with links to the files that
+# --generate wrote into SOURCE, so that the runs keep their logs apart
+if [ "${1:-}" = "--link" ]; then
+  source=$(cd "$2" && pwd)
+  cases=$3
+  shift 3
+  mkdir -p "$cases"
+  for name in "$@"; do
+    rm -rf "${cases:?}/$name"
+    mkdir -p "$cases/$name"
+    for file in "$source/$name"/*.txt; do
+      [ -e "$file" ] && ln -s "$file" "$cases/$name/"
+    done
+  done
+  printf '%s\n' "$@" >"$cases/names.txt"
+  exit 0
+fi
+
 # EVERY CASE
+# BINARY CASES SEED MAX_CYCLES JOBS runs every case of CASES/names.txt.
 binary=$1
 cases=$2
 seed=$3
 max_cycles=$4
 jobs=$5
-
-mkdir -p "$cases"
 
 # RANDOM STARTS
 # With NAMES and STARTS given, each named case runs once from each start.
@@ -79,10 +139,8 @@ if [ $# -ge 7 ]; then
     echo "0 passed, 1 failed"
     exit 1
   fi
-  printf '%s\n' $6 | xargs -P "$jobs" -I {} sh "$0" --generate {} "$cases" "$seed" |
-    tee "$cases/generate.txt"
-  xargs -P "$jobs" -L 1 sh "$0" --one-start "$binary" "$cases" "$seed" "$max_cycles" \
-    <"$cases/runs.txt" | tee "$cases/results.txt"
+  sed "s|^|sh $0 --one-start $binary $cases $seed $max_cycles |" "$cases/runs.txt" | parallel "$jobs" |
+    tee "$cases/results.txt"
   passed=$(grep -c '^PASS' "$cases/results.txt")
   failed=$((count - passed))
   echo "$passed passed, $failed failed"
@@ -90,16 +148,14 @@ if [ $# -ge 7 ]; then
   exit
 fi
 
-names=$(python3 dv/model/make_case.py --list) || names=""
-count=$(printf '%s\n' $names | grep -c .)
-if [ "$count" -eq 0 ]; then
-  echo "no top-level case: python3 dv/model/make_case.py --list gave none"
+count=$(grep -c . "$cases/names.txt" 2>/dev/null)
+if [ "${count:-0}" -eq 0 ]; then
+  echo "no top-level case listed in $cases/names.txt"
   echo "0 passed, 1 failed"
   exit 1
 fi
 
-printf '%s\n' $names |
-  xargs -P "$jobs" -I {} sh "$0" --one {} "$binary" "$cases" "$seed" "$max_cycles" |
+sed "s|.*|sh $0 --one & $binary $cases $seed $max_cycles|" "$cases/names.txt" | parallel "$jobs" |
   tee "$cases/results.txt"
 
 passed=$(grep -c '^PASS' "$cases/results.txt")

@@ -15,8 +15,11 @@ TB_VERILATOR_FLAGS := --binary --timing --assert $(VERILATOR_BUILD_JOBS) --outpu
 TOP_SEED ?= $(SEED)
 TOP_MAX_CYCLES ?= 5000000
 TOP_JOBS ?= $(JOBS)
+TB_CASE_LIST := $(TB_CASES)/names.txt
+TB_MODEL_SOURCES := $(wildcard dv/model/*.py)
 
-.PHONY: tb-verilator tb-sim tb-sim-run test-top test-top-random test-top-random-sim
+.PHONY: tb-verilator tb-sim tb-sim-run cases test-top test-top-sim test-top-random \
+  test-top-random-sim
 
 tb-verilator: $(TB_BINARY)
 
@@ -37,23 +40,41 @@ tb-sim-run:
 	$(call sim_run,$(addprefix -f ,$(TB_RTL_LISTS)) $(addprefix -f ,$(TB_LISTS)) +case=$(TB_CASE) \
 	  +seed=$(TOP_SEED) +max_cycles=$(TOP_MAX_CYCLES),czf_tb,$(TOP_SEED))
 
-test-top: $(TB_BINARY) | $(LOGS)
+# CASES
+# Every listed case is generated once, into $(TB_CASES), and every run of it in either simulator,
+# from zero or from a random start, and under coverage, reads those files. A case that fails to
+# generate fails each of its runs.
+cases: $(TB_CASE_LIST)
+
+$(TB_CASE_LIST): $(TB_MODEL_SOURCES) dv/tb/run_cases.sh | $(LOGS)
+	sh dv/tb/run_cases.sh --generate $(TB_CASES) $(TOP_SEED) $(TOP_JOBS) 2>&1 | tee $(LOGS)/cases.log
+
+test-top: $(TB_BINARY) $(TB_CASE_LIST) | $(LOGS)
 	sh dv/tb/run_cases.sh $(TB_BINARY) $(TB_CASES) $(TOP_SEED) $(TOP_MAX_CYCLES) $(TOP_JOBS) \
 	  2>&1 | tee $(LOGS)/test_top.log
 
-# Every case that test-top generated, run again in the event simulator
+# EVENT SIMULATOR
+# Each run is a target of its own, so that the runs take the job slots of the make above. A status
+# file holds the exit status of its run.
 TB_SIM_ARGS = $(addprefix -f ,$(TB_RTL_LISTS)) $(addprefix -f ,$(TB_LISTS))
 
-test-top-sim: test-top | $(LOGS)
-	ls -d $(TB_CASES)/*/ | xargs -P $(TOP_JOBS) -I{} sh -c \
-	  '$(call sim_run,$(TB_SIM_ARGS) +case={} +seed=$(TOP_SEED) +max_cycles=$(TOP_MAX_CYCLES),czf_tb,$(TOP_SEED)) \
-	     > {}sim.log 2>&1; echo "$$? {}"' > $(TB_CASES)/sim_results.txt || true
+$(TB_CASES)/%/sim.status: FORCE
+	status=0; $(call sim_run,$(TB_SIM_ARGS) +case=$(@D)/ +seed=$(TOP_SEED) \
+	  +max_cycles=$(TOP_MAX_CYCLES),czf_tb,$(TOP_SEED)) > $(@D)/sim.log 2>&1 || status=$$?; \
+	echo $$status > $@
+
+# Every generated case run again in the event simulator
+test-top-sim: $(TB_CASE_LIST) | $(LOGS)
+	rm -f $(TB_CASES)/*/sim.status
+	+$(MAKE) --no-print-directory -s -k $(call serial_jobs,$(TOP_JOBS)) \
+	  $$(sed 's|.*|$(TB_CASES)/&/sim.status|' $(TB_CASE_LIST)) || true
 	@passed=0; failed=0; \
-	while read -r status dir; do \
+	for name in $$(cat $(TB_CASE_LIST)); do \
+	  dir=$(TB_CASES)/$$name/; status=$$(cat $${dir}sim.status 2>/dev/null || echo none); \
 	  if [ "$$status" = 0 ] && grep -qE '^[0-9]+ passed, 0 failed$$' $${dir}sim.log; then \
 	    passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); echo "FAIL $$dir (exit $$status), see $${dir}sim.log"; fi; \
-	done < $(TB_CASES)/sim_results.txt; \
+	done; \
 	echo "$$passed passed, $$failed failed" | tee $(LOGS)/test_top_sim.log; \
 	test $$failed -eq 0 && test $$passed -gt 0
 
@@ -68,28 +89,36 @@ TOP_RANDOM_CASES ?= ppdu_random_200 job_u4s2_g1024 ppdu_mode_switch reset_mid_jo
   reset_first_cycle err_slverr_mid_job err_abort_slow interp_unwritten_next
 TOP_RANDOM_STARTS ?= 2 5
 TB_RANDOM_CASES ?= $(BUILD)/cases_random
+TB_RANDOM_LIST := $(TB_RANDOM_CASES)/names.txt
+TB_RANDOM_SIM_RUNS := $(foreach name,$(TOP_RANDOM_CASES),$(foreach start,$(TOP_RANDOM_STARTS), \
+  $(TB_RANDOM_CASES)/$(name)/sim_start$(start)))
 
-test-top-random: $(TB_BINARY) | $(LOGS)
+# The folders of the named cases, linked to the generated files
+$(TB_RANDOM_LIST): $(TB_CASE_LIST) FORCE
+	sh dv/tb/run_cases.sh --link $(TB_CASES) $(TB_RANDOM_CASES) $(TOP_RANDOM_CASES)
+
+test-top-random: $(TB_BINARY) $(TB_RANDOM_LIST) | $(LOGS)
 	sh dv/tb/run_cases.sh $(TB_BINARY) $(TB_RANDOM_CASES) $(TOP_SEED) $(TOP_MAX_CYCLES) \
 	  $(TOP_JOBS) '$(TOP_RANDOM_CASES)' '$(TOP_RANDOM_STARTS)' 2>&1 | tee $(LOGS)/test_top_random.log
 
-# The same runs in the event simulator, on the cases that test-top-random generated. Only czf_top
-# and what lies below it, the bound checkers included, start from two-state random values.
-test-top-random-sim: test-top-random | $(LOGS)
-	xargs -P $(TOP_JOBS) -L 1 sh -c \
-	  '$(call sim_run_random,$(TB_SIM_ARGS) +case=$(TB_RANDOM_CASES)/$$0 +seed=$(TOP_SEED) \
-	     +max_cycles=$(TOP_MAX_CYCLES),czf_tb,$(TOP_SEED),$$1,czf_top) \
-	     > $(TB_RANDOM_CASES)/$$0/sim_start$$1.log 2>&1; echo "$$? $$0 $$1"' \
-	  < $(TB_RANDOM_CASES)/runs.txt > $(TB_RANDOM_CASES)/sim_results.txt || true
+# The same runs in the event simulator. Only czf_top and what lies below it, the bound checkers
+# included, start from two-state random values.
+$(TB_RANDOM_CASES)/%.status: FORCE
+	status=0; $(call sim_run_random,$(TB_SIM_ARGS) +case=$(@D) +seed=$(TOP_SEED) \
+	  +max_cycles=$(TOP_MAX_CYCLES),czf_tb,$(TOP_SEED),$(patsubst sim_start%,%,$(*F)),czf_top) \
+	  > $(@:.status=.log) 2>&1 || status=$$?; \
+	echo $$status > $@
+
+test-top-random-sim: $(TB_RANDOM_LIST) | $(LOGS)
+	rm -f $(addsuffix .status,$(TB_RANDOM_SIM_RUNS))
+	+$(MAKE) --no-print-directory -s -k $(call serial_jobs,$(TOP_JOBS)) \
+	  $(addsuffix .status,$(TB_RANDOM_SIM_RUNS)) || true
 	@passed=0; failed=0; \
-	while read -r status name start; do \
-	  log=$(TB_RANDOM_CASES)/$$name/sim_start$$start.log; \
-	  if [ "$$status" = 0 ] && grep -qE '^[0-9]+ passed, 0 failed$$' $$log; then \
+	for run in $(TB_RANDOM_SIM_RUNS); do \
+	  status=$$(cat $$run.status 2>/dev/null || echo none); \
+	  if [ "$$status" = 0 ] && grep -qE '^[0-9]+ passed, 0 failed$$' $$run.log; then \
 	    passed=$$((passed + 1)); \
-	  else failed=$$((failed + 1)); echo "FAIL $$name start $$start (exit $$status), see $$log"; fi; \
-	done < $(TB_RANDOM_CASES)/sim_results.txt; \
-	runs=$$(grep -c . $(TB_RANDOM_CASES)/runs.txt); \
-	test $$((passed + failed)) -eq $$runs || { echo "$$runs runs listed, $$((passed + failed)) ended"; \
-	  failed=$$((runs - passed)); }; \
+	  else failed=$$((failed + 1)); echo "FAIL $$run (exit $$status), see $$run.log"; fi; \
+	done; \
 	echo "$$passed passed, $$failed failed" | tee $(LOGS)/test_top_random_sim.log; \
 	test $$failed -eq 0 && test $$passed -gt 0
