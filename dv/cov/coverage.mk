@@ -60,16 +60,37 @@ $(COV_WPROD): $(WPROD_TB_FILES)
 	  -Mdir $(@D) -o $(@F) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 # UNIT VECTORS
+# With the seed of a unit test the vectors are copies of its own, else they are generated anew.
+ifeq ($(COV_SEED),$(ARITH_SEED))
+$(COV_BUILD)/vectors/arith/fadd.txt: $(ARITH_VECTORS)/fadd.txt
+	mkdir -p $(@D) && cp $(<D)/* $(@D)/
+else
 $(COV_BUILD)/vectors/arith/fadd.txt: dv/model/gen_arith_vectors.py dv/model/czf_float.py
 	$(PYTHON) dv/model/gen_arith_vectors.py --out $(@D) --seed $(COV_SEED) --count $(ARITH_COUNT)
+endif
 
+ifeq ($(COV_SEED),$(GIVENS_SEED))
+$(COV_BUILD)/vectors/givens/givens.txt: $(GIVENS_VECTORS)/givens.txt
+	mkdir -p $(@D) && cp $(<D)/* $(@D)/
+else
 $(COV_BUILD)/vectors/givens/givens.txt: $(GIVENS_MODEL)
 	$(PYTHON) dv/model/gen_unit_vectors.py --unit givens --out $(@D) --seed $(COV_SEED) \
 	  --count $(GIVENS_COUNT)
+endif
 
+ifeq ($(COV_SEED),$(GJ_SEED))
+$(COV_BUILD)/vectors/gj/gj.txt: $(GJ_VECTORS)/gj.txt
+	mkdir -p $(@D) && cp $(<D)/* $(@D)/
+else
 $(COV_BUILD)/vectors/gj/gj.txt: $(GJ_MODEL)
 	$(PYTHON) dv/model/gen_unit_vectors.py --unit gj --out $(@D) --seed $(COV_SEED) --count $(GJ_COUNT)
+endif
 
+ifeq ($(COV_SEED),$(WPROD_SEED))
+$(COV_BUILD)/vectors/wprod/wprod.txt: $(WPROD_VECTORS)/wprod.txt
+	mkdir -p $(@D) && cp $(<D)/* $(@D)/
+else
 $(COV_BUILD)/vectors/wprod/wprod.txt: $(WPROD_MODEL)
 	$(PYTHON) dv/model/gen_unit_vectors.py --unit wprod --out $(@D) --seed $(COV_SEED) \
 	  --count $(WPROD_COUNT)
+endif
