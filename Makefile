@@ -32,7 +32,7 @@ SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 FORMAT_SOURCES := $(shell find rtl -name '*.sv' | sort)
 
-.PHONY: all lint lint-format test elab model clean FORCE
+.PHONY: all lint lint-format test elab model benches clean FORCE
 
 all: lint test elab
 
@@ -78,6 +78,12 @@ include dv/cov/coverage.mk
 
 test: test-model test-arith test-givens test-gj test-wprod test-top test-top-sim test-top-random \
   test-top-random-sim accuracy
+
+# Every Verilator testbench of test with its unit vectors, which the mutant runner reuses
+benches: $(TB_BINARY) $(ARITH_BUILD)/verilator/czf_arith_tb $(ARITH_VECTORS)/fadd.txt \
+  $(GIVENS_BUILD)/verilator/czf_givens_tb $(GIVENS_VECTORS)/givens.txt \
+  $(GJ_BUILD)/verilator/czf_gj_tb $(GJ_VECTORS)/gj.txt \
+  $(WPROD_BUILD)/verilator/czf_wprod_tb $(WPROD_VECTORS)/wprod.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -2,9 +2,10 @@
 
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_OUT ?= $(BUILD)/mutants
-# Mutants built at once, and wall-clock limits that grow as the cores shrink, so that a two-core
-# machine neither overloads nor cuts a slow build short. A limit reached is reported as such.
-MUTANT_JOBS ?= $(shell n=$(JOBS); echo $$(( n >= 6 ? 3 : (n >= 4 ? 2 : 1) )))
+# Mutants built and run at once, each in a job slot of a parallel make above it, and wall-clock
+# limits that grow as the cores shrink, so that a two-core machine does not cut a slow build
+# short. A limit reached is reported as such.
+MUTANT_JOBS ?= $(JOBS)
 MUTANT_BUILD_TIMEOUT ?= $(shell n=$(JOBS); t=$$(( 9600 / n )); echo $$(( t > 1200 ? t : 1200 )))
 MUTANT_TEST_TIMEOUT ?= $(shell n=$(JOBS); t=$$(( 4800 / n )); echo $$(( t > 600 ? t : 600 )))
 MUTANT_PROOF_TIMEOUT ?= $(shell n=$(JOBS); t=$$(( 7200 / n )); echo $$(( t > 900 ? t : 900 )))
@@ -14,14 +15,19 @@ MUTANT_IDS ?=
 MUTANT_ARGS = --table $(MUTANT_TABLE) --out $(MUTANT_OUT) --jobs $(MUTANT_JOBS) \
   --make-jobs $(JOBS) --seed $(SEED) --verilator "$(VERILATOR)" \
   --build-timeout $(MUTANT_BUILD_TIMEOUT) --test-timeout $(MUTANT_TEST_TIMEOUT) \
-  --proof-timeout $(MUTANT_PROOF_TIMEOUT) \
+  --proof-timeout $(MUTANT_PROOF_TIMEOUT) $(MUTANT_INPUTS) \
   $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS)) \
   $(if $(strip $(MUTANT_IDS)),--ids $(MUTANT_IDS))
 
 .PHONY: mutants mutants-survey
 
+# The unmutated copy takes the cases and unit vectors of the repository's own build, when they
+# come from the same seed, and its testbenches come from the compiler cache once the testbenches
+# of the repository are built.
+MUTANT_INPUTS = $(if $(filter $(SEED),$(TOP_SEED)),--cases $(TB_CASES)) --inputs $(BUILD)
+
 # MUTANT_UNITS limits the run to the units whose own tests pass so far.
-mutants: | $(LOGS)
+mutants: benches $(if $(filter $(SEED),$(TOP_SEED)),$(TB_CASE_LIST)) | $(LOGS)
 	$(PYTHON) dv/mutants/run.py $(MUTANT_ARGS) 2>&1 | tee $(LOGS)/mutants.log
 
 # Coverage of every top-level case on the unmutated RTL, read by draw.py --survey.

@@ -3,11 +3,14 @@ import argparse
 import concurrent.futures
 import os
 import re
+import select
 import shlex
 import shutil
 import signal
+import stat
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -32,10 +35,6 @@ VECTOR_TARGETS = {
     "gj": "build/gj/vectors/gj.txt",
     "wprod": "build/wprod/vectors/wprod.txt",
 }
-
-# Optimization is off for mutant builds: a build costs a quarter of the CPU time and every test
-# still runs in seconds.
-MAKE_OVERRIDES = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 
 SUMMARY_RE = re.compile(r"^(\d+) passed, (\d+) failed$", re.MULTILINE)
 REPORT_RE = re.compile(r"Assertion failed|%Fatal|%Error: \S+\.sv:\d+: Verilog \$stop|^FAIL|^ERROR",
@@ -96,19 +95,93 @@ def locate(lines, row):
     return None
 
 
-# A make above this script must not pass its own variables and job server into the copies.
+# A make above this script must not pass its own variables into the copies.
 CLEAN_ENVIRONMENT = {key: value for key, value in os.environ.items()
                      if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
 
 
-def run(command, cwd, log_path, timeout, grace=0):
+# JOB SLOTS
+class Slots:
+    """Job slots shared with the make that runs this script: the slot it was started in, and one
+    more from make's job server for each further job. Without a job server, at most LIMIT jobs
+    run at once."""
+
+    def __init__(self, limit):
+        self.limit = threading.Semaphore(max(1, limit))
+        self.lock = threading.Lock()
+        self.own_free = True
+        self.read_fd = self.write_fd = None
+        self.fifo = None
+        flags = os.environ.get("MAKEFLAGS", "")
+        match = re.search(r"--jobserver-auth=(?:fifo:(\S+)|(\d+),(\d+))", flags)
+        if match and match.group(1):
+            self.fifo = match.group(1)
+            self.read_fd = self.write_fd = os.open(self.fifo, os.O_RDWR)
+        elif match:
+            # The pipe of an older make is open here only when the recipe is marked recursive.
+            read_fd, write_fd = int(match.group(2)), int(match.group(3))
+            try:
+                if stat.S_ISFIFO(os.fstat(read_fd).st_mode) and \
+                        stat.S_ISFIFO(os.fstat(write_fd).st_mode):
+                    self.read_fd, self.write_fd = read_fd, write_fd
+            except OSError:
+                pass
+
+    def shared(self):
+        return self.read_fd is not None
+
+    def acquire(self):
+        """Waits for a slot; returns what release() must be given back."""
+        self.limit.acquire()
+        with self.lock:
+            if self.own_free:
+                self.own_free = False
+                return None
+        if self.read_fd is None:
+            return b""
+        while True:
+            select.select([self.read_fd], [], [])
+            try:
+                token = os.read(self.read_fd, 1)
+            except BlockingIOError:
+                continue
+            if token:
+                return token
+
+    def release(self, token):
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        elif token:
+            os.write(self.write_fd, token)
+        self.limit.release()
+
+    def run(self, function, *arguments):
+        token = self.acquire()
+        try:
+            return function(*arguments)
+        finally:
+            self.release(token)
+
+    def environment(self):
+        """The environment of a copy's make: under a job server it joins it through the fifo, so
+        that a build may take slots that are free."""
+        if self.fifo is None:
+            return CLEAN_ENVIRONMENT
+        return dict(CLEAN_ENVIRONMENT, MAKEFLAGS=f" -j --jobserver-auth=fifo:{self.fifo}")
+
+
+SLOTS = None
+
+
+def run(command, cwd, log_path, timeout, grace=0, environment=None):
     """Runs a command into a log; returns (exit status, seconds) or (None, seconds) on time-out.
     With a grace period the command is sent SIGTERM first, so that it can end children that run
     in process groups of their own."""
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as handle:
         process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                   env=CLEAN_ENVIRONMENT, start_new_session=True)
+                                   env=environment or CLEAN_ENVIRONMENT, start_new_session=True)
         try:
             status = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -128,6 +201,8 @@ def run(command, cwd, log_path, timeout, grace=0):
 
 
 def build(directory, bench, jobs, timeout, verilator, reuse_from=None):
+    """Builds a testbench in a copy with the flags of the repository's own build, so that every
+    generated file that the mutant leaves alone comes from the compiler cache."""
     binary = directory / BENCHES[bench]
     binary.parent.mkdir(parents=True, exist_ok=True)
     if reuse_from is not None:
@@ -140,8 +215,9 @@ def build(directory, bench, jobs, timeout, verilator, reuse_from=None):
             shutil.copy(source, copy)
             os.utime(copy, (ahead, ahead))
     command = ["make", "-C", str(directory), "--no-print-directory", "BUILD=build",
-               f"JOBS={jobs}", f"VERILATOR={verilator}"] + MAKE_OVERRIDES + [BENCHES[bench]]
-    status, seconds = run(command, directory, directory / f"build_{bench}.log", timeout)
+               f"JOBS={jobs}", f"VERILATOR={verilator}", BENCHES[bench]]
+    status, seconds = run(command, directory, directory / f"build_{bench}.log", timeout,
+                          environment=SLOTS.environment() if SLOTS else None)
     if status is None:
         return "build-timeout", seconds
     if status != 0 or not binary.exists():
@@ -210,11 +286,21 @@ def run_test(binary, test, inputs, seed, max_cycles, log_path, timeout):
 
 
 # INPUTS
-def prepare_inputs(base, tests, seed, jobs, timeout):
-    """Generates the case folders and unit vectors once, in the unmutated copy."""
+def prepare_inputs(base, tests, seed, jobs, timeout, cases_from=None, inputs_from=None):
+    """Generates the case folders and unit vectors once, in the unmutated copy. Those that the
+    repository's own build already holds, from the same generators and seeds, are linked from
+    there instead."""
     problems = {}
     vector_targets = sorted({VECTOR_TARGETS[parse_test(t)[0]] for t in tests
                              if parse_test(t)[0] != "top"})
+    if inputs_from is not None:
+        for target in list(vector_targets):
+            folder = Path(target).parent
+            built = inputs_from / folder.relative_to("build")
+            if (built / Path(target).name).exists():
+                (base / folder).parent.mkdir(parents=True, exist_ok=True)
+                (base / folder).symlink_to(built.resolve())
+                vector_targets.remove(target)
     if vector_targets:
         command = ["make", "-C", str(base), "--no-print-directory", "BUILD=build"] + vector_targets
         status, _ = run(command, base, base / "vectors.log", timeout)
@@ -225,6 +311,11 @@ def prepare_inputs(base, tests, seed, jobs, timeout):
 
     cases = sorted({parse_test(t)[1] for t in tests if parse_test(t)[0] == "top"})
     (base / "cases").mkdir(exist_ok=True)
+    if cases_from is not None:
+        for case in list(cases):
+            if (cases_from / case / "case.txt").exists():
+                (base / "cases" / case).symlink_to((cases_from / case).resolve())
+                cases.remove(case)
 
     def generate(case):
         command = [sys.executable, "dv/model/make_case.py", case, "--out",
@@ -233,7 +324,7 @@ def prepare_inputs(base, tests, seed, jobs, timeout):
         return case, status
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for case, status in pool.map(generate, cases):
+        for case, status in pool.map(lambda case: SLOTS.run(generate, case), cases):
             if status != 0:
                 problems[f"top:{case}"] = f"case not generated, see {base / 'cases' / case}.log"
     return problems
@@ -387,8 +478,10 @@ def main():
     parser = argparse.ArgumentParser(description="Run every mutant of the table against its test.")
     parser.add_argument("--table", default=str(HERE / "mutants.tsv"))
     parser.add_argument("--out", default=str(ROOT / "build/mutants"))
-    parser.add_argument("--jobs", type=int, default=3, help="mutants built and run at once")
-    parser.add_argument("--make-jobs", type=int, default=os.cpu_count() or 4)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4,
+                        help="mutants built and run at once, each in a job slot of a make above")
+    parser.add_argument("--make-jobs", type=int, default=os.cpu_count() or 4,
+                        help="jobs of a build without a make above")
     parser.add_argument("--ids", nargs="*", help="run only these rows")
     parser.add_argument("--units", nargs="*", help="run only the rows of these units")
     parser.add_argument("--seed", type=int, default=1)
@@ -405,7 +498,14 @@ def main():
                         help="survivors that are known issues, each with its reason")
     parser.add_argument("--survey", action="store_true",
                         help="write the coverage survey for draw.py instead of running mutants")
+    parser.add_argument("--cases", type=Path,
+                        help="generated case folders of the same seed to link instead of making")
+    parser.add_argument("--inputs", type=Path,
+                        help="build folder whose unit vectors to link instead of making")
     args = parser.parse_args()
+
+    global SLOTS
+    SLOTS = Slots(args.jobs)
 
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
@@ -432,11 +532,14 @@ def main():
     tests = sorted({row["test"] for row in rows})
     benches = sorted({parse_test(test)[0] for test in tests})
     log(f"unmutated build of {', '.join(benches)}, {len(tests)} tests")
-    problems = prepare_inputs(base, tests, args.seed, args.make_jobs, args.test_timeout)
+    problems = prepare_inputs(base, tests, args.seed, args.jobs, args.test_timeout, args.cases,
+                              args.inputs)
 
+    # Under a job server a build starts in one slot and takes more as they come free.
+    build_jobs = 1 if SLOTS.shared() else args.make_jobs
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(benches)) as pool:
         built = dict(zip(benches, pool.map(
-            lambda bench: build(base, bench, args.make_jobs, args.build_timeout, verilator),
+            lambda bench: SLOTS.run(build, base, bench, build_jobs, args.build_timeout, verilator),
             benches)))
     for bench, (state, _) in built.items():
         if state != "built":
@@ -453,8 +556,8 @@ def main():
                                       args.max_cycles, base / f"{name}.log", args.test_timeout)
         return test, outcome, detail
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.make_jobs) as pool:
-        for test, outcome, detail in pool.map(baseline, tests):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, outcome, detail in pool.map(lambda test: SLOTS.run(baseline, test), tests):
             if outcome != "survived":
                 problems[test] = f"fails unmutated: {outcome} {detail}"
                 log(f"  {test}: FAILS UNMUTATED ({outcome}) {detail}")
@@ -472,8 +575,8 @@ def main():
         if row["test"] in problems:
             return row, "not-run", moved + problems[row["test"]], 0.0
         bench, _ = parse_test(row["test"])
-        state, build_seconds = build(directory, bench, max(1, args.make_jobs // 2),
-                                     args.build_timeout, verilator, reuse_from=base)
+        state, build_seconds = build(directory, bench, 1, args.build_timeout, verilator,
+                                     reuse_from=base)
         if state != "built":
             return row, state, moved + f"see {directory / f'build_{bench}.log'}", build_seconds
         outcome, detail, seconds = run_test(directory / BENCHES[bench], row["test"], base,
@@ -494,7 +597,7 @@ def main():
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, detail, seconds in pool.map(mutant, rows):
+        for row, outcome, detail, seconds in pool.map(lambda row: SLOTS.run(mutant, row), rows):
             results.append((row, outcome, detail))
             log(f"  {row['id']} {outcome} ({seconds:.0f} s)")
 
