@@ -32,7 +32,7 @@ SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 FORMAT_SOURCES := $(shell find rtl -name '*.sv' | sort)
 
-.PHONY: all lint lint-format test elab model benches clean FORCE
+.PHONY: all lint lint-format test elab model benches clean ci FORCE
 
 all: lint test elab
 
@@ -87,3 +87,35 @@ benches: $(TB_BINARY) $(ARITH_BUILD)/verilator/czf_arith_tb $(ARITH_VECTORS)/fad
 
 clean:
 	rm -rf $(BUILD)
+
+# CONTINUOUS INTEGRATION
+# Run as make -jN ci. Every target below runs in a make of its own that shares the N job slots, so
+# the targets overlap wherever slots are free, and each one prints its wall-clock minutes. The case
+# folders, the testbenches and the unit vectors come first, because test, coverage and the mutant
+# runs read the same cases and vectors, and the mutant runner's unmutated builds come from the
+# compiler cache. With few slots the targets start in the order below, and the many short mutant
+# rows come last, so that they fill the slots that the others leave. A target that fails is listed
+# and ends as a success, so that the targets after it still run, and ci fails at the end if any
+# target failed.
+CI_TARGETS := lint elab cases benches formal test coverage mutants
+CI_TIMES := $(LOGS)/times.txt
+CI_FAILED := $(LOGS)/failed_targets.txt
+
+CI_WRAPPERS := $(addprefix ci-,$(CI_TARGETS))
+
+.PHONY: ci-start $(CI_WRAPPERS)
+
+ci: $(CI_WRAPPERS)
+	@test ! -s $(CI_FAILED) || { echo "failed targets: $$(cat $(CI_FAILED))"; exit 1; }
+
+ci-start: | $(LOGS)
+	rm -f $(CI_TIMES) $(CI_FAILED)
+
+ci-test ci-coverage ci-mutants: ci-cases ci-benches
+
+$(CI_WRAPPERS): ci-%: ci-start
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k $* || status=$$?; \
+	minutes=$$(awk -v s=$$(( $$(date +%s) - start )) 'BEGIN { printf "%.1f", s / 60 }'); \
+	echo "time $* $$minutes min$$( [ $$status -eq 0 ] || echo ', failed')" | tee -a $(CI_TIMES); \
+	[ $$status -eq 0 ] || echo $* >> $(CI_FAILED)
