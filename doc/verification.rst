@@ -606,7 +606,8 @@ after the unit and top-level makefiles. The target does the following, in order:
 * builds the top-level testbench, with ``dv/tb/czf_tb_cover.sv`` bound into ``czf_top``, and the
   four unit testbenches in Verilator with ``--coverage-line --coverage-user``;
 * runs the unit testbenches on model vectors and every top-level case that the model lists, in
-  parallel (``COV_JOBS``, default ``JOBS``), each case writing its own data;
+  parallel (``COV_JOBS``, default ``JOBS``), each case writing its own data. With the seed of
+  ``test-top`` the case folders hold links to the cases that ``make cases`` generated;
 * merges the data of the runs that passed with ``verilator_coverage``;
 * keeps the points of the files of ``rtl/czf_top.f`` that lie under ``rtl/``, which leaves out the
   testbench, the bound checkers and the macro models;
@@ -707,6 +708,48 @@ In the ``.ci/run`` of release 1.1.0, 31 of the 36 rows were killed by their test
 among them (m040 by an assertion of czf_seq_check, the other three by the IFFT sink), m009, m038
 and m039 were proved equivalent on their own copies, and m004 and m018 are waived with the
 reasons in ``dv/mutants/waivers.txt``. No row is open.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs what the checks use, ccache among them, and runs ``make -k -jN ci``, where N
+is the number of cores that ``nproc`` reports. The ``ci`` target runs lint, elab, test, formal,
+coverage and mutants, each in a make of its own, and these makes share the N job slots of the
+top one through make's job server. A target starts when a slot is free and its inputs exist, so
+the targets overlap instead of running in phases, and a core idles only when no job of any target
+is ready. Each target prints its wall-clock minutes when it ends, and ``.ci/run`` prints them again
+with the total, then the statistics of the compiler cache and one line ``N passed, N failed`` over
+the logs of every test target. A failed target is listed and stops none of the others, even those
+that read its results, and the run fails when any target or any check fails.
+
+Two targets come first, because the others read what they make:
+
+* ``make cases`` generates every top-level case once, into ``build/cases``. ``test-top`` and
+  ``test-top-sim`` run there. The random-start runs, the coverage runs and the unmutated copy of
+  the mutant runner use folders of their own with links to those files, so that their logs stay
+  apart.
+* ``make benches`` builds the Verilator testbenches of ``make test``, whose objects the mutant
+  runner's unmutated copy then finds in the compiler cache, and the unit vectors, which coverage
+  copies and the mutant runner links.
+
+Within a target each run is a job of its own: every top-level case in each simulator, every
+random start, every proof and every mutant row. The mutant runner takes a slot from the job server
+for each row. Below a parallel make Verilator is called without ``-j``, so that its own make also
+takes its compiles from the shared slots.
+
+Verilator's generated C++ is compiled through ccache (``OBJCACHE``). The cache lies in
+``build/ccache``, starts empty in every run and takes paths relative to the clone, so that the
+mutant copies under ``build/mutants`` hit the entries of the repository's own build. The
+testbenches are generated with ``--output-groups 0``, which compiles each generated file on its
+own, and the mutant copies are built with the flags of ``test-top``. A row then compiles again only
+the few files that its line changes (Mutation tests, section Running).
+
+The wall-clock limits follow the number of cores. Each limit of a mutant build, test and proof and
+of a formal proof is a fixed budget divided by ``JOBS``, with a floor, so the same script fits two
+cores and eight. Because the targets share the slots and do not each start N jobs, the load
+that a limit meets does not grow with the number of targets that overlap. A limit reached fails
+its check and is reported as a limit (``build-timeout`` or ``timeout`` for a mutant row, ``LIMIT``
+for a proof).
 
 Sign-off runs
 -------------
