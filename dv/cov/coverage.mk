@@ -8,8 +8,11 @@ COV_MAX_CYCLES ?= $(TOP_MAX_CYCLES)
 VERILATOR_COVERAGE ?= verilator_coverage
 
 # The counters make the generated functions too large for the default optimization level, where
-# one file took over fifteen minutes, so functions are split and compiled at -O1.
-COV_FLAGS := --coverage-line --coverage-user --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=-O1
+# one file took over fifteen minutes, so functions are split and compiled at -O1. No mutant reuses
+# these objects, so the generated files are compiled in JOBS groups, which costs less in all than
+# compiling each one on its own.
+COV_FLAGS := --coverage-line --coverage-user --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=-O1 \
+  --output-groups $(JOBS)
 
 COV_TOP := $(COV_BUILD)/top/czf_tb
 COV_ARITH := $(COV_BUILD)/arith/czf_arith_tb
@@ -21,9 +24,13 @@ COV_VECTORS := $(COV_BUILD)/vectors/arith/fadd.txt $(COV_BUILD)/vectors/givens/g
 
 .PHONY: coverage
 
-coverage: $(COV_TOP) $(COV_ARITH) $(COV_GIVENS) $(COV_GJ) $(COV_WPROD) $(COV_VECTORS) | $(LOGS)
+# With the seed of test-top the runs read its generated cases.
+COV_CASES_FROM := $(if $(filter $(TOP_SEED),$(COV_SEED)),$(TB_CASES))
+
+coverage: $(COV_TOP) $(COV_ARITH) $(COV_GIVENS) $(COV_GJ) $(COV_WPROD) $(COV_VECTORS) \
+  $(if $(COV_CASES_FROM),$(TB_CASE_LIST)) | $(LOGS)
 	sh dv/cov/run_coverage.sh $(COV_BUILD) $(COV_SEED) $(COV_MAX_CYCLES) $(COV_JOBS) \
-	  $(VERILATOR_COVERAGE) 2>&1 | tee $(LOGS)/coverage.log
+	  $(VERILATOR_COVERAGE) $(COV_CASES_FROM) 2>&1 | tee $(LOGS)/coverage.log
 
 # BUILDS
 $(COV_TOP): $(TB_LISTS) $(TB_FILES) $(TB_RTL_LISTS) $(TB_RTL_SOURCES)
@@ -53,16 +60,37 @@ $(COV_WPROD): $(WPROD_TB_FILES)
 	  -Mdir $(@D) -o $(@F) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 # UNIT VECTORS
+# With the seed of a unit test the vectors are copies of its own, else they are generated anew.
+ifeq ($(COV_SEED),$(ARITH_SEED))
+$(COV_BUILD)/vectors/arith/fadd.txt: $(ARITH_VECTORS)/fadd.txt
+	mkdir -p $(@D) && cp $(<D)/* $(@D)/
+else
 $(COV_BUILD)/vectors/arith/fadd.txt: dv/model/gen_arith_vectors.py dv/model/czf_float.py
 	$(PYTHON) dv/model/gen_arith_vectors.py --out $(@D) --seed $(COV_SEED) --count $(ARITH_COUNT)
+endif
 
+ifeq ($(COV_SEED),$(GIVENS_SEED))
+$(COV_BUILD)/vectors/givens/givens.txt: $(GIVENS_VECTORS)/givens.txt
+	mkdir -p $(@D) && cp $(<D)/* $(@D)/
+else
 $(COV_BUILD)/vectors/givens/givens.txt: $(GIVENS_MODEL)
 	$(PYTHON) dv/model/gen_unit_vectors.py --unit givens --out $(@D) --seed $(COV_SEED) \
 	  --count $(GIVENS_COUNT)
+endif
 
+ifeq ($(COV_SEED),$(GJ_SEED))
+$(COV_BUILD)/vectors/gj/gj.txt: $(GJ_VECTORS)/gj.txt
+	mkdir -p $(@D) && cp $(<D)/* $(@D)/
+else
 $(COV_BUILD)/vectors/gj/gj.txt: $(GJ_MODEL)
 	$(PYTHON) dv/model/gen_unit_vectors.py --unit gj --out $(@D) --seed $(COV_SEED) --count $(GJ_COUNT)
+endif
 
+ifeq ($(COV_SEED),$(WPROD_SEED))
+$(COV_BUILD)/vectors/wprod/wprod.txt: $(WPROD_VECTORS)/wprod.txt
+	mkdir -p $(@D) && cp $(<D)/* $(@D)/
+else
 $(COV_BUILD)/vectors/wprod/wprod.txt: $(WPROD_MODEL)
 	$(PYTHON) dv/model/gen_unit_vectors.py --unit wprod --out $(@D) --seed $(COV_SEED) \
 	  --count $(WPROD_COUNT)
+endif
