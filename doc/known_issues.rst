@@ -31,12 +31,11 @@ one. None of them is a data corruption, a hang or a missing feature.
        lost, is not tested.
    * - Ideal-clock slack of the float multiplier
      - In the synthesized block (``make synth``) the second stage of czf_fmul shows negative slack
-       with ideal clocks and no buffering: -175 ps
-       in czf_givens, -144 ps in czf_wprod, -122 ps in czf_gj and -117 ps in czf_gram. These units
-       did not change in release 1.1.0, and the figures move from one synthesis to the next (-19,
-       -226, -121 and -100 ps in release 1.0). Every one of them meets both corners after layout
-       (``make pnr-UNIT``), so the figure is the pessimism of the ideal model on wide nets. No
-       timing exception is set.
+       with ideal clocks and no buffering: -210 ps in czf_givens, -118 ps in czf_gram, -89 ps in
+       czf_wprod and -68 ps in czf_gj. These units did not change in release 1.1.1, and the figures
+       move from one synthesis to the next (-175, -117, -144 and -122 ps in release 1.1.0). Every
+       one of them meets both corners after layout (``make pnr-UNIT``), so the figure is the
+       pessimism of the ideal model on wide nets. No timing exception is set.
    * - Whole-block margin rests on the synthesis aim
      - ``make synth`` meets 3,125 ps by 52 ps by its estimate of the layout. Synthesis sizes the
        gates for 98.5% of the period (tool notes, section Synthesis and layout). With the RTL of
@@ -70,16 +69,6 @@ one. None of them is a data corruption, a hang or a missing feature.
      - The random-start runs use two fixed seeds. A register left without reset is found only
        where a seed draws a value that matters. A planted unreset result count failed from one of
        the two starts and passed from the other.
-   * - CI time on two cores
-     - ``.ci/run`` took 129 minutes on two cores of the development machine, past the 120 that CI
-       allows, while a six-core run shared the machine for most of that time. Every check passed.
-       The six-core run took 50 minutes, and the aim is 30. In release 1.0 the same pair of runs
-       took 91 and 38 minutes. The two-core run grew in the mutant runs, which build a testbench
-       for each of the 36 rows (83 minutes, from 54 for 32 rows), and in the event-simulator and
-       coverage runs of the 11 new cases. Mutant builds run one at a time on two cores, so one
-       core idles while Verilator converts or a test runs. Two mutants at once, or a compiler cache
-       for the design files that a row does not change (about 90% of the generated C++ of a row
-       is the same as the base build's), would cut that, but neither is in place.
    * - Past values of loop nets in Verilator
      - While the interpolation checker was written, ``$past`` of a net declared inside a generate
        loop returned the value of the first iteration in every iteration under Verilator 5.052.

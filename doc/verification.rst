@@ -506,8 +506,9 @@ below, in which several units took such a one-cycle reset.
 Results
 ~~~~~~~
 
-The runs below used case seed 1 and the starts 2 and 5, in the ``.ci/run`` of release 1.1.0 on
-six cores of a shared machine. Every check of every run passed.
+The runs below used case seed 1 and the starts 2 and 5, in the ``.ci/run`` of release 1.1.1 on
+two cores. Every check of every run passed. ``ppdu_random_alpha_200`` joined the list in this
+release.
 
 .. list-table::
    :header-rows: 1
@@ -517,11 +518,11 @@ six cores of a shared machine. Every check of every run passed.
      - runs
      - result
    * - ``make test-top-random``
-     - 8 cases from 2 starts
-     - 16 passed, 0 failed
+     - 9 cases from 2 starts
+     - 18 passed, 0 failed
    * - ``make test-top-random-sim``
-     - the same 16
-     - 16 passed, 0 failed
+     - the same 18
+     - 18 passed, 0 failed
 
 In the event-simulator runs of release 1.0 both starts drew the shared reset stage high and
 several unit copies low in cycle 0 (czf_regs among them from start 5), so those units took a
@@ -675,8 +676,8 @@ Code is never excluded only because no test reaches it.
 Results
 -------
 
-The figures below come from ``make coverage`` with seed 1 over the 81 top-level cases and the four
-unit testbenches, in the ``.ci/run`` of release 1.1.0. The data of 85 runs was merged.
+The figures below come from ``make coverage`` with seed 1 over the 82 top-level cases and the four
+unit testbenches, in the ``.ci/run`` of release 1.1.1. The data of 86 runs was merged.
 
 .. list-table::
    :header-rows: 1
@@ -686,13 +687,13 @@ unit testbenches, in the ``.ci/run`` of release 1.1.0. The data of 85 runs was m
      - result
      - limit
    * - line coverage of the RTL
-     - 100% (1,320 of 1,320 points)
+     - 100% (1,326 of 1,326 points)
      - 90%
    * - branch coverage of the RTL
-     - 99.3% (856 of 862 points)
+     - 99.3% (860 of 866 points)
      - 90%
    * - cover points of this plan
-     - 95 of 95 hit, none open
+     - 107 of 107 hit, none open
      - all
 
 The six missed branch points are the ``if`` arms of ``response_code`` in czf_seq_txv, each of
@@ -724,7 +725,7 @@ run.
 The four rows m040 to m043 were drawn from the lines of weight interpolation only (the mutation
 notes in ``dv/mutants`` give the command), and each names ``ppdu_random_alpha_200``.
 
-In the ``.ci/run`` of release 1.1.0, 31 of the 36 rows were killed by their tests, m040 to m043
+In the ``.ci/run`` of release 1.1.1, 31 of the 36 rows were killed by their tests, m040 to m043
 among them (m040 by an assertion of czf_seq_check, the other three by the IFFT sink), m009, m038
 and m039 were proved equivalent on their own copies, and m004 and m018 are waived with the
 reasons in ``dv/mutants/waivers.txt``. No row is open.
@@ -774,11 +775,11 @@ for a proof).
 Sign-off runs
 -------------
 
-These runs stay outside CI because of their time. For release 1.1.0 each was run on a revision
+These runs stay outside CI because of their time. For release 1.1.1 each was run on a revision
 whose RTL is that of the release, and the README gives their figures. Layout was run again for the
-units whose RTL changed (czf_regs, czf_wmem as its reduced copy, czf_winterp, czf_seq and
-czf_tone), and the other units keep the layouts of release 1.0, whose RTL and settings they still
-have.
+units whose RTL changed (czf_regs, czf_winterp and czf_seq), and the other units keep their layouts
+of release 1.1.0 or 1.0, whose RTL and settings they still have. The netlist ran ``interp_ng1``
+and ``apb_read_timing`` from both starts. ``make accuracy-rtl`` was not run for release 1.1.1.
 
 .. list-table::
    :header-rows: 1

@@ -8,7 +8,7 @@ inversion in a 25-bit float. The tone path precodes one tone per cycle and deliv
 16 cycles after it enters, in every mode. A tone between the representative tones of two groups
 can take weights interpolated between the two groups' words, at the same rate and latency.
 
-This is release 1.1.0 (`VERSION`). What it leaves open is listed in `doc/known_issues.rst`.
+This is release 1.1.1 (`VERSION`). What it leaves open is listed in `doc/known_issues.rst`.
 
 ```
             APB4                TX vector      TSF
@@ -28,7 +28,8 @@ This is release 1.1.0 (`VERSION`). What it leaves open is listed in `doc/known_i
 ## Features
 
 - APB4 registers, a four-entry job queue, a four-entry result FIFO, eight descriptor layouts and
-  four tone-map slots, with table locks, interrupts, a fault bitmap and counters.
+  four tone-map slots, with table locks, interrupts, a fault bitmap and counters. Writes take no
+  wait state, and reads return registered data after one wait state (three for table entries).
 - AXI4 128-bit read master: INCR bursts of up to 16 beats that never cross 4 KB, eight reads
   outstanding, space reserved before every burst, SLVERR and DECERR handling that never waits for
   the memory.
@@ -62,14 +63,19 @@ This is release 1.1.0 (`VERSION`). What it leaves open is listed in `doc/known_i
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test formal coverage mutants
+make -k -j"$(nproc)" ci
 ```
+
+`ci` runs `make lint elab test formal coverage mutants`, each target in a make of its own that
+shares the job slots of the top one, so that the targets overlap, and prints the wall-clock minutes
+of each. The same targets can be run one by one. `.ci/run` installs what they use, ccache among
+them, and compiles Verilator's generated C++ through a cache that starts empty in `build/ccache`.
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the block and on the simulation build, and a check that every RTL file is as Verible's formatter writes it |
 | `make elab` | the elaboration check for latches, combinational loops, undriven and multiply driven nets |
-| `make test` | model self-tests, the czf_arith, czf_givens, czf_gj and czf_wprod unit testbenches (Verilator and the event simulator), every top-level case (Verilator and the event simulator), eight top-level cases from two random starts in each simulator (`test-top-random`, `test-top-random-sim`) and `make accuracy` |
+| `make test` | model self-tests, the czf_arith, czf_givens, czf_gj and czf_wprod unit testbenches (Verilator and the event simulator), every top-level case (Verilator and the event simulator), nine top-level cases from two random starts in each simulator (`test-top-random`, `test-top-random-sim`) and `make accuracy` |
 | `make formal` | SymbiYosys proofs on czf_seq and czf_regs, and their properties as SVA in the event simulator |
 | `make coverage` | line, branch and cover-point coverage of every test in Verilator, with the exclusions of `dv/cov/exclusions.txt` |
 | `make mutants` | the 36 deliberate test bugs of `dv/mutants/mutants.tsv` (18 control, 18 datapath), each applied to a copy of the RTL and run against its test, and the equivalence proof of each survivor listed in `dv/mutants/equivalent.tsv`, run on that copy |
@@ -91,15 +97,17 @@ Python 3.11 with NumPy, SciPy and pytest runs the model (`dv/requirements.txt`).
 
 ## Measured results
 
-The figures of release 1.1.0, each with the target that measured it. The CI figures come from
-`.ci/run` on fresh clones with an empty `HOME` on the development machine: on six cores (`taskset
--c 2-7`) of revision 7655508, and on two cores (`taskset -c 0,1`) of revision 3934eb3, each while
-the other cores ran another CI run. 7655508 differs from this revision only in documents, and
-3934eb3 differs from 7655508 in documents, the default case of `make gate-top`, a makefile comment
-and a change to the generator of the two mode-switch cases, whose case files stay byte for byte
-the same. Synthesis, the layouts of the changed units, the netlist runs and `make accuracy-rtl`
-ran on revisions whose RTL and layout settings are those of this revision. Units whose RTL did not
-change keep their layouts of release 1.0 (`syn/README.rst`, section Results).
+The figures of release 1.1.1, each with the target that measured it. The CI figures come from
+`.ci/run` on fresh clones with an empty `HOME` on the development machine, with nothing else
+running on the cores it was given: on two cores (`taskset -c 0,1`) of revision 154e4b0, while the
+other six cores ran short development builds and tests, and on all eight cores of revision
+0913096. Both revisions differ from this one only in documents and, for 154e4b0, the `VERSION`
+file. Synthesis, the layouts of the
+changed units and the netlist runs ran on revisions whose RTL, synthesis script and layout settings
+are those of this revision. `make accuracy-rtl` was not run again for this release: its figures
+are those of release 1.1.0, whose sounding path this release does not change, and the tone path
+that carries the weights back is checked bit for bit by every top-level case. Units whose RTL did
+not change keep their layouts of release 1.1.0 or 1.0 (`syn/README.rst`, section Results).
 
 | figure | target | result |
 |---|---|---|
@@ -107,20 +115,21 @@ change keep their layouts of release 1.0 (`syn/README.rst`, section Results).
 | random PPDUs on random interpolated maps, 200 PPDUs | `make test`, case `ppdu_random_alpha_200` | 113,476 passed, 0 failed, every tone bit-exact on its cycle |
 | worst job time (8 antennas, 8 users, 1,024 groups) | `make test`, case `job_u8s1_g1024` | 67,067 cycles from doorbell to `irq`, equal to the formula |
 | job time against the formula | `make test`, every job case | equal to the cycle, both counts, reads at random latency up to 256 cycles |
-| top-level cases in each simulator | `make test-top`, `make test-top-sim` | 81 passed, 0 failed in each |
-| top-level cases from random initial values, 8 cases from 2 starts | `make test-top-random`, `make test-top-random-sim` | 16 passed, 0 failed in each simulator |
+| top-level cases in each simulator | `make test-top`, `make test-top-sim` | 82 passed, 0 failed in each |
+| top-level cases from random initial values, 9 cases from 2 starts | `make test-top-random`, `make test-top-random-sim` | 18 passed, 0 failed in each simulator |
 | czf_wprod against the model, 1,527 words, 10 overflow groups, 11 flushed jobs | `make test-wprod` | 1,549 passed, 0 failed in each simulator |
 | inter-stream leakage, 99th percentile, 10,000 groups, `JOB_GAIN` 1.25 | `make accuracy` (bit-true model) | -42.1 dB i.i.d. (70 saturated parts), -40.6 dB correlated (25 saturated parts) |
-| the same, on the RTL's own weights | `make accuracy-rtl` | `JOB_GAIN` 1.25: -42.1 dB i.i.d., -40.6 dB correlated, both met; 1.0: -40.4 dB and -38.8 dB, the correlated set misses; all 20,000 weight words of both gains bit-exact with the model |
-| line and branch coverage of `rtl/` | `make coverage` | 100% of lines (1,320) and 99.3% of branches (856 of 862); all 95 cover points of the plan |
-| formal proofs | `make formal` | 14 of 14 (12 unbounded proofs and 2 cover runs) |
+| the same, on the RTL's own weights (release 1.1.0) | `make accuracy-rtl` | `JOB_GAIN` 1.25: -42.1 dB i.i.d., -40.6 dB correlated, both met; 1.0: -40.4 dB and -38.8 dB, the correlated set misses; all 20,000 weight words of both gains bit-exact with the model |
+| line and branch coverage of `rtl/` | `make coverage` | 100% of lines (1,326) and 99.3% of branches (860 of 866); all 107 cover points of the plan |
+| formal proofs | `make formal` | 15 of 15 (13 unbounded proofs and 2 cover runs) |
 | mutants | `make mutants` | 31 of 36 killed (m040 to m043 of weight interpolation among them), m009, m038 and m039 proved equivalent by proofs run on their copies, m004 and m018 waived (see known issues) |
-| whole CI run on six cores, beside the two-core run | `.ci/run` | 50 minutes, 170,405 checks passed and none failed |
-| whole CI run on two cores, beside the six-core run | `.ci/run` | 129 minutes, past the 120 that CI allows, with 170,405 checks passed and none failed; the mutant runs took 83 of them (see known issues) |
-| synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 827,338 cells, area 309,487 um2, +2.6 ps by the layout estimate |
+| whole CI run on eight cores | `.ci/run` | 18.8 minutes, 170,424 checks passed and none failed |
+| whole CI run on two cores | `.ci/run` | 66.3 minutes, 170,424 checks passed and none failed; the mutant runs took 36.4 of them |
+| synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 827,470 cells, area 309,572 um2, +52.4 ps by the layout estimate, with gates sized for 98.5% of the period |
 | layout of every unit | `make pnr-UNIT`, `make pnr-table` | 21 of 21 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below) |
 | netlist from unknown values: control outputs in and after reset | `make gate-reset` | 1,413 passed, 0 failed |
 | netlist, case `interp_ng1` (interpolated maps), random and unknown start | `make gate-top`, `make gate-top-x` | 3,406 passed, 0 failed, each |
+| netlist, case `apb_read_timing` (APB wait states), random and unknown start | `make gate-top GATE_CASE=apb_read_timing`, `make gate-top-x GATE_CASE=apb_read_timing` | 2,666 passed, 0 failed, each |
 
 Cells, area and the worst path of each unit inside the synthesized block (`make synth`). Slack is
 by ideal clocks with no buffering, which is pessimistic on wide nets, and the whole block meets
@@ -128,18 +137,18 @@ by ideal clocks with no buffering, which is pessimistic on wide nets, and the wh
 
 | unit | cells | area (um2) | worst path with ideal clocks that ends in the unit | slack (ps) |
 |---|---|---|---|---|
-| czf_regs | 29,609 | 32,851 | `u_tables.sum_layout[2]` to `u_tables.part_sum[14]` | +860 |
-| czf_jobctl | 8,374 | 1,256 | `u_regs/u_jobs.read_ptr[1]` to `doorbell_cycles[31]` | +463 |
-| czf_rdma | 12,982 | 7,290 | `u_issue.pick_user[0]` to `u_issue.req_beat[39]` | +642 |
-| czf_unpack | 8,409 | 1,217 | `e_tag[15]` to `f_word_index[14]` | +1404 |
-| czf_givens | 121,481 | 17,998 | `g_stage[1].u_pe.u_psi_im.u_sin_y.s1_partial[1][0]` to `g_stage[1].u_pe.u_psi_im.u_sin_y.y[1]` | -175 |
-| czf_gram | 70,205 | 15,269 | `u_dot.g_product[7].u_cmul.u_imag_real.s1_partial[1][0]` to `u_dot.g_product[7].u_cmul.u_imag_real.y[2]` | -117 |
-| czf_gj | 131,149 | 23,725 | `u_pivot.g_scale[1].u_scale.u_re.s1_partial[1][0]` to `u_pivot.g_scale[1].u_scale.u_re.y[4]` | -122 |
-| czf_wprod | 235,225 | 48,936 | `u_w.u_dot.g_product[2].u_cmul.u_imag_imag.s1_partial[0][6]` to `u_w.u_dot.g_product[2].u_cmul.u_imag_imag.y[1]` | -144 |
-| czf_wmem | 15,740 | 134,360 | `u_seq/u_bank.active` to `g_bank[1].g_half[0].u_ram.g_macros.g_row[0].g_column[5].u_tile.g_256x256.u_macro/ce_in` | +1942 |
-| czf_winterp | 34,490 | 4,659 | `u_seq/u_tone.ctl[10][0]` to `tone.weights[790]` | +1251 |
-| czf_seq | 12,729 | 2,047 | `u_txv.in_tsf[0]` to `u_txv.fmt_oldest[63]` | +646 |
-| czf_tone | 146,635 | 19,760 | `u_winterp/tone.weights[565]` to `product_ii[2][7][26]` | +627 |
+| czf_regs | 29,700 | 32,870 | `u_tables.sum_layout[0]` to `u_tables.part_sum[6]` | +1079 |
+| czf_jobctl | 8,352 | 1,255 | `u_regs/u_jobs.read_ptr[0]` to `doorbell_cycles[31]` | +590 |
+| czf_rdma | 13,032 | 7,291 | `u_issue.pick_user[0]` to `u_issue.req_beat[39]` | +552 |
+| czf_unpack | 8,364 | 1,213 | `u_jobctl/job[587]` to `ready_end[82]` | +1435 |
+| czf_givens | 121,544 | 18,008 | `g_stage[1].u_pe.u_psi_im.u_sin_x.s1_partial[1][0]` to `g_stage[1].u_pe.u_psi_im.u_sin_x.y[1]` | -210 |
+| czf_gram | 70,046 | 15,263 | `u_dot.g_product[1].u_cmul.u_imag_real.s1_partial[1][0]` to `u_dot.g_product[1].u_cmul.u_imag_real.y[8]` | -118 |
+| czf_gj | 130,872 | 23,729 | `u_array.g_pe[1].u_pe.u_cmul.u_real_real.s1_partial[1][0]` to `u_array.g_pe[1].u_pe.u_cmul.u_real_real.y[0]` | -68 |
+| czf_wprod | 235,275 | 48,936 | `u_resid.u_product.g_product[7].u_cmul.u_imag_real.s1_partial[1][0]` to `u_resid.u_product.g_product[7].u_cmul.u_imag_real.y[2]` | -89 |
+| czf_wmem | 15,740 | 134,362 | `u_seq/u_bank.active` to `g_bank[1].g_half[0].u_ram.g_macros.g_row[0].g_column[5].u_tile.g_256x256.u_macro/ce_in` | +1950 |
+| czf_winterp | 34,695 | 4,700 | `alpha_row[16]` to `tone.weights[574]` | +1329 |
+| czf_seq | 12,691 | 2,037 | `u_txv.in_tsf[0]` to `u_txv.fmt_oldest[41]` | +668 |
+| czf_tone | 146,849 | 19,791 | `product_ri[2][2][1]` to `pair_im[2][1][28]` | +603 |
 
 Layout of each unit on its own die (`make pnr-UNIT`). Cells and area are those of the routed
 design with its macros, and slacks are in picoseconds. czf_wprod is laid out by its parts and the
@@ -147,7 +156,7 @@ weight memory at 64 words a bank.
 
 | target | cells | area (um2) | setup WC | hold WC | setup BC | hold BC | router DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
-| pnr-czf_regs | 40,477 | 33,890 | 518.7 | 60.8 | 1,218.1 | 9.0 | 0 | equal |
+| pnr-czf_regs | 43,196 | 34,182 | 473.7 | 70.5 | 1,218.4 | 7.8 | 0 | equal |
 | pnr-czf_jobctl | 12,715 | 1,625 | 849.5 | 27.7 | 1,698.7 | 23.3 | 0 | equal |
 | pnr-czf_rdma | 20,844 | 8,320 | 1,184.1 | 33.6 | 1,935.2 | 9.4 | 0 | equal |
 | pnr-czf_unpack | 10,240 | 1,367 | 1,562.1 | 36.5 | 1,826.0 | 19.9 | 0 | equal |
@@ -165,8 +174,8 @@ weight memory at 64 words a bank.
 | pnr-czf_wprod_wrows | 14,893 | 4,438 | 1,804.4 | 40.4 | 2,134.7 | 18.0 | 0 | equal |
 | pnr-czf_wprod_collect | 1,996 | 248 | 1,592.1 | 28.4 | 1,732.1 | 35.4 | 0 | equal |
 | pnr-czf_wmem (as czf_wmem_layout) | 57,096 | 72,794 | 1,398.0 | 25.2 | 1,994.6 | 35.1 | 0 | equal |
-| pnr-czf_winterp | 44,051 | 5,382 | 978.0 | 74.2 | 1,777.7 | 37.1 | 0 | equal |
-| pnr-czf_seq | 16,902 | 2,380 | 643.5 | 43.1 | 1,662.0 | 17.4 | 0 | equal |
+| pnr-czf_winterp | 44,919 | 5,416 | 1,222.6 | 61.4 | 1,912.0 | 35.8 | 0 | equal |
+| pnr-czf_seq | 16,586 | 2,401 | 695.9 | 46.5 | 1,653.1 | 21.1 | 0 | equal |
 | pnr-czf_tone | 177,582 | 22,474 | 439.8 | 52.5 | 1,548.2 | 17.5 | 0 | equal |
 
 See `doc/known_issues.rst` for what is missing or failing.
