@@ -463,10 +463,8 @@ module czf_tb_cover
   end
 
   assign read_done = apb_done && !pwrite;
-  assign read_desc_window = paddr >= DESC_WINDOW_BASE
-      && paddr < DESC_WINDOW_BASE + APB_ADDR_W'(NLAYOUT * 128);
-  assign read_map_window = paddr >= TMAP_WINDOW_BASE
-      && paddr < TMAP_WINDOW_BASE + APB_ADDR_W'(NSLOT * 'h4000);
+  assign read_desc_window = czf_tb_pkg::in_descriptor_window(paddr);
+  assign read_map_window = czf_tb_pkg::in_tone_map_window(paddr);
   assign read_register = paddr < DESC_WINDOW_BASE && !pslverr;
   assign read_unmapped = pslverr && !read_map_window;
 
