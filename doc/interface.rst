@@ -226,7 +226,7 @@ seen at the tone or TX-vector ports one cycle after the event.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010101 (release 1.1.1: major in 31:16, minor in 15:8, patch in 7:0)
+     - 0x00010200 (release 1.2.0: major in 31:16, minor in 15:8, patch in 7:0)
    * - 0x008
      - ``CTRL``
      - WO
@@ -266,8 +266,8 @@ seen at the tone or TX-vector ports one cycle after the event.
    * - 0x100
      - ``JOB_MODE``
      - RW
-     - antenna mask (7:0), users minus one (10:8), SU (12), Frobenius (13), tone-map slot (17:16),
-       FFT size code (22:20), grouping code (26:24, 0 to 4 for Ng of 1 to 16)
+     - antenna mask (7:0), users minus one (10:8), SU (12), Frobenius (13), MMSE (14), tone-map
+       slot (17:16), FFT size code (22:20), grouping code (26:24, 0 to 4 for Ng of 1 to 16)
    * - 0x104
      - ``JOB_GROUPS``
      - RW
@@ -275,7 +275,7 @@ seen at the tone or TX-vector ports one cycle after the event.
    * - 0x108
      - ``JOB_LAMBDA``
      - RW
-     - λ as a float (24:0)
+     - λ, or the MMSE scale, as a float (24:0)
    * - 0x10C
      - ``JOB_THRESHOLD``
      - RW
@@ -340,7 +340,7 @@ seen at the tone or TX-vector ports one cycle after the event.
    * - 0x204 + 8l
      - ``LAYOUT_GROUP_BITS``
      - RW, locked
-     - bits of one group (10:0, 1 to 1,024)
+     - bits of one group (10:0, 1 to 1,024), SNR position (25:16, 0 to 1,023), SNR mode (29:28)
    * - 0x1000 + 128l + 4j
      - descriptor window
      - RW, locked
@@ -460,6 +460,36 @@ job's doorbell access through the cycle in which its result is pushed. This cove
 queue, the dispatch checks, the wait for the grant and the run, and it holds for flushed and
 failing jobs alike.
 
+SNR codes
+~~~~~~~~~
+
+An 802.11 report carries the average SNR of each of its streams in the header, and an MMSE job
+(section Regularization) reads it from there. A code is 8 bits of two's complement ``c``, for an
+SNR of ``22 + c/4`` dB (-10 to 53.75 dB), and it is read from the report like a field: its first
+bit is its least significant bit. A layout says where its codes are with two fields of
+``LAYOUT_GROUP_BITS``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - bits
+     - field
+     - meaning
+   * - 25:16
+     - SNR position
+     - header bit of the first code, counted from the report's first bit
+   * - 29:28
+     - SNR mode
+     - 0 none, 1 one code for the user, 2 one code per stream, 3 invalid
+
+In mode 1 the user has one code at the SNR position, applied to every one of its streams. In mode
+2 it has ``Nc(u)`` consecutive codes, and stream ``n`` of the user takes the code at
+``position + 8n``. The codes of a layout must lie inside its header, that is
+``position + 8 * codes <= HEADER_BITS`` with ``codes`` of 1 in mode 1 and ``Nc(u)`` in mode 2.
+The fields are stored, read back and locked with the rest of the layout, and a job that is not
+MMSE never looks at them. The header is still skipped for angles.
+
 Tone maps
 ---------
 
@@ -510,6 +540,9 @@ and no read beat is owed. It is then checked, in this order of priority:
    the widths of its entries 0 to ``FIELDS(u) - 1`` add up to more than ``GROUP_BITS(u)``
    (an entry's width is its ``width − 1`` field plus one, whatever its type), or the fields of
    all users do not fit the group period, that is ``sum over u of ceil(FIELDS(u) / 2) > P``.
+   A job with the MMSE bit set and SU clear is also refused when, for some user, the layout's SNR
+   mode is 0 or 3, or its codes do not lie inside its header
+   (``SNR_POS(u) + 8 * codes(u) > HEADER_BITS(u)``, so always when ``HEADER_BITS(u)`` is 0).
 3. ``SHORT_REPORT``: ``USER_LEN(u) < ceil((HEADER_BITS(u) + Ngroups * GROUP_BITS(u)) / 8)`` for
    some user.
 4. ``STALE``: ``tsf - job TSF > CSI_MAX_AGE`` (unsigned 64-bit difference).
@@ -530,6 +563,13 @@ cycles after the grant, where ``P = 8K`` and ``d`` is the number of group slots 
 slot is skipped when some user's report does not yet hold every bit of the group, which only
 happens when the memory is slower than its contract. A skipped slot shifts the whole grid by
 exactly ``P``, so every unit keeps its fixed timing.
+
+Before group 0 every job that passed its checks takes a header step, MMSE or not. It starts once
+every user's report holds group 0, and so the whole header, and it reads the SNR codes of one
+user a cycle, in user order, so it takes ``U`` cycles for ``U`` users. Group 0's slot is also
+skipped when the header step has not finished at the slot's start. Under the memory contract the
+header step always finishes in time, so this never happens there. With a slower memory the wait
+delays group 0's slot in whole slots, and every slot it delays is counted as skipped.
 
 The job ends when the weight word of its last group is written. In the next cycle the result is
 pushed, or held until the result FIFO has room, and the shadow bank becomes ``READY`` from the
@@ -560,7 +600,8 @@ Results
      - CSI older than ``CSI_MAX_AGE`` at dispatch
    * - 4
      - ``BAD_LAYOUT``
-     - layout empty, out of range, longer than its group, or does not fit the group period
+     - layout empty, out of range, longer than its group, or does not fit the group period, or
+       without valid SNR codes for an MMSE job
    * - 5
      - ``BAD_MODE``
      - mode out of range
@@ -582,7 +623,7 @@ grantable, and for which no slot is skipped::
    T_job = T_GRANT + T0 + (Ngroups - 1) * P + T_PIPE + T_DONE
 
 with ``P = 8K`` and the constants below. ``T_job`` does not depend on Nt, the number of users, the
-SU flag or λ. A skipped slot adds ``P``.
+SU flag, the MMSE bit or λ. A skipped slot adds ``P``.
 
 .. list-table::
    :header-rows: 1
@@ -764,7 +805,8 @@ Weights
 order and streams within a user in order, and row ``k`` of ``H`` is the conjugate of that column.
 
 1. ``G[r][c]`` for ``r <= c`` is the dot product over ``a`` of ``H[r][a] · conj(H[c][a])``. On the
-   diagonal, λ is then added to the real part. ``G[c][r] = conj(G[r][c])``.
+   diagonal, ``λ_r`` (section Regularization) is then added to the real part.
+   ``G[c][r] = conj(G[r][c])``.
 2. Gauss-Jordan in place on ``A = G``, for ``p`` from 0 to ``K - 1``: ``d = re(A[p][p])``,
    ``r = recip(d)``. The group is flagged if ``d`` is not above zero or is below the threshold.
    Then, with the values of the previous step on the right-hand side:
@@ -778,7 +820,7 @@ order and streams within a user in order, and row ``k`` of ``H`` is the conjugat
    that those steps compute can raise the float-overflow bit.
 3. ``W[a][k]`` is the dot product over ``m`` of ``conj(H[m][a]) · X[m][k]``.
 4. Unless ``X = I``: ``T[k][c]`` is the dot product over ``a`` of ``H[k][a] · W[a][c]``,
-   ``E[k][c] = δ(k,c) - (T[k][c] + X[k][c] · λ)``, and
+   ``E[k][c] = δ(k,c) - (T[k][c] + X[k][c] · λ_k)``, and
    ``W[a][c] = W[a][c] + (dot product over k of W[a][k] · E[k][c])``.
 5. ``n_c`` is the 8-term sum over ``a`` of ``add(mul(re, re), mul(im, im))`` of ``W[a][c]``. For
    per-stream normalization ``s_c = mul(rsqrt(n_c), gain)``. For Frobenius normalization
@@ -796,6 +838,22 @@ The weight word of a group is 1,536 bits. The coefficient of physical antenna ``
 ``a`` is placed at the physical antenna of the ``a``-th set bit of the mask. Rows of antennas
 outside the mask and columns ``c >= K`` are zero. Group ``g`` is written at address ``g`` of the
 shadow bank.
+
+Regularization
+~~~~~~~~~~~~~~
+
+Each row ``k`` of ``G`` has its own ``λ_k``. With the MMSE bit clear, every ``λ_k`` is
+``JOB_LAMBDA``. With it set, ``JOB_LAMBDA`` is a scale, and
+
+   ``λ_k = mul(JOB_LAMBDA, SNR_LIN[c_k])``
+
+where ``c_k`` is the SNR code of stream ``k`` (section SNR codes: the user's one code in mode 1,
+or the user's code ``n`` for its stream ``n`` in mode 2). ``SNR_LIN`` is a constant table of 256
+entries, ``SNR_LIN[c] = 10^(-(22 + c/4)/10)`` for ``c`` from -128 to 127, each rounded to the
+float format to nearest with ties to even. The multiply is the float multiply of section Float
+format, so a ``λ_k`` above ``FP_MAX`` saturates and sets the job's float-overflow bit, and one
+below the range is +0. Rows ``k >= K`` are not converted. An SU job ignores the MMSE bit, does no
+conversion and takes no code from its report.
 
 Weight banks and TX vectors
 ---------------------------

@@ -167,10 +167,23 @@ package czf_pkg;
   localparam int PSI_MAX_WIDTH = 7;
   localparam int ANGLE_INDEX_W = 10;  // units of 2*pi/1024
 
+  // SNR CODES
+  localparam int SNR_CODE_W = 8;  // two's complement, 22 + c/4 dB
+  localparam int SNR_POS_W = 10;
+
+  typedef enum logic [1:0] {
+    SNR_NONE     = 2'd0,
+    SNR_USER     = 2'd1,  // one code for all of the user's streams
+    SNR_STREAM   = 2'd2,  // one code per stream
+    SNR_RESERVED = 2'd3
+  } snr_mode_e;
+
   typedef struct packed {
-    logic [FIELD_W:0] num_fields;   // 1..64
-    logic [10:0]      header_bits;  // 0..1024
-    logic [10:0]      group_bits;   // 1..1024
+    logic [FIELD_W:0]     num_fields;   // 1..64
+    logic [10:0]          header_bits;  // 0..1024
+    logic [10:0]          group_bits;   // 1..1024
+    logic [SNR_POS_W-1:0] snr_pos;      // header bit of the first code
+    snr_mode_e            snr_mode;
   } layout_cfg_t;
 
   // TONE-MAP ENTRY
@@ -201,6 +214,7 @@ package czf_pkg;
     logic [NUSER-1:0][REPORT_LEN_W-1:0] len;
     logic                               su;
     logic                               frobenius;
+    logic                               mmse;          // per-row lambda from the SNR codes
     logic [SLOT_W-1:0]                  tmap_slot;
     nfft_e                              nfft;
     ng_e                                ng;
@@ -300,7 +314,7 @@ package czf_pkg;
   localparam logic [APB_ADDR_W-1:0] TMAP_WINDOW_BASE = 18'h10000;  // 16 KiB a slot
 
   localparam logic [31:0] ID_VALUE = 32'h435a_4642;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0101;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0200;
 
   // CTRL bits, each a pulse on write
   localparam int CTRL_ABORT = 0;

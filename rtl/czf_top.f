@@ -12,6 +12,8 @@ rtl/if/czf_vcol_if.sv
 rtl/if/czf_gmat_if.sv
 rtl/if/czf_hrow_if.sv
 rtl/if/czf_ginv_if.sv
+rtl/if/czf_snr_if.sv
+rtl/if/czf_lambda_if.sv
 rtl/if/czf_wwrite_if.sv
 rtl/if/czf_bank_if.sv
 rtl/if/czf_tmap_if.sv

@@ -116,6 +116,8 @@ module czf_top
   czf_gmat_if gmat ();
   czf_hrow_if hrow ();
   czf_ginv_if ginv ();
+  czf_snr_if snr_codes ();
+  czf_lambda_if row_lambda ();
   czf_wwrite_if wwrite ();
   czf_bank_if bank ();
   czf_tmap_if tmap ();

@@ -19,6 +19,10 @@ interface czf_jobcfg_if;
   // Every user's buffer holds the next group (czf_unpack)
   logic               grp_data_ready;
 
+  // Header step, once a job before group 0's token
+  logic               hdr_valid;  // pulse, czf_jobctl starts it
+  logic               hdr_done;  // high from the step's end until the next start or flush
+
   // Sounding status
   logic               singular;  // pulse, one flagged group (czf_gj)
   logic               weight_sat_valid;  // pulse per written word (czf_wprod)
@@ -38,6 +42,8 @@ interface czf_jobcfg_if;
       output grp_first,
       output grp_last,
       input grp_data_ready,
+      output hdr_valid,
+      input hdr_done,
       input singular,
       input weight_sat_valid,
       input weight_sat,
@@ -55,7 +61,9 @@ interface czf_jobcfg_if;
       input grp,
       input grp_first,
       input grp_last,
-      output grp_data_ready
+      output grp_data_ready,
+      input hdr_valid,
+      output hdr_done
   );
 
   modport givens(input job, input start, input flush, output givens_overflow);
