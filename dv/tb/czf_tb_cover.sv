@@ -105,7 +105,19 @@ module czf_tb_cover
 
     // X rows into czf_wprod
     input logic                ginv_valid,
-    input logic [STREAM_W-1:0] ginv_row
+    input logic [STREAM_W-1:0] ginv_row,
+
+    // Header step and regularization
+    input layout_cfg_t [NLAYOUT-1:0] layout_cfg,
+    input logic hdr_valid,
+    input logic hdr_done,
+    input logic gram_overflow,
+    input logic snr_valid,
+    input logic [STREAM_W-1:0] snr_row,
+    input logic [2:0] snr_count,
+    input logic [MAX_NC-1:0][SNR_CODE_W-1:0] snr_code,
+    input fp_t [NSTREAM-1:0] lambda,
+    input logic lambda_valid
 );
 
   default clocking cb @(posedge clk);
@@ -334,6 +346,7 @@ module czf_tb_cover
     users: coverpoint job.users iff (running && disp_grant) {bins count[] = {[1 : NUSER]};}
     antennas: coverpoint job.nt iff (running && disp_grant) {bins count[] = {[1 : NANT]};}
     single_user: coverpoint job.su iff (running && disp_grant);
+    mmse: coverpoint job.mmse iff (running && disp_grant && !job.su);
     frobenius: coverpoint job.frobenius iff (running && disp_grant && !job.su);
     nfft: coverpoint job.nfft iff (running && disp_grant) {bins size[] = {[NFFT_256 : NFFT_4096]};}
     grouping: coverpoint job.ng iff (running && disp_grant) {bins ng[] = {[NG_1 : NG_16]};}
@@ -423,6 +436,140 @@ module czf_tb_cover
   endgroup
 
   cg_abort cg_abort_inst = new();
+
+  // HEADER STEP
+  // The user of an SNR item is the one whose first stream is the item's row.
+  // Group 0 complete only after two reads at the memory contract's limit, one after the other
+  localparam int HEADER_LATE = 2 * czf_tb_pkg::AXI_LATENCY_MAX_DEFAULT;
+  localparam logic [SNR_CODE_W-1:0] SNR_CODE_MIN = SNR_CODE_W'(-128);
+  localparam logic [SNR_CODE_W-1:0] SNR_CODE_MAX = SNR_CODE_W'(127);
+
+  logic mmse_job;
+  snr_mode_e snr_mode;
+  logic snr_item;  // an SNR item of an MMSE job
+  logic snr_code_min;
+  logic snr_code_max;
+  logic [15:0] grant_count;
+  logic [15:0] grant_age;  // cycles since the grant, saturating
+  logic header_started;
+  logic header_running;  // from hdr_valid until hdr_done or the job's end
+
+  assign mmse_job = job.mmse && !job.su;
+
+  always_comb begin
+    snr_mode = SNR_NONE;
+    for (int u = 0; u < NUSER; u++) begin
+      if (u < int'(job.users) && job.first_stream[u] == snr_row) begin
+        snr_mode = layout_cfg[job.layout[u]].snr_mode;
+      end
+    end
+  end
+
+  always_comb begin
+    snr_code_min = 1'b0;
+    snr_code_max = 1'b0;
+    for (int n = 0; n < MAX_NC; n++) begin
+      if (n < int'(snr_count)) begin
+        snr_code_min |= snr_code[n] == SNR_CODE_MIN;
+        snr_code_max |= snr_code[n] == SNR_CODE_MAX;
+      end
+    end
+  end
+
+  assign snr_item = running && snr_valid && mmse_job;
+  assign grant_age = disp_grant ? '0 : grant_count;
+  assign header_running = header_started && !hdr_done;
+
+  always_ff @(posedge clk) begin
+    if (!running) begin
+      grant_count    <= '1;
+      header_started <= 1'b0;
+    end else begin
+      if (grant_age != '1) grant_count <= grant_age + 1'b1;
+      if (disp_grant || run_abort || run_error) header_started <= 1'b0;
+      else if (hdr_valid) header_started <= 1'b1;
+    end
+  end
+
+  covergroup cg_snr @(posedge clk);
+    mode: coverpoint snr_mode iff (snr_item) {bins user = {SNR_USER}; bins stream = {SNR_STREAM};}
+    count: coverpoint snr_count iff (snr_item) {bins streams[] = {[1 : MAX_NC]};}
+  endgroup
+
+  cg_snr cg_snr_inst = new();
+
+  c_snr_user_shared :
+  cover property (snr_item && snr_mode == SNR_USER && snr_count > 3'd1);
+
+  c_snr_stream_several :
+  cover property (snr_item && snr_mode == SNR_STREAM && snr_count > 3'd1);
+
+  c_snr_code_min :
+  cover property (snr_item && snr_code_min);
+
+  c_snr_code_max :
+  cover property (snr_item && snr_code_max);
+
+  c_header_fixed_job :
+  cover property (running && hdr_valid && !job.mmse && !job.su);
+
+  c_header_single_user :
+  cover property (running && hdr_valid && job.mmse && job.su);
+
+  c_header_late :
+  cover property (running && hdr_valid && grant_age >= 16'(HEADER_LATE) && grant_age < 16'(T0));
+
+  c_header_after_slot :
+  cover property (running && hdr_valid && grant_age >= 16'(T0));
+
+  // Group 0's words are buffered, since the step has started, but the step has not finished
+  c_header_slot_skipped :
+  cover property (running && slot_skipped && header_running);
+
+  c_header_abort :
+  cover property (running && run_abort && header_running);
+
+  c_header_error :
+  cover property (running && run_error && header_running);
+
+  // Sampled in the first cycle of the units' reset, which still holds the values from before it
+  c_header_reset :
+  cover property ($fell(unit_rst_n) && header_running);
+
+  // REGULARIZATION
+  logic [NSTREAM-1:0] row_used;
+  logic lambda_saturated;  // a used row at the largest magnitude
+  logic lambda_flushed;  // a used row at zero from a scale that is not
+  logic lambda_previous;
+  logic loaded_mmse;  // the register was last loaded by an MMSE job
+
+  always_comb begin
+    lambda_saturated = 1'b0;
+    lambda_flushed   = 1'b0;
+    for (int k = 0; k < NSTREAM; k++) begin
+      row_used[k] = k < int'(job.k);
+      lambda_saturated |= row_used[k] && lambda[k][FP_W-2:0] == FP_MAX[FP_W-2:0];
+      lambda_flushed |= row_used[k] && lambda[k] == FP_ZERO;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lambda_previous <= running && lambda_valid;
+    if (!running) loaded_mmse <= 1'b0;
+    else if (lambda_valid && !lambda_previous) loaded_mmse <= mmse_job;
+  end
+
+  c_lambda_saturated :
+  cover property (running && lambda_valid && mmse_job && gram_overflow && lambda_saturated);
+
+  c_lambda_flushed :
+  cover property (running && lambda_valid && mmse_job && job.lambda != FP_ZERO && lambda_flushed);
+
+  c_lambda_fixed_after_mmse :
+  cover property (running && lambda_valid && !lambda_previous && !mmse_job && loaded_mmse);
+
+  c_lambda_mmse_after_fixed :
+  cover property (running && lambda_valid && !lambda_previous && mmse_job && !loaded_mmse);
 
   // REPORT READS
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -761,5 +908,15 @@ bind czf_top czf_tb_cover u_tb_cover (
     .group_singular   (jobq.group_singular),
     .weight_saturated (jobq.weight_saturated),
     .ginv_valid       (ginv.valid),
-    .ginv_row         (ginv.row)
+    .ginv_row         (ginv.row),
+    .layout_cfg       (desc.layout_cfg),
+    .hdr_valid        (jobcfg.hdr_valid),
+    .hdr_done         (jobcfg.hdr_done),
+    .gram_overflow    (jobcfg.gram_overflow),
+    .snr_valid        (snr_codes.valid),
+    .snr_row          (snr_codes.row),
+    .snr_count        (snr_codes.count),
+    .snr_code         (snr_codes.code),
+    .lambda           (row_lambda.lambda),
+    .lambda_valid     (row_lambda.valid)
 );
