@@ -123,8 +123,8 @@ def every_register(case, staged):
         case.read(address, value)
     for index, regs in enumerate(case.layouts):
         if regs is not None:
-            case.read(REG_LAYOUT_BASE + 8 * index, regs.num_fields | (regs.header_bits << 16))
-            case.read(REG_LAYOUT_BASE + 8 * index + 4, regs.group_bits)
+            case.read(REG_LAYOUT_BASE + 8 * index, model.layout_cfg_stored(regs.cfg_word))
+            case.read(REG_LAYOUT_BASE + 8 * index + 4, model.layout_group_stored(regs.group_word))
     for address in RESULT_REGISTERS:
         case.read(address, 0)
     for address in WRITE_ONLY:

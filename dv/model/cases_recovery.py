@@ -195,8 +195,8 @@ def bad_layout_case(seed):
             def step():
                 case.layouts[index] = regs
                 base_address = REG_LAYOUT_BASE + 8 * index
-                case.write(base_address, regs.num_fields | (regs.header_bits << 16))
-                case.write(base_address + 4, regs.group_bits)
+                case.write(base_address, regs.cfg_word)
+                case.write(base_address + 4, regs.group_word)
                 padded = regs.entries + [0] * (len(regs.entries) % 2)
                 for j in range(len(padded) // 2):
                     word = padded[2 * j] | (padded[2 * j + 1] << 16)

@@ -23,7 +23,7 @@ def layout_write(case, index, locked):
     regs = case.layouts[index]
     base = REG_LAYOUT_BASE + 8 * index
     entries = regs.entries + [0] * (len(regs.entries) % 2)
-    words = [(base, regs.num_fields | (regs.header_bits << 16)), (base + 4, regs.group_bits),
+    words = [(base, regs.cfg_word), (base + 4, regs.group_word),
              (DESC_WINDOW_BASE + 128 * index, entries[0] | (entries[1] << 16))]
     for address, value in words:
         if locked:
@@ -260,7 +260,7 @@ def unused_user_case(seed):
     def rewrite(fields, header_bits, group_bits, entries):
         base = REG_LAYOUT_BASE + 8 * unused
         regs = model.LayoutRegs(entries, header_bits, group_bits)
-        words = [(base, fields | (header_bits << 16)), (base + 4, group_bits)]
+        words = [(base, fields | (header_bits << 16)), (base + 4, regs.group_word)]
         words += [(DESC_WINDOW_BASE + 128 * unused + 4 * j, word) for j, word in enumerate(descriptor_words(regs))]
         for address, value in words:
             case.write(address, value)

@@ -10,6 +10,14 @@ FIELD_PHI = 0
 FIELD_PSI = 1
 FIELD_SKIP = 2
 
+# SNR modes of a layout
+SNR_NONE = 0
+SNR_USER = 1
+SNR_STREAM = 2
+SNR_CODE_BITS = 8
+SNR_OFFSET_DB = 22.0
+SNR_STEP_DB = 0.25
+
 CORRELATION = 0.7
 
 
@@ -163,12 +171,15 @@ class Layout:
     fields: list
     header_bits: int
     group_bits: int
+    snr_pos: int = 0
+    snr_mode: int = SNR_NONE
 
     def entries(self):
         return [f.entry() for f in self.fields]
 
 
-def make_layout(nt, nc, codebook, header_bits=0, skip_before=(), skip_after=(), pad_bits=0):
+def make_layout(nt, nc, codebook, header_bits=0, skip_before=(), skip_after=(), pad_bits=0, snr_pos=0,
+                snr_mode=SNR_NONE):
     """802.11 angle order with optional skip fields around it and padding after."""
     b_psi, b_phi = codebook
     fields = [Field(FIELD_SKIP, w) for w in skip_before]
@@ -176,18 +187,45 @@ def make_layout(nt, nc, codebook, header_bits=0, skip_before=(), skip_after=(), 
         fields.append(Field(kind, b_phi if kind == FIELD_PHI else b_psi, row, col))
     fields += [Field(FIELD_SKIP, w) for w in skip_after]
     bits = sum(f.width for f in fields) + pad_bits
-    return Layout(fields, header_bits, bits)
+    return Layout(fields, header_bits, bits, snr_pos, snr_mode)
 
 
 def report_bytes(layout, groups):
     return -(-(layout.header_bits + groups * layout.group_bits) // 8)
 
 
-def pack_report(rng, layout, phi_code, psi_code, extra_bytes=0):
-    """Bytes of one user's report, with random header, skip and padding bits."""
+def snr_code(snr_db):
+    """Nearest SNR code of an SNR in dB, clipped to the 8-bit range."""
+    code = np.round((np.asarray(snr_db, dtype=np.float64) - SNR_OFFSET_DB) / SNR_STEP_DB)
+    return np.clip(code, -128, 127).astype(np.int64)
+
+
+def snr_db(code):
+    return SNR_OFFSET_DB + SNR_STEP_DB * np.asarray(code, dtype=np.float64)
+
+
+def place_snr_codes(bits, position, codes):
+    """Write 8-bit two's complement codes, LSB first, from report bit `position` on."""
+    for n, code in enumerate(codes):
+        value = int(code) & ((1 << SNR_CODE_BITS) - 1)
+        for b in range(SNR_CODE_BITS):
+            bits[position + SNR_CODE_BITS * n + b] = (value >> b) & 1
+
+
+def pack_report(rng, layout, phi_code, psi_code, extra_bytes=0, snr_codes=None):
+    """Bytes of one user's report, with random header, skip and padding bits.
+
+    snr_codes: codes written into the header at the layout's SNR position, one for the user in mode 1
+    or one per stream in mode 2. The header bits are drawn first in either case, so a report with
+    codes takes the same numbers from rng as one without.
+    """
     groups = phi_code.shape[0]
     length = report_bytes(layout, groups) + extra_bytes
     bits = rng.integers(0, 2, size=8 * length, dtype=np.uint8)
+    if snr_codes is not None:
+        codes = list(np.atleast_1d(snr_codes))
+        assert layout.snr_pos + SNR_CODE_BITS * len(codes) <= layout.header_bits, "codes outside the header"
+        place_snr_codes(bits, layout.snr_pos, codes)
     offset = 0
     starts = layout.header_bits + np.arange(groups) * layout.group_bits
     for f in layout.fields:

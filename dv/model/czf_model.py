@@ -1,5 +1,6 @@
 from collections import deque
 from dataclasses import dataclass, field
+from fractions import Fraction
 import math
 
 import numpy as np
@@ -198,6 +199,63 @@ def angle_indices(phi_code, psi_code, nt, nc, codebook):
     return phi_idx, psi_idx
 
 
+# SNR TABLE
+# SNR_LIN[c] = 10^(-(22 + c/4)/10) = 10^(-n/40) with n = 88 + c. Every comparison is made on the 40th
+# powers, which are rational, so each entry is rounded exactly. No entry is a tie, because 10^(-n/40)
+# is a dyadic rational only for n = -40 and n = 0, where it is 10 and 1.
+SNR_CODE_MIN = -128
+SNR_CODE_MAX = 127
+SNR_CODE_OFFSET = 88
+
+
+def _at_most_snr(n, numerator, exponent):
+    """numerator * 2^exponent <= 10^(-n/40), for a positive numerator."""
+    return Fraction(numerator) ** 40 * Fraction(2) ** (40 * exponent) <= Fraction(10) ** -n
+
+
+def snr_lin_entry(code):
+    """SNR_LIN of one code, rounded to the float format to nearest with ties to even."""
+    n = SNR_CODE_OFFSET + code
+    exponent = math.floor(-n * math.log2(10) / 40)
+    while not _at_most_snr(n, 1, exponent):
+        exponent -= 1
+    while _at_most_snr(n, 1, exponent + 1):
+        exponent += 1
+
+    # largest 17-bit significand not above the value
+    low, high = 1 << fp.FRAC_BITS, (1 << fp.SIG_BITS) - 1
+    while low < high:
+        middle = (low + high + 1) // 2
+        if _at_most_snr(n, middle, exponent - fp.FRAC_BITS):
+            low = middle
+        else:
+            high = middle - 1
+    significand = low
+
+    # round at the midpoint above it, ties to even
+    half = Fraction(2 * significand + 1) ** 40 * Fraction(2) ** (40 * (exponent - fp.SIG_BITS))
+    power = Fraction(10) ** -n
+    if power > half or (power == half and significand & 1):
+        significand += 1
+    if significand >> fp.SIG_BITS:
+        significand >>= 1
+        exponent += 1
+    return ((exponent + fp.BIAS) << fp.FRAC_BITS) | (significand & 0xFFFF)
+
+
+# indexed by code - SNR_CODE_MIN
+SNR_LIN = np.array([snr_lin_entry(code) for code in range(SNR_CODE_MIN, SNR_CODE_MAX + 1)], dtype=np.int64)
+
+
+def snr_lin(code):
+    return SNR_LIN[np.asarray(code, dtype=np.int64) - SNR_CODE_MIN]
+
+
+def snr_lambdas(scale, codes):
+    """lambda_k = mul(JOB_LAMBDA, SNR_LIN[c_k]) of each code, and its overflow flag."""
+    return fp.mul(np.int64(scale), snr_lin(codes))
+
+
 # RECONSTRUCTION OF V
 
 
@@ -241,8 +299,25 @@ def rebuild_v(phi_idx, psi_idx, nt, nc):
 # WEIGHTS
 
 
+def row_lambdas(lam, k=NSTREAM):
+    """lambda of each of the eight rows, from one value for every row or from one per row.
+
+    lam is a scalar, an array whose last axis gives rows 0 up (K or 8 of them), or such an array per
+    group. Rows past the values given are +0, since nothing reads them.
+    """
+    lam = np.asarray(lam, dtype=np.int64)
+    if lam.ndim == 0:
+        return np.full(NSTREAM, lam, dtype=np.int64)
+    rows = lam.shape[-1]
+    assert k <= rows <= NSTREAM, "a lambda for every row of the job"
+    return np.pad(lam, [(0, 0)] * (lam.ndim - 1) + [(0, NSTREAM - rows)])
+
+
 def gram(h, k, nt, lam):
-    """G = H H^H + lambda I on the K x K block, H padded to (groups, 8, 8)."""
+    """G = H H^H + diag(lambda_r) on the K x K block, H padded to (groups, 8, 8).
+
+    lam is one lambda for every row or one per row (see row_lambdas).
+    """
     rows = (h[0][:, :, None, :], h[1][:, :, None, :])
     cols = (h[0][:, None, :, :], h[1][:, None, :, :])
     g, overflow = fp.cdot8(rows, cols, conj_b=True)
@@ -251,7 +326,7 @@ def gram(h, k, nt, lam):
     upper = np.triu(np.ones((k, k), dtype=bool))
     overflow = (overflow & upper).any(axis=(1, 2))
 
-    diag, o = fp.add(np.diagonal(g[0], axis1=1, axis2=2), lam)
+    diag, o = fp.add(np.diagonal(g[0], axis1=1, axis2=2), row_lambdas(lam, k)[..., :k])
     overflow |= o.any(axis=-1)
     g[0][:, np.arange(k), np.arange(k)] = diag
 
@@ -329,7 +404,10 @@ class WeightResult:
 
 
 def weights(h, k, nt, lam=0, threshold=0, gain=fp.FP_ONE, su=False, frobenius=False):
-    """Steps 1 to 6 of the weight computation for H of shape (groups, 8, 8)."""
+    """Steps 1 to 6 of the weight computation for H of shape (groups, 8, 8).
+
+    lam is one lambda for every row or one per row (see row_lambdas).
+    """
     groups = h[0].shape[0]
 
     # G and its inverse
@@ -393,7 +471,7 @@ def weight_product(h, x, use_identity, k, nt, lam=0, gain=fp.FP_ONE, frobenius=F
     # residual correction
     t, o1 = fp.cdot8((h[0][:, :, None, :], h[1][:, :, None, :]),
                      (w[0].transpose(0, 2, 1)[:, None, :, :], w[1].transpose(0, 2, 1)[:, None, :, :]))
-    xl, o2 = fp.cscale(x8, np.int64(lam))
+    xl, o2 = fp.cscale(x8, row_lambdas(lam, k)[..., :, None])
     s, o3 = fp.cadd(t, xl)
     delta = np.zeros((8, 8), dtype=np.int64)
     delta[np.arange(8), np.arange(8)] = fp.FP_ONE
@@ -520,15 +598,56 @@ class Memory:
 # JOBS
 
 
+# LAYOUT REGISTERS
+LAYOUT_FIELDS_MASK = 0x7F
+LAYOUT_BITS_MASK = 0x7FF  # header bits (26:16) and group bits (10:0)
+LAYOUT_HEADER_LSB = 16
+SNR_POS_LSB = 16
+SNR_POS_MASK = 0x3FF
+SNR_MODE_LSB = 28
+SNR_MODE_MASK = 3
+LAYOUT_CFG_STORED = LAYOUT_FIELDS_MASK | (LAYOUT_BITS_MASK << LAYOUT_HEADER_LSB)
+LAYOUT_GROUP_STORED = LAYOUT_BITS_MASK | (SNR_POS_MASK << SNR_POS_LSB) | (SNR_MODE_MASK << SNR_MODE_LSB)
+
+SNR_NONE, SNR_USER, SNR_STREAM, SNR_INVALID = range(4)
+SNR_CODE_BITS = 8
+
+
 @dataclass
 class LayoutRegs:
     entries: list  # 16-bit descriptor entries
     header_bits: int
     group_bits: int
+    snr_pos: int = 0
+    snr_mode: int = SNR_NONE
 
     @property
     def num_fields(self):
         return len(self.entries)
+
+    @property
+    def cfg_word(self):
+        """LAYOUT_CFG as written: field count and header bits."""
+        return self.num_fields | (self.header_bits << LAYOUT_HEADER_LSB)
+
+    @property
+    def group_word(self):
+        """LAYOUT_GROUP_BITS as written: group bits, SNR position and SNR mode."""
+        return self.group_bits | (self.snr_pos << SNR_POS_LSB) | (self.snr_mode << SNR_MODE_LSB)
+
+    def snr_codes(self, nc):
+        """Codes a user of nc streams has in its header: 1 in mode 1, nc in mode 2, else None."""
+        return {SNR_USER: 1, SNR_STREAM: nc}.get(self.snr_mode)
+
+
+def layout_cfg_stored(value):
+    """What LAYOUT_CFG keeps of a written value, and so what a read returns."""
+    return value & LAYOUT_CFG_STORED
+
+
+def layout_group_stored(value):
+    """What LAYOUT_GROUP_BITS keeps of a written value, and so what a read returns."""
+    return value & LAYOUT_GROUP_STORED
 
 
 @dataclass
@@ -554,6 +673,7 @@ class Job:
     threshold: int = 0
     gain: int = fp.FP_ONE
     tsf: int = 0
+    mmse: bool = False
 
     @property
     def nt(self):
@@ -566,6 +686,18 @@ class Job:
     @property
     def period(self):
         return group_period(self.k)
+
+    @property
+    def per_row_lambda(self):
+        """lambda_k comes from the users' SNR codes: the MMSE bit is set and SU is not."""
+        return self.mmse and not self.su
+
+    @property
+    def mode_word(self):
+        """JOB_MODE as staged."""
+        return (self.ant_mask | ((len(self.users) - 1) << 8) | (int(self.su) << 12)
+                | (int(self.frobenius) << 13) | (int(self.mmse) << 14) | (self.slot << 16)
+                | (self.nfft_code << 20) | (self.ng_code << 24))
 
 
 @dataclass
@@ -580,11 +712,20 @@ class JobResult:
     h: tuple = None
     detail: WeightResult = None
     complete: bool = True
+    codes: list = None  # SNR code of each row k < K, for a job with per-row lambda
+    lambdas: np.ndarray = None  # lambda_k of each row k < K
+    lambda_overflow: bool = False  # a conversion of a code overflowed
 
 
 def layout_bits(layout):
     """Bits that the fields of one group take, every entry type counted."""
     return sum(((entry >> 10) & 15) + 1 for entry in layout.entries[:layout.num_fields])
+
+
+def snr_codes_fit(layout, nc):
+    """A valid SNR mode whose codes lie inside the header, as an MMSE job needs of each user."""
+    codes = layout.snr_codes(nc)
+    return codes is not None and layout.snr_pos + SNR_CODE_BITS * codes <= layout.header_bits
 
 
 def check_job(job, layouts, tsf=0, csi_max_age=0xFFFFFFFF):
@@ -601,6 +742,8 @@ def check_job(job, layouts, tsf=0, csi_max_age=0xFFFFFFFF):
                 or layout.header_bits > MAX_LAYOUT_BITS or layout_bits(layout) > layout.group_bits):
             return JOB_BAD_LAYOUT
         fields += -(-layout.num_fields // 2)
+        if job.per_row_lambda and not snr_codes_fit(layout, u.nc):
+            return JOB_BAD_LAYOUT
     if fields > job.period:
         return JOB_BAD_LAYOUT
     for u in job.users:
@@ -642,6 +785,18 @@ def unpack_angles(data, layout, ngroups, nt, nc):
     return phi, psi, needed <= named
 
 
+def read_snr_codes(data, layout, nc):
+    """SNR code of each of a user's nc streams from its report header, as signed integers."""
+    count = layout.snr_codes(nc)
+    bits = np.unpackbits(np.frombuffer(data, dtype=np.uint8), bitorder="little").astype(np.int64)
+    codes = []
+    for n in range(count):
+        start = layout.snr_pos + SNR_CODE_BITS * n
+        value = int((bits[start:start + SNR_CODE_BITS] << np.arange(SNR_CODE_BITS)).sum())
+        codes.append(value - (1 << SNR_CODE_BITS) if value >> (SNR_CODE_BITS - 1) else value)
+    return codes * nc if count == 1 else codes
+
+
 def run_job(job, layouts, memory, tsf=0, csi_max_age=0xFFFFFFFF):
     """Weights and result of a job that gets its grant and no read error."""
     status = check_job(job, layouts, tsf, csi_max_age)
@@ -649,6 +804,7 @@ def run_job(job, layouts, memory, tsf=0, csi_max_age=0xFFFFFFFF):
         return JobResult(status)
 
     vs = []
+    codes = []
     complete = True
     overflow = np.zeros(job.ngroups, dtype=bool)
     for u in job.users:
@@ -659,11 +815,23 @@ def run_job(job, layouts, memory, tsf=0, csi_max_age=0xFFFFFFFF):
         v, o = rebuild_v(phi, psi, job.nt, u.nc)
         overflow |= o
         vs.append(v)
+        if job.per_row_lambda:
+            codes += read_snr_codes(data, layout, u.nc)
     h = stack_h(vs)
-    detail = weights(h, job.k, job.nt, job.lam, job.threshold, job.gain, job.su, job.frobenius)
+
+    # regularization of each row
+    lambda_overflow = False
+    if job.per_row_lambda:
+        lambdas, o = snr_lambdas(job.lam, codes)
+        lambda_overflow = bool(o.any())
+    else:
+        codes = None
+        lambdas = np.full(job.k, job.lam, dtype=np.int64)
+
+    detail = weights(h, job.k, job.nt, lambdas, job.threshold, job.gain, job.su, job.frobenius)
     return JobResult(
         status=JOB_OK,
-        overflow=bool((overflow | detail.overflow).any()),
+        overflow=bool((overflow | detail.overflow).any()) or lambda_overflow,
         singular=int(detail.flagged.sum()),
         weight_sat=int(detail.saturated.sum()),
         words=to_words(detail.q11, job.ant_mask),
@@ -671,6 +839,9 @@ def run_job(job, layouts, memory, tsf=0, csi_max_age=0xFFFFFFFF):
         h=h,
         detail=detail,
         complete=complete,
+        codes=codes,
+        lambdas=lambdas,
+        lambda_overflow=lambda_overflow,
     )
 
 

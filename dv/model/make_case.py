@@ -141,12 +141,13 @@ class Case:
         self.write(REG_IRQ_ENABLE, 1)
 
     def layout_index(self, layout):
-        key = (tuple(layout.entries()), layout.header_bits, layout.group_bits)
+        key = (tuple(layout.entries()), layout.header_bits, layout.group_bits, layout.snr_pos, layout.snr_mode)
         if key not in self.layout_keys:
             index = len(self.layout_keys)
             assert index < model.NLAYOUT, "too many layouts in one case"
             self.layout_keys[key] = index
-            self.layouts[index] = model.LayoutRegs(layout.entries(), layout.header_bits, layout.group_bits)
+            self.layouts[index] = model.LayoutRegs(layout.entries(), layout.header_bits, layout.group_bits,
+                                                   layout.snr_pos, layout.snr_mode)
         return self.layout_keys[key]
 
     def program_layouts(self, layouts=None, registers_only=False):
@@ -156,8 +157,8 @@ class Case:
             if regs is None:
                 continue
             base = REG_LAYOUT_BASE + 8 * index
-            self.write(base, regs.num_fields | (regs.header_bits << 16))
-            self.write(base + 4, regs.group_bits)
+            self.write(base, regs.cfg_word)
+            self.write(base + 4, regs.group_word)
             if registers_only:
                 continue
             entries = regs.entries + [0] * (len(regs.entries) % 2)
@@ -230,8 +231,14 @@ class Case:
 
     def add_job(self, tag, ncs, ngroups, nfft, ng, slot, channel="iid", lam=0.0, frobenius=False,
                 gain=1.0, threshold=2.0 ** -20, ant_mask=0xFF, su=False, addresses=None, identical=None,
-                record=True):
-        """Channel, reports in memory and the model's result for one job."""
+                record=True, mmse=False, snr_codes=None, layouts=None):
+        """Channel, reports in memory and the model's result for one job.
+
+        mmse sets the job's MMSE bit, and lam is then its scale. layouts: a ch.Layout for each user in
+        place of the default ones. snr_codes: for each user, None or the codes written into its header
+        at its layout's SNR position (one code, or a list of one a stream). An MMSE job given neither
+        takes the default layouts with SNR fields and codes drawn over 0 to 40 dB.
+        """
         nt = bin(ant_mask).count("1")
         users = []
         vs = []
@@ -247,13 +254,19 @@ class Case:
             for group, first, second in ([identical] if isinstance(identical, tuple) else identical):
                 vs[second][group] = vs[first][group]
 
+        if mmse and layouts is None:
+            layouts = [self.default_snr_layout(nt, nc, u) for u, nc in enumerate(ncs)]
+        if mmse and snr_codes is None:
+            snr_codes = [self.draw_snr_codes(layout, nc) for layout, nc in zip(layouts, ncs)]
+
         for u, nc in enumerate(ncs):
-            layout = self.default_layout(nt, nc, u)
+            layout = self.default_layout(nt, nc, u) if layouts is None else layouts[u]
             codebook = self.layout_codebook(layout)
             phi, psi = ch.decompose(vs[u])
             phi_code, psi_code = ch.quantise(phi, psi, codebook)
             extra = int(self.rng.integers(0, 17))
-            data = ch.pack_report(self.rng, layout, phi_code, psi_code, extra)
+            codes = None if snr_codes is None else snr_codes[u]
+            data = ch.pack_report(self.rng, layout, phi_code, psi_code, extra, snr_codes=codes)
             if addresses is None:
                 address = REPORT_BASE + self.regions * REPORT_REGION + int(self.rng.integers(0, 4096))
             else:
@@ -264,7 +277,7 @@ class Case:
 
         job = model.Job(tag, ant_mask, users, ngroups, model.NFFT_CODES[nfft], model.NG_CODES[ng], slot,
                         su, frobenius, int(fp.from_float(lam)), int(fp.from_float(threshold)),
-                        int(fp.from_float(gain)))
+                        int(fp.from_float(gain)), mmse=mmse)
         result = model.run_job(job, self.layouts, self.memory)
         assert result.status == model.JOB_OK and result.complete
         for group in range(ngroups if record else 0):
@@ -278,6 +291,22 @@ class Case:
                                   skip_after=[4] * min(nc, 2), pad_bits=3)
         return ch.make_layout(nt, nc, ch.CODEBOOKS[0], header_bits=8 * nc, skip_before=[4])
 
+    def default_snr_layout(self, nt, nc, user):
+        """The default layout of the user with codes in its header: one a stream after the first 40 bits
+        of the even users' header, one for the user at the end of the odd users' header."""
+        layout = self.default_layout(nt, nc, user)
+        if user % 2 == 0:
+            layout.snr_pos, layout.snr_mode = 40, ch.SNR_STREAM
+        else:
+            layout.snr_pos, layout.snr_mode = 8 * (nc - 1), ch.SNR_USER
+        return layout
+
+    def draw_snr_codes(self, layout, nc, low_db=0.0, high_db=40.0):
+        """Codes of a layout's SNR mode, uniform over the codes from low_db to high_db."""
+        count = {ch.SNR_USER: 1, ch.SNR_STREAM: nc}[layout.snr_mode]
+        low, high = ch.snr_code(low_db), ch.snr_code(high_db)
+        return [int(c) for c in self.rng.integers(low, high + 1, size=count)]
+
     @staticmethod
     def layout_codebook(layout):
         b_phi = next((f.width for f in layout.fields if f.kind == ch.FIELD_PHI), 9)
@@ -287,9 +316,7 @@ class Case:
     def stage(self, plan):
         job = plan.job
         self.fw("# stage job %d" % job.tag)
-        mode = (job.ant_mask | ((len(job.users) - 1) << 8) | (int(job.su) << 12) | (int(job.frobenius) << 13)
-                | (job.slot << 16) | (job.nfft_code << 20) | (job.ng_code << 24))
-        self.write(REG_JOB_MODE, mode)
+        self.write(REG_JOB_MODE, job.mode_word)
         self.write(REG_JOB_GROUPS, job.ngroups)
         self.write(REG_JOB_LAMBDA, job.lam)
         self.write(REG_JOB_THRESHOLD, job.threshold)
