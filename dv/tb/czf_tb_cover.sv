@@ -438,14 +438,16 @@ module czf_tb_cover
   cg_abort cg_abort_inst = new();
 
   // HEADER STEP
-  // The user of an SNR item is the one whose first stream is the item's row.
   // Group 0 complete only after two reads at the memory contract's limit, one after the other
   localparam int HEADER_LATE = 2 * czf_tb_pkg::AXI_LATENCY_MAX_DEFAULT;
   localparam logic [SNR_CODE_W-1:0] SNR_CODE_MIN = SNR_CODE_W'(-128);
   localparam logic [SNR_CODE_W-1:0] SNR_CODE_MAX = SNR_CODE_W'(127);
 
   logic mmse_job;
+  layout_cfg_t snr_layout;  // layout of the item's user
   snr_mode_e snr_mode;
+  logic [2:0] snr_codes;  // codes that the item's user has in its header
+  logic [10:0] snr_end;  // header bit after the item's last code
   logic snr_item;  // an SNR item of an MMSE job
   logic snr_code_min;
   logic snr_code_max;
@@ -456,14 +458,19 @@ module czf_tb_cover
 
   assign mmse_job = job.mmse && !job.su;
 
+  // The user of an SNR item is the one whose first stream is the item's row
   always_comb begin
-    snr_mode = SNR_NONE;
+    snr_layout = '0;
     for (int u = 0; u < NUSER; u++) begin
       if (u < int'(job.users) && job.first_stream[u] == snr_row) begin
-        snr_mode = layout_cfg[job.layout[u]].snr_mode;
+        snr_layout = layout_cfg[job.layout[u]];
       end
     end
   end
+
+  assign snr_mode  = snr_layout.snr_mode;
+  assign snr_codes = snr_mode == SNR_USER ? 3'd1 : snr_count;
+  assign snr_end   = 11'(snr_layout.snr_pos) + 11'(SNR_CODE_W) * 11'(snr_codes);
 
   always_comb begin
     snr_code_min = 1'b0;
@@ -503,6 +510,12 @@ module czf_tb_cover
 
   c_snr_stream_several :
   cover property (snr_item && snr_mode == SNR_STREAM && snr_count > 3'd1);
+
+  c_snr_header_start :
+  cover property (snr_item && snr_layout.snr_pos == '0);
+
+  c_snr_header_end :
+  cover property (snr_item && snr_end == snr_layout.header_bits);
 
   c_snr_code_min :
   cover property (snr_item && snr_code_min);
