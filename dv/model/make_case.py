@@ -1226,6 +1226,7 @@ def registry():
     import cases_cover
     import cases_edges
     import cases_interp
+    import cases_mmse
     import cases_ppdu
     import cases_recovery
     import cases_reset
@@ -1239,6 +1240,7 @@ def registry():
     cases.update(cases_interp.cases())
     cases.update(cases_mutants.cases())
     cases.update(cases_apb.cases())
+    cases.update(cases_mmse.cases())
     return cases
 
 
