@@ -508,7 +508,7 @@ def random_codes(rng, count):
     return [int(c) for c in np.where(rng.random(count) < 0.2, extremes, draws)]
 
 
-def random_case(seed, count=10):
+def random_case(seed, count=16):
     case = Case("mmse_random_%d" % count, seed, "cg_snr.mode, cg_snr.count, cg_job.mmse: %d jobs of random mode, "
                 "MMSE and fixed mixed, SU among them, with random headers, SNR modes, positions and codes and "
                 "random JOB_LAMBDA, each committed in turn on the two banks: results, job times and weights "
@@ -562,5 +562,5 @@ def cases():
         "mmse_header_error": header_error_case,
         "mmse_header_slow": header_slow_case,
         "mmse_u8s1_g1024_4k": worst_case,
-        "mmse_random_10": random_case,
+        "mmse_random_16": random_case,
     }
