@@ -64,9 +64,9 @@ stays unhit until one is written.
      - From random initial values, the first reset returns every unit to its reset state, and
        every case then runs as from zero (see Random start below)
      - ``make test-top-random`` and ``make test-top-random-sim``: ``ppdu_random_200``,
-       ``job_u4s2_g1024``, ``ppdu_mode_switch``, ``reset_mid_job_ppdu``, ``reset_first_cycle``,
-       ``err_slverr_mid_job``, ``err_abort_slow`` and ``interp_unwritten_next``, each from two
-       random starts
+       ``ppdu_random_alpha_200``, ``job_u4s2_g1024``, ``ppdu_mode_switch``,
+       ``reset_mid_job_ppdu``, ``reset_first_cycle``, ``err_slverr_mid_job``, ``err_abort_slow``,
+       ``interp_unwritten_next`` and ``mmse_random_16``, each from two random starts
      - none (cover points are sampled in the runs from zero)
    * - registers
      - Register map, reset values, read-only and write-one-to-clear registers, ``STATUS``
@@ -418,6 +418,68 @@ stays unhit until one is written.
      - A plain map written with ones in the reserved bits gives the plain result (finding 24)
      - ``tmap_readback``, ``ppdu_random_alpha_200``, ``interp_alpha0_plain``
      - ``c_interp_zero_even``, ``c_interp_zero_odd``
+   * - MMSE
+     - Each row of G and of the residual takes its own ``λ_k = mul(JOB_LAMBDA, SNR_LIN[c_k])``, and
+       the weights are bit-exact, with one code for a user of several streams and one code a stream
+     - ``mmse_snr_modes``, ``mmse_random_16``, ``mmse_alternate_banks``, ``mmse_u8s1_g1024_4k``
+     - ``cg_snr.mode``, ``cg_snr.count``, ``c_snr_user_shared``, ``c_snr_stream_several``,
+       ``cg_job.mmse``
+   * - MMSE
+     - Codes on the first and the last bits of a header, at an unaligned position and at the end
+       of a 1,024-bit header
+     - ``mmse_snr_modes``, ``mmse_bad_layout``, ``mmse_random_16``
+     - ``c_snr_header_start``, ``c_snr_header_end``
+   * - MMSE
+     - Codes -128 and 127, and users of -10 dB and 53.75 dB in one job
+     - ``mmse_snr_modes``, ``mmse_lambda_range``, ``mmse_random_16``
+     - ``c_snr_code_min``, ``c_snr_code_max``
+   * - MMSE
+     - A conversion above the float range saturates and sets the float-overflow bit, and one below
+       it gives +0
+     - ``mmse_lambda_range``, with ``JOB_LAMBDA`` of 2^127 and of 2^-110 on codes -128 and 127
+     - ``c_lambda_saturated``, ``c_lambda_flushed``, ``c_result_overflow``
+   * - MMSE
+     - With the MMSE bit clear every ``λ_k`` is ``JOB_LAMBDA``, also at the largest float, and an
+       MMSE job with ``JOB_LAMBDA`` = 0 writes exactly the words of a fixed job with λ = 0
+     - ``mmse_alternate_banks``, ``mmse_lambda_range``; the case generator also compares the
+       model's words of the two jobs
+     - ``cg_job.mmse``
+   * - MMSE
+     - Two users with identical V are not flagged at low SNR and are flagged at high SNR
+     - ``mmse_snr_modes``, one pair at -10 dB and one at 53.75 dB in one job
+     - ``c_group_singular``
+   * - MMSE
+     - ``BAD_LAYOUT`` for an MMSE job whose user has SNR mode 0 or 3, codes past its header in
+       either mode, or no header, pushed ``CHECK_LAT`` after the take, after ``BAD_MODE`` and before
+       ``SHORT_REPORT``; an SU job with the MMSE bit and no SNR fields, a fixed job with invalid SNR
+       fields and a bad layout named past the user count are accepted
+     - ``mmse_bad_layout``
+     - ``cg_result.status``, ``c_header_single_user``
+   * - MMSE
+     - Every job that passes its checks takes the header step, and the λ register is loaded in both
+       modes and read live, so no job takes the λ of the job before (finding 19)
+     - ``mmse_alternate_banks`` (MMSE, fixed, ``JOB_LAMBDA`` = 0 and another K in turn on the two
+       banks), ``mmse_random_16``, ``mmse_header_abort``, ``mmse_header_error``; the stability
+       assertion of the λ register in every case
+     - ``c_header_fixed_job``, ``c_lambda_fixed_after_mmse``, ``c_lambda_mmse_after_fixed``
+   * - MMSE
+     - The header step waits for group 0 in every user's buffer and ends before group 0's slot in
+       the worst mode, with the codes in the second burst of every report and every read at the
+       256-cycle limit, so the job time equals the formula (finding 17)
+     - ``mmse_u8s1_g1024_4k``
+     - ``c_header_late``
+   * - MMSE
+     - With a memory slower than its contract, group 0's slot is also skipped while the header step
+       has not finished, and each such slot is counted (finding 18)
+     - ``mmse_header_slow``, with the beat that completes group 0 swept around the window of the
+       specification (section Flow) for one user and for eight; ``mem_slow_slots``,
+       ``err_abort_slow``
+     - ``c_header_slot_skipped``, ``c_header_after_slot``, ``c_slot_skipped``
+   * - MMSE
+     - ``ABORT``, SLVERR and reset while the header step runs, each followed by an exact job
+     - ``mmse_header_abort`` and ``mmse_header_error``, with the report beats given on known cycles
+       and the abort or error beat swept over the header step, one offset a round
+     - ``c_header_abort``, ``c_header_error``, ``c_header_reset``
 
 Interpolation cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -453,6 +515,59 @@ their own coverage data. A plain map, which every release 1.0 case writes, hits 
      - looked up but zeroed (unoccupied or past Ngroups), entry α not 0
      - ``ppdu_random_alpha_200``, ``ppdu_mode_switch_alpha``, ``reset_mid_ppdu_alpha``,
        ``interp_alpha_1_255``, ``interp_last_group``
+
+MMSE cover points
+~~~~~~~~~~~~~~~~~
+
+The SNR points are sampled on an item of ``czf_snr_if`` in a job with the MMSE bit set and SU
+clear. The item's user is the job user whose first stream is the item's row, and the SNR fields
+are those of that user's layout. The header points follow ``hdr_valid`` and ``hdr_done`` of
+``czf_jobcfg_if``, the λ points follow ``czf_lambda_if``. The cases named hit each point with
+seed 1, as counted in their own coverage data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - cover point
+     - condition
+     - hit by
+   * - ``cg_snr.mode``, ``cg_snr.count``
+     - SNR mode 1 and 2, and 1 to 4 streams in an item
+     - ``mmse_snr_modes``, ``mmse_random_16``
+   * - ``c_snr_user_shared``, ``c_snr_stream_several``
+     - mode 1 for a user of several streams, mode 2 for a user of several streams
+     - ``mmse_snr_modes``
+   * - ``c_snr_header_start``, ``c_snr_header_end``
+     - the first code at header bit 0, the last code ending on the header's last bit
+     - ``mmse_snr_modes``
+   * - ``c_snr_code_min``, ``c_snr_code_max``
+     - a code of -128, of 127, among the item's streams
+     - ``mmse_snr_modes``, ``mmse_lambda_range``
+   * - ``c_header_fixed_job``, ``c_header_single_user``
+     - ``hdr_valid`` in a job with the MMSE bit clear, and in an SU job with it set
+     - every job case, ``mmse_bad_layout``
+   * - ``c_header_late``
+     - ``hdr_valid`` at least 512 cycles after the grant (two reads at the contract's limit) and
+       before group 0's slot
+     - ``mmse_u8s1_g1024_4k``
+   * - ``c_header_after_slot``
+     - ``hdr_valid`` ``T0`` or more cycles after the grant, so group 0's slot has been skipped
+     - ``mem_slow_slots``, ``err_abort_slow``
+   * - ``c_header_slot_skipped``
+     - a slot skipped after ``hdr_valid`` and before ``hdr_done``
+     - ``mmse_header_slow``
+   * - ``c_header_abort``, ``c_header_error``, ``c_header_reset``
+     - an abort, an error beat, or the first cycle of the units' reset after ``hdr_valid`` and
+       before ``hdr_done``
+     - ``mmse_header_abort``, ``mmse_header_error``
+   * - ``c_lambda_saturated``, ``c_lambda_flushed``
+     - the register valid in an MMSE job, with a used row at ``FP_MAX`` and czf_gram's overflow
+       flag set, or a used row at +0 from a scale that is not zero
+     - ``mmse_lambda_range``
+   * - ``c_lambda_fixed_after_mmse``, ``c_lambda_mmse_after_fixed``
+     - the register becoming valid for a fixed job after an MMSE job loaded it last, and the reverse
+     - ``mmse_alternate_banks``, ``mmse_random_16``
 
 Random start
 ------------
