@@ -681,6 +681,237 @@ def test_dispatch_checks():
     assert model.check_job(job, layouts, tsf=101, csi_max_age=100) == model.JOB_STALE
 
 
+# MMSE REGULARIZATION
+
+
+def decimal_snr_lin(code):
+    """SNR_LIN of a code from 60-digit decimal arithmetic, and its distance from the nearest midpoint of
+    the format's grid, relative to the value."""
+    from decimal import Decimal, localcontext
+    with localcontext() as context:
+        context.prec = 60
+        value = Fraction(Decimal(10) ** (-(Decimal(22) + Decimal(code) / 4) / 10))
+    exponent = math.floor(math.log2(value))
+    scaled = value / Fraction(2) ** (exponent - 16)
+    gap = abs(scaled - math.floor(scaled) - Fraction(1, 2)) / scaled
+    return exact_round(value)[0], gap
+
+
+def test_snr_lin_against_decimal():
+    for code in range(-128, 128):
+        expect, gap = decimal_snr_lin(code)
+        # the decimal value is good to about 1e-59, far inside its distance from a rounding midpoint
+        assert gap > Fraction(1, 10 ** 40), code
+        assert int(model.snr_lin(code)) == expect, code
+    assert int(model.snr_lin(-128)) == (130 << 16) | 0x4000  # 10 = 1.25 * 2^3
+    assert int(model.snr_lin(-88)) == fp.FP_ONE
+    assert abs(fp.to_float(model.snr_lin(0)) / 10 ** -2.2 - 1) < 2 ** -17
+    assert abs(fp.to_float(model.snr_lin(127)) / 10 ** -5.375 - 1) < 2 ** -17
+    assert (np.diff(fp.to_float(model.SNR_LIN)) < 0).all()
+
+
+def test_snr_lambdas_saturate_and_flush():
+    lam, overflow = model.snr_lambdas(fp.FP_MAX, [-128, -88, 0])
+    assert list(lam) == [fp.FP_MAX, fp.FP_MAX, int(fp.mul(fp.FP_MAX, model.snr_lin(0))[0])]
+    assert list(overflow) == [True, False, False]
+    tiny = 1 << 16  # 2^-126
+    lam, overflow = model.snr_lambdas(tiny, [127, -88, -128])
+    assert list(lam) == [0, tiny, int(fp.mul(tiny, model.snr_lin(-128))[0])] and not overflow.any()
+    lam, overflow = model.snr_lambdas(0, list(range(-128, 128)))
+    assert not lam.any() and not overflow.any()
+
+
+def test_layout_and_mode_words():
+    regs = model.LayoutRegs([0] * 5, 48, 100, snr_pos=0x3FF, snr_mode=2)
+    assert regs.cfg_word == 5 | (48 << 16)
+    assert regs.group_word == 100 | (0x3FF << 16) | (2 << 28)
+    assert model.LayoutRegs([0] * 5, 48, 100).group_word == 100
+    assert model.layout_group_stored(0xFFFFFFFF) == 0x33FF07FF
+    assert model.layout_cfg_stored(0xFFFFFFFF) == 0x07FF007F
+    job = model.Job(1, 0x0F, [model.UserCfg(0, 0, 0, 1)] * 2, 1, slot=2, mmse=True)
+    assert job.mode_word == 0x0F | (1 << 8) | (1 << 14) | (2 << 16)
+    assert model.Job(1, 0x0F, [model.UserCfg(0, 0, 0, 1)] * 2, 1).mode_word & (1 << 14) == 0
+
+
+def snr_layout(nt, nc, header_bits, snr_pos, snr_mode):
+    return ch.make_layout(nt, nc, (7, 9), header_bits=header_bits, snr_pos=snr_pos, snr_mode=snr_mode)
+
+
+def report_job(rng, nt, layouts, ncs, ngroups, lam, codes, mmse=True, su=False):
+    """A job whose users' reports, with their SNR codes, are in memory. Returns (job, layout registers,
+    memory)."""
+    memory = model.Memory()
+    regs = []
+    users = []
+    for u, (layout, nc) in enumerate(zip(layouts, ncs)):
+        v = ch.steering(ch.rayleigh(rng, ngroups, nc, nt), nc)
+        phi_code, psi_code = ch.quantise(*ch.decompose(v), (7, 9))
+        data = ch.pack_report(rng, layout, phi_code, psi_code, snr_codes=codes[u])
+        address = 0x1000 * (u + 1) + 3 * u
+        memory.write(address, data)
+        regs.append(model.LayoutRegs(layout.entries(), layout.header_bits, layout.group_bits, layout.snr_pos,
+                                     layout.snr_mode))
+        users.append(model.UserCfg(address, len(data), u, nc))
+    job = model.Job(1, (1 << nt) - 1, users, ngroups, su=su, lam=int(lam), threshold=0, gain=fp.FP_ONE,
+                    mmse=mmse)
+    return job, regs, memory
+
+
+def test_snr_codes_round_trip():
+    rng = np.random.default_rng(41)
+    layout = snr_layout(6, 3, 45, 13, ch.SNR_STREAM)
+    phi_code, psi_code = ch.quantise(*ch.decompose(ch.random_unitary(rng, 4, 6, 3)), (7, 9))
+    plain = ch.pack_report(np.random.default_rng(5), layout, phi_code, psi_code)
+    coded = ch.pack_report(np.random.default_rng(5), layout, phi_code, psi_code, snr_codes=[-128, 127, -1])
+    regs = model.LayoutRegs(layout.entries(), 45, layout.group_bits, 13, ch.SNR_STREAM)
+    assert model.read_snr_codes(coded, regs, 3) == [-128, 127, -1]
+    # only the 24 code bits differ
+    before = np.unpackbits(np.frombuffer(plain, dtype=np.uint8), bitorder="little")
+    after = np.unpackbits(np.frombuffer(coded, dtype=np.uint8), bitorder="little")
+    changed = np.flatnonzero(before != after)
+    assert len(plain) == len(coded) and changed.min() >= 13 and changed.max() < 13 + 24
+    assert [int(after[13 + b]) for b in range(8)] == [0] * 7 + [1]  # -128, LSB first
+    # one code for the user, copied to each stream
+    regs.snr_mode = ch.SNR_USER
+    assert model.read_snr_codes(coded, regs, 3) == [-128] * 3
+    with pytest.raises(AssertionError):
+        ch.pack_report(rng, snr_layout(6, 3, 36, 13, ch.SNR_STREAM), phi_code, psi_code, snr_codes=[0, 0, 0])
+
+
+def test_mmse_scale_zero_is_fixed_lambda_zero():
+    rng = np.random.default_rng(42)
+    ncs = [2, 1, 3, 1]
+    layouts = [snr_layout(8, nc, 8 * nc + 7 * (u % 2), 7 * (u % 2), ch.SNR_STREAM if u < 2 else ch.SNR_USER)
+               for u, nc in enumerate(ncs)]
+    codes = [[-88, 40], [-128], [127], [0]]
+    job, regs, memory = report_job(rng, 8, layouts, ncs, 40, 0, codes)
+    mmse = model.run_job(job, regs, memory)
+    assert mmse.status == model.JOB_OK and mmse.codes == [-88, 40, -128, 127, 127, 127, 0]
+    job.mmse = False
+    fixed = model.run_job(job, regs, memory)
+    assert fixed.codes is None and not fixed.lambdas.any() and not mmse.lambdas.any()
+    assert np.array_equal(mmse.words, fixed.words)
+    assert (mmse.overflow, mmse.singular, mmse.weight_sat) == (fixed.overflow, fixed.singular, fixed.weight_sat)
+
+
+def test_one_stream_gram_by_hand():
+    rng = np.random.default_rng(43)
+    nt = 5
+    scale = int(fp.from_float(0.7))
+    layout = snr_layout(nt, 1, 24, 9, ch.SNR_USER)
+    for code in (-128, -50, 0, 37, 127):
+        job, regs, memory = report_job(rng, nt, [layout], [1], 12, scale, [[code]])
+        result = model.run_job(job, regs, memory)
+        lam, overflow = exact_round(exact_value(scale) * exact_value(model.snr_lin(code)))
+        assert list(result.lambdas) == [lam] and result.codes == [code] and not overflow
+        g, _ = model.gram(result.h, 1, nt, result.lambdas)
+        for group in range(job.ngroups):
+            # each term is add(mul(re, re), neg(mul(im, neg(im)))), then the tree, then lambda
+            terms = []
+            for a in range(8):
+                re = exact_value(result.h[0][group, 0, a]) if a < nt else 0
+                im = exact_value(result.h[1][group, 0, a]) if a < nt else 0
+                terms.append(exact_round(exact_value(exact_round(re * re)[0]) + exact_value(exact_round(im * im)[0]))[0])
+            while len(terms) > 1:
+                terms = [exact_round(exact_value(x) + exact_value(y))[0] for x, y in zip(terms[0::2], terms[1::2])]
+            expect = exact_round(exact_value(terms[0]) + exact_value(lam))[0]
+            assert int(g[0][group, 0, 0]) == expect and int(g[1][group, 0, 0]) == 0
+            assert int(result.detail.x[0][group, 0, 0]) == int(fp.recip(expect)[0])
+
+
+def test_per_row_lambda_of_equal_rows_is_the_scalar():
+    rng = np.random.default_rng(44)
+    for ncs in ([1] * 8, [2, 1, 1], [4]):
+        k = sum(ncs)
+        h = random_h(rng, 60, 8, ncs)
+        lam = int(fp.from_float(0.03))
+        scalar = model.weights(h, k, 8, lam)
+        for rows in ([lam] * k, [lam] * 8, np.full((60, k), lam)):
+            per_row = model.weights(h, k, 8, rows)
+            for name in ("q11", "scale", "flagged", "overflow", "saturated"):
+                assert np.array_equal(getattr(per_row, name), getattr(scalar, name)), name
+            for part in range(2):
+                assert np.array_equal(per_row.w[part], scalar.w[part])
+                assert np.array_equal(per_row.x[part], scalar.x[part])
+
+
+def test_per_row_lambda_gives_mmse_weights():
+    rng = np.random.default_rng(45)
+    k = 6
+    h = random_h(rng, 300, 8, [1] * k)
+    lam = fp.from_float(rng.uniform(0.01, 2.0, size=k))
+    result = model.weights(h, k, 8, lam)
+    hc = fp.to_complex(h)[:, :k, :]
+    hh = np.conj(hc).transpose(0, 2, 1)
+    reference = hh @ np.linalg.inv(hc @ hh + np.diag(fp.to_float(lam)))
+    w = fp.to_complex(result.w)[:, :, :k]
+    error = np.linalg.norm(w - reference, axis=1) / np.linalg.norm(reference, axis=1)
+    # the same lambdas taken by column in the residual leave errors of order 1 here
+    assert error.max() < 2 ** -12
+    g, _ = model.gram(h, k, 8, lam)
+    g0, _ = model.gram(h, k, 8, 0)
+    for row in range(k):
+        assert np.array_equal(g[0][:, row, row], fp.add(g0[0][:, row, row], lam[row])[0])
+
+
+def test_mmse_refusals():
+    user = model.UserCfg(0, 1000, 0, 2)
+    job = model.Job(1, 0xFF, [user, model.UserCfg(0, 1000, 1, 1)], 20, mmse=True)
+
+    def layouts(header_bits, snr_pos, snr_mode, other=(8, 0, 1)):
+        return [model.LayoutRegs([0] * 14, header_bits, 120, snr_pos, snr_mode),
+                model.LayoutRegs([0] * 14, other[0], 120, other[1], other[2])] + [model.LayoutRegs([], 0, 0, 0, 3)] * 6
+
+    # two codes of user 0 in mode 2, one of user 1 in mode 1, up to the end of the header
+    assert model.check_job(job, layouts(24, 8, 2)) == model.JOB_OK
+    assert model.check_job(job, layouts(24, 9, 2)) == model.JOB_BAD_LAYOUT
+    assert model.check_job(job, layouts(24, 16, 1)) == model.JOB_OK
+    assert model.check_job(job, layouts(24, 17, 1)) == model.JOB_BAD_LAYOUT
+    assert model.check_job(job, layouts(24, 0, 0)) == model.JOB_BAD_LAYOUT
+    assert model.check_job(job, layouts(24, 0, 3)) == model.JOB_BAD_LAYOUT
+    assert model.check_job(job, layouts(0, 0, 1)) == model.JOB_BAD_LAYOUT
+    assert model.check_job(job, layouts(24, 8, 2, other=(8, 1, 1))) == model.JOB_BAD_LAYOUT
+    assert model.check_job(job, layouts(24, 8, 2, other=(8, 0, 0))) == model.JOB_BAD_LAYOUT
+    assert model.check_job(job, layouts(1024, 1016, 1)) == model.JOB_OK
+
+    # a job that is not MMSE, or is SU, never looks at the fields
+    job.mmse = False
+    assert model.check_job(job, layouts(0, 0, 3)) == model.JOB_OK
+    su = model.Job(1, 0xFF, [user], 20, su=True, mmse=True)
+    assert model.check_job(su, layouts(0, 0, 0)) == model.JOB_OK
+
+    # priority: BAD_MODE first, SHORT_REPORT after
+    job.mmse = True
+    assert model.check_job(model.Job(1, 0xFF, [user] * 2, 0, mmse=True), layouts(0, 0, 3)) == model.JOB_BAD_MODE
+    short = model.Job(1, 0xFF, [model.UserCfg(0, 10, 0, 2), user], 20, mmse=True)
+    assert model.check_job(short, layouts(24, 8, 2)) == model.JOB_SHORT_REPORT
+    assert model.check_job(short, layouts(24, 9, 2)) == model.JOB_BAD_LAYOUT
+
+
+def test_mmse_conversion_in_a_job():
+    rng = np.random.default_rng(46)
+    ncs = [1, 2]
+    layouts = [snr_layout(4, 1, 8, 0, ch.SNR_USER), snr_layout(4, 2, 20, 3, ch.SNR_STREAM)]
+    scale = int(fp.from_float(3.0))
+    job, regs, memory = report_job(rng, 4, layouts, ncs, 6, scale, [[-20], [-128, 90]])
+    result = model.run_job(job, regs, memory)
+    assert result.codes == [-20, -128, 90] and not result.lambda_overflow
+    assert list(result.lambdas) == [int(fp.mul(scale, model.snr_lin(c))[0]) for c in (-20, -128, 90)]
+    g, _ = model.gram(result.h, 3, 4, 0)
+    x, _, _, _ = model.gauss_jordan(model.gram(result.h, 3, 4, result.lambdas)[0], 0)
+    assert np.array_equal(result.detail.x[0], x[0]) and not np.array_equal(g[0], model.gram(result.h, 3, 4, scale)[0])
+
+    # saturated lambda: FP_MAX and the overflow bit
+    job.lam = fp.FP_MAX
+    result = model.run_job(job, regs, memory)
+    assert result.lambda_overflow and result.overflow and result.lambdas[1] == fp.FP_MAX
+
+    # SU converts nothing and takes no code
+    job, regs, memory = report_job(rng, 4, layouts[1:], [2], 3, fp.FP_MAX, [[-128, -128]], su=True)
+    result = model.run_job(job, regs, memory)
+    assert result.codes is None and not result.lambda_overflow and list(result.lambdas) == [fp.FP_MAX] * 2
+
+
 # TOP-LEVEL CASES
 
 
