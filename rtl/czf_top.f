@@ -46,6 +46,7 @@ rtl/czf_rdma.sv
 rtl/czf_unpack_field.sv
 rtl/czf_unpack.sv
 rtl/czf_sincos_rom.sv
+rtl/czf_snr_rom.sv
 rtl/czf_givens_sincos.sv
 rtl/czf_givens_pe.sv
 rtl/czf_givens_rotor.sv
