@@ -32,7 +32,7 @@ SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 FORMAT_SOURCES := $(shell find rtl -name '*.sv' | sort)
 
-.PHONY: all lint lint-format test elab model benches clean ci FORCE
+.PHONY: all lint lint-format check-tables test elab model benches clean ci FORCE
 
 all: lint test elab
 
@@ -51,6 +51,7 @@ lint: | $(LOGS)
 	  -f $(RTL_F) -f $(CHECK_F) -f $(MODELS_F) 2>&1 | tee $(LOGS)/lint_sim.log
 	$(SLANG) --top $(TOP) -f $(RTL_F) -f $(CHECK_F) -f $(MODELS_F) 2>&1 | tee $(LOGS)/lint_sim_slang.log
 	$(MAKE) --no-print-directory lint-format 2>&1 | tee $(LOGS)/lint_format.log
+	$(MAKE) --no-print-directory check-tables 2>&1 | tee $(LOGS)/lint_tables.log
 
 # Every RTL file must be as the formatter writes it, with its default settings.
 lint-format:
@@ -58,6 +59,25 @@ lint-format:
 	  $(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; bad=1; }; \
 	done; \
 	test $$bad -eq 0 && echo "$(words $(FORMAT_SOURCES)) files formatted"
+
+# Every generated table is written again by its script into the build folder and must equal the
+# committed file. A missing script, a script that fails and any difference all fail the check.
+TABLE_GENERATORS := rtl/gen/gen_sincos_rom.py:rtl/czf_sincos_rom.sv \
+  rtl/gen/gen_snr_rom.py:rtl/czf_snr_rom.sv
+TABLE_BUILD := $(BUILD)/tables
+
+check-tables:
+	@mkdir -p $(TABLE_BUILD); bad=0; \
+	for pair in $(TABLE_GENERATORS); do \
+	  script=$${pair%%:*}; table=$${pair##*:}; out=$(TABLE_BUILD)/$$(basename $$table); \
+	  rm -f $$out; \
+	  if [ ! -f $$script ]; then echo "missing generator: $$script"; bad=1; \
+	  elif ! $(PYTHON) $$script --out $$out; then echo "generator failed: $$script"; bad=1; \
+	  elif ! cmp -s $$out $$table; then \
+	    echo "not as generated: $$table"; diff $$table $$out | head -n 10 || true; bad=1; \
+	  else echo "as generated: $$table"; fi; \
+	done; \
+	test $$bad -eq 0
 
 # ELABORATION
 elab: | $(LOGS)
