@@ -100,6 +100,7 @@ module czf_regs_jobs
     logic [2:0]        users_m1;
     logic              su;
     logic              frobenius;
+    logic              mmse;
     logic [SLOT_W-1:0] tmap_slot;
     logic [2:0]        nfft;
     logic [2:0]        ng;
@@ -146,6 +147,7 @@ module czf_regs_jobs
             mode.users_m1  <= wdata[10:8];
             mode.su        <= wdata[12];
             mode.frobenius <= wdata[13];
+            mode.mmse      <= wdata[14];
             mode.tmap_slot <= wdata[17:16];
             mode.nfft      <= wdata[22:20];
             mode.ng        <= wdata[26:24];
@@ -231,6 +233,7 @@ module czf_regs_jobs
     staged_job.len       <= user_len_in;
     staged_job.su        <= mode_in.su;
     staged_job.frobenius <= mode_in.frobenius;
+    staged_job.mmse      <= mode_in.mmse;
     staged_job.tmap_slot <= mode_in.tmap_slot;
     staged_job.nfft      <= nfft_e'(mode_in.nfft);
     staged_job.ng        <= ng_e'(mode_in.ng);
@@ -390,6 +393,7 @@ module czf_regs_jobs
           rdata[10:8]  = mode.users_m1;
           rdata[12]    = mode.su;
           rdata[13]    = mode.frobenius;
+          rdata[14]    = mode.mmse;
           rdata[17:16] = mode.tmap_slot;
           rdata[22:20] = mode.nfft;
           rdata[26:24] = mode.ng;
