@@ -96,6 +96,8 @@ module czf_regs_tables
     end else if (sel_layout && write && !locked) begin
       if (reg_group_bits) begin
         layout_cfg[reg_layout].group_bits <= wdata[10:0];
+        layout_cfg[reg_layout].snr_pos    <= wdata[25:16];
+        layout_cfg[reg_layout].snr_mode   <= snr_mode_e'(wdata[29:28]);
       end else begin
         layout_cfg[reg_layout].num_fields  <= wdata[FIELD_W:0];
         layout_cfg[reg_layout].header_bits <= wdata[26:16];
@@ -344,7 +346,9 @@ module czf_regs_tables
   always_comb begin
     layout_rdata = '0;
     if (reg_group_bits) begin
-      layout_rdata[10:0] = layout_cfg[reg_layout].group_bits;
+      layout_rdata[10:0]  = layout_cfg[reg_layout].group_bits;
+      layout_rdata[25:16] = layout_cfg[reg_layout].snr_pos;
+      layout_rdata[29:28] = layout_cfg[reg_layout].snr_mode;
     end else begin
       layout_rdata[FIELD_W:0] = layout_cfg[reg_layout].num_fields;
       layout_rdata[26:16]     = layout_cfg[reg_layout].header_bits;
