@@ -24,6 +24,7 @@ module czf_regs_check
     input logic [JOBQ_DEPTH-1:0]       queue_flushed,
     input logic [           1:0]       read_ptr,
     input logic [           1:0]       write_ptr,
+    input job_t [JOBQ_DEPTH-1:0]       queue_job,
     input job_t                        head,
     input logic [          31:0]       head_stamp,
     input logic                        doorbell,
@@ -312,6 +313,80 @@ module czf_regs_check
   assert property (start && !pwrite && tmap_window && slot_lock[paddr[15:14]] ##1 psel && penable
                    |-> pready && pslverr);
 
+  // LAYOUT AND MODE REGISTERS
+  // The checker keeps the stored bits of JOB_MODE and of every layout register from the accepted
+  // writes, with the field masks of the register map. Reads, the layout fields given to the units
+  // and the mode bits of a queued job must all match that copy.
+  localparam logic [APB_DATA_W-1:0] JOB_MODE_BITS = 32'h0773_77ff;
+  localparam logic [APB_DATA_W-1:0] LAYOUT_CFG_BITS = 32'h07ff_007f;  // fields, header bits
+  localparam logic [APB_DATA_W-1:0] GROUP_BITS_BITS = 32'h33ff_07ff;  // group bits, SNR fields
+  localparam logic [APB_DATA_W-1:0] VERSION_RELEASE = 32'h0001_0200;  // release 1.2.0
+  localparam int MODE_SU = 12;  // then Frobenius and MMSE
+  localparam int MODE_MMSE = 14;
+
+  logic                  bus_done;
+  logic                  mode_word;
+  logic                  layout_word;
+  logic [  LAYOUT_W-1:0] bus_layout;
+  logic                  bus_group_bits;
+  logic [APB_DATA_W-1:0] mode_shadow;
+  logic [APB_DATA_W-1:0] layout_shadow  [NLAYOUT][2];
+  logic [APB_DATA_W-1:0] layout_mask;
+
+  assign bus_done = psel && penable && pready && !pslverr;
+  assign mode_word = (paddr[APB_ADDR_W-1:2] == REG_JOB_MODE[APB_ADDR_W-1:2]);
+  assign layout_word = (paddr[APB_ADDR_W-1:6] == REG_LAYOUT_BASE[APB_ADDR_W-1:6]);
+  assign bus_layout = paddr[5:3];
+  assign bus_group_bits = paddr[2];
+  assign layout_mask = bus_group_bits ? GROUP_BITS_BITS : LAYOUT_CFG_BITS;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode_shadow <= '0;
+      for (int l = 0; l < NLAYOUT; l++) begin
+        layout_shadow[l][0] <= '0;
+        layout_shadow[l][1] <= '0;
+      end
+    end else if (bus_done && pwrite) begin
+      if (mode_word) mode_shadow <= pwdata & JOB_MODE_BITS;
+      if (layout_word) layout_shadow[bus_layout][bus_group_bits] <= pwdata & layout_mask;
+    end
+  end
+
+  a_mode_read_back :
+  assert property (bus_done && !pwrite && mode_word |-> prdata == mode_shadow);
+
+  a_layout_read_back :
+  assert property (bus_done && !pwrite && layout_word |->
+                   prdata == layout_shadow[bus_layout][bus_group_bits]);
+
+  a_version_read :
+  assert property (bus_done && !pwrite && (paddr[APB_ADDR_W-1:2] == REG_VERSION[APB_ADDR_W-1:2])
+                   |-> prdata == VERSION_RELEASE);
+
+  for (genvar l = 0; l < NLAYOUT; l++) begin : g_layout_fields
+    a_layout_fields :
+    assert property (layout_cfg[l] == {
+      layout_shadow[l][0][6:0],
+      layout_shadow[l][0][26:16],
+      layout_shadow[l][1][10:0],
+      layout_shadow[l][1][25:16],
+      layout_shadow[l][1][29:28]
+    });
+  end
+
+  logic [2:0] queued_mode;
+  logic [2:0] mode_flags_before;
+
+  assign queued_mode = {
+    queue_job[pushed_slot].mmse, queue_job[pushed_slot].frobenius, queue_job[pushed_slot].su
+  };
+
+  always_ff @(posedge clk) mode_flags_before <= mode_shadow[MODE_MMSE:MODE_SU];
+
+  a_doorbell_mode :
+  assert property (doorbell && !pslverr |=> queued_mode == mode_flags_before);
+
   // FIELD BITS
   // The reference sum is taken straight from the register copy of the widths, in 32-bit
   // arithmetic. Entries never written since power-up are unknown in a four-state simulator, so
@@ -458,6 +533,7 @@ bind czf_regs czf_regs_check u_regs_check (
     .queue_flushed     (u_jobs.queue_flushed),
     .read_ptr          (u_jobs.read_ptr),
     .write_ptr         (u_jobs.write_ptr),
+    .queue_job         (u_jobs.queue_job),
     .head              (jobq.head),
     .head_stamp        (jobq.head_stamp),
     .doorbell          (u_jobs.doorbell),
