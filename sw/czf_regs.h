@@ -42,6 +42,7 @@
 #define CZF_TMAP_ENTRY(s, t)        (0x10000u + 0x4000u * (s) + 4u * (t))
 
 #define CZF_ID_VALUE                0x435a4642u
+#define CZF_VERSION_VALUE           0x00010200u
 
 /* CTRL commands */
 #define CZF_CTRL_ABORT              (1u << 0)
@@ -92,6 +93,8 @@ enum czf_bank_state {
    (((uint32_t)(su) & 1u) << 12) | (((uint32_t)(frob) & 1u) << 13) | \
    (((uint32_t)(slot) & 0x3u) << 16) | (((uint32_t)(nfft) & 0x7u) << 20) | \
    (((uint32_t)(ng) & 0x7u) << 24))
+/* MMSE: the lambda of each stream from its SNR code, scaled by JOB_LAMBDA */
+#define CZF_JOB_MODE_MMSE           (1u << 14)
 
 enum czf_nfft { CZF_NFFT_256 = 0, CZF_NFFT_512, CZF_NFFT_1024, CZF_NFFT_2048, CZF_NFFT_4096 };
 enum czf_ng { CZF_NG_1 = 0, CZF_NG_2, CZF_NG_4, CZF_NG_8, CZF_NG_16 };
@@ -121,6 +124,20 @@ enum czf_job_status {
 /* LAYOUT_CFG fields */
 #define CZF_LAYOUT_CFG_VALUE(fields, header_bits) \
   (((uint32_t)(fields) & 0x7fu) | (((uint32_t)(header_bits) & 0x7ffu) << 16))
+
+/* LAYOUT_GROUP_BITS fields: group bits, header bit of the first SNR code, SNR mode */
+#define CZF_LAYOUT_GROUP_BITS_VALUE(group_bits, snr_pos, snr_mode) \
+  (((uint32_t)(group_bits) & 0x7ffu) | (((uint32_t)(snr_pos) & 0x3ffu) << 16) | \
+   (((uint32_t)(snr_mode) & 0x3u) << 28))
+#define CZF_LAYOUT_SNR_POS(v)       (((v) >> 16) & 0x3ffu)
+#define CZF_LAYOUT_SNR_MODE(v)      (((v) >> 28) & 0x3u)
+
+enum czf_snr_mode {
+  CZF_SNR_NONE = 0,
+  CZF_SNR_USER = 1,   /* one code for all of the user's streams */
+  CZF_SNR_STREAM = 2, /* one code per stream */
+  CZF_SNR_RESERVED = 3
+};
 
 /* Descriptor entry */
 enum czf_field_type { CZF_FIELD_PHI = 0, CZF_FIELD_PSI = 1, CZF_FIELD_SKIP = 2 };
