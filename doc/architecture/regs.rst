@@ -184,6 +184,17 @@ width copy is not reset, like the RAM it shadows. A doorbell comes two cycles af
 table write at the earliest, czf_jobctl samples the flag at take plus 2, and the layout is locked
 from the doorbell on, so the check always sees the settled sum (take plus 2 is at least ``a + 5``).
 
+MMSE bit and SNR fields
+-----------------------
+
+Release 1.2.0 adds the MMSE bit (14) to ``JOB_MODE`` and the SNR position (25:16) and SNR mode
+(29:28) to ``LAYOUT_GROUP_BITS``. The MMSE bit is staged and queued like the SU and Frobenius bits
+and reaches czf_jobctl as ``job_t.mmse``. The SNR fields are kept in ``layout_cfg_t`` beside
+``GROUP_BITS``, so they reset to zero, read back, lock with the rest of the layout and reach the
+units on ``czf_desc_if``. czf_regs stores them as written and leaves their check to the dispatch in
+czf_jobctl. A ``LAYOUT_GROUP_BITS`` write still starts no field-bit sum, and the APB timing is that
+of release 1.1.1.
+
 Tone-map slots
 --------------
 
@@ -272,5 +283,9 @@ czf_regs_check is bound into czf_regs. It asserts:
   reserved bits cleared. Every APB read and every czf_seq read of an entry written since power-up
   must match it, except a czf_seq read in a cycle in which APB takes the slot, and a tone-map read
   returns zero in the reserved bits;
+* register values: the checker keeps ``JOB_MODE`` and every layout register from the accepted
+  writes, masked to the fields of the register map. Reads of them return that copy,
+  ``layout_cfg`` holds its fields, a queued job carries its SU, Frobenius and MMSE bits, and
+  ``VERSION`` reads 0x00010200;
 * faults and interrupt: each event sets its sticky bit and ``IRQ_STATUS.FAULT``, a push sets
   ``JOB_DONE``, and ``irq`` follows ``IRQ_STATUS & IRQ_ENABLE`` by one cycle.
