@@ -190,7 +190,8 @@ module czf_top
       .cfg   (jobcfg.unpack),
       .report(report.unpack),
       .desc  (desc.unpack),
-      .angle (angle.unpack)
+      .angle (angle.unpack),
+      .snr   (snr_codes.unpack)
   );
 
   czf_givens u_givens (

@@ -7,7 +7,8 @@ module czf_unpack
           czf_jobcfg_if.unpack cfg,
           czf_report_if.unpack report,
           czf_desc_if.unpack   desc,
-          czf_angle_if.unpack  angle
+          czf_angle_if.unpack  angle,
+          czf_snr_if.unpack    snr
 );
 
   localparam int ROW_W = report.ROW_W;
@@ -23,6 +24,9 @@ module czf_unpack
   localparam int RING_BIT_W = RING_W + WORD_BITS_W + 1;  // slice bit with one wrap pending
   localparam int SLICE_BIT_W = SLICE_W + WORD_BITS_W;
   localparam int READY_SETTLE = 2;  // cycles for a new group end to reach the ready flag
+  localparam int HEADER_BIT_W = LAYOUT_BITS_W;  // report bit of the first code, at most 1,143
+  localparam int HEADER_WORD_W = HEADER_BIT_W - WORD_BITS_W;
+  localparam int CODE_BITS = MAX_NC * SNR_CODE_W;
 
   assign report.layout_cfg = desc.layout_cfg;
 
@@ -73,6 +77,79 @@ module czf_unpack
         odd_fields[u] <= job_layout[u].num_fields[0];
         group_bits[u] <= job_layout[u].group_bits;
       end
+    end
+  end
+
+  // HEADER STEP SETUP
+  logic                                     codes_taken;  // MMSE job with more than SU
+  logic      [NUSER-1:0][HEADER_WORD_W-1:0] code_word;
+  logic      [NUSER-1:0][  WORD_BITS_W-1:0] code_bit;
+  snr_mode_e [NUSER-1:0]                    code_mode;
+  logic      [NUSER-1:0][              2:0] user_nc;
+  logic      [NUSER-1:0][     STREAM_W-1:0] user_row;
+
+  logic      [NUSER-1:0][ HEADER_BIT_W-1:0] code_start;
+
+  always_comb begin
+    for (int u = 0; u < NUSER; u++) begin
+      code_start[u] = HEADER_BIT_W'({cfg.job.addr[u][3:0], 3'b000}) +
+          HEADER_BIT_W'(job_layout[u].snr_pos);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      codes_taken <= cfg.job.mmse && !cfg.job.su;
+      for (int u = 0; u < NUSER; u++) begin
+        code_word[u] <= code_start[u][HEADER_BIT_W-1:WORD_BITS_W];
+        code_bit[u]  <= code_start[u][WORD_BITS_W-1:0];
+        code_mode[u] <= job_layout[u].snr_mode;
+        user_nc[u]   <= cfg.job.nc[u];
+        user_row[u]  <= cfg.job.first_stream[u];
+      end
+    end
+  end
+
+  // HEADER SEQUENCER
+  // One user a cycle from the header token. Every user's codes sit in its group 0 words, which are
+  // all written by then and not released before group 0's last pair.
+  logic                                      hs_valid;
+  logic [       USER_W-1:0]                  hs_user;
+  logic                                      hs_last;
+  logic [HEADER_WORD_W-1:0]                  hs_word;
+  logic [  HEADER_WORD_W:0]                  hs_high;
+  logic [              1:0][HEADER_WORD_W:0] hs_bank_word;  // word read from the even and odd bank
+  logic [              1:0]                  hs_rd_en;
+  logic [              1:0][      ROW_W-1:0] hs_rd_row;
+
+  assign hs_last = COUNT8_W'(hs_user) + 1'b1 == users;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.flush || cfg.start) begin
+      hs_valid <= 1'b0;
+    end else if (cfg.hdr_valid && job_active) begin
+      hs_valid <= 1'b1;
+    end else if (hs_valid && hs_last) begin
+      hs_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cfg.hdr_valid) hs_user <= '0;
+    else if (hs_valid) hs_user <= hs_user + 1'b1;
+  end
+
+  // A slice holds at least 32 words, so the codes, in words 0 to 9, never wrap.
+  assign hs_word = code_word[hs_user];
+  assign hs_high = {1'b0, hs_word} + 1'b1;
+  assign hs_bank_word[0] = hs_word[0] ? hs_high : {1'b0, hs_word};
+  assign hs_bank_word[1] = hs_word[0] ? {1'b0, hs_word} : hs_high;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      hs_rd_en[b] = hs_valid && codes_taken &&
+          (STREAM_WORD_W'(hs_bank_word[b]) < report.level[hs_user]);
+      hs_rd_row[b] = report.base_row[hs_user] + ROW_W'(hs_bank_word[b] >> 1);
     end
   end
 
@@ -320,6 +397,11 @@ module czf_unpack
   assign g_low_written = g_word_index < report.level[g_tag.user];
   assign g_high_written = g_word_index + 1'b1 < report.level[g_tag.user];
 
+  logic [1:0][ROW_W-1:0] g_rd_row;
+
+  assign g_rd_row[0] = report.base_row[g_tag.user] + ROW_W'(g_even >> 1);
+  assign g_rd_row[1] = report.base_row[g_tag.user] + ROW_W'(g_odd >> 1);
+
   logic                            h_valid;
   // The first-pair flag is only needed at stage D.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -331,13 +413,14 @@ module czf_unpack
   logic        [  WORD_BITS_W-1:0] h_bit;
   logic        [STREAM_WORD_W-1:0] h_free;
 
+  // The header step ends before group 0's token, so its reads never meet those of a pair.
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.flush || cfg.start) begin
       h_valid      <= 1'b0;
       report.rd_en <= '0;
     end else begin
       h_valid <= g_valid;
-      report.rd_en <= {
+      report.rd_en <= hs_rd_en | {
         g_valid && (g_word[0] ? g_low_written : g_high_written),
         g_valid && (g_word[0] ? g_high_written : g_low_written)
       };
@@ -345,14 +428,13 @@ module czf_unpack
   end
 
   always_ff @(posedge clk) begin
-    h_tag            <= g_tag;
-    h_entry0         <= g_entry0;
-    h_entry1         <= g_entry1;
-    h_swap           <= g_word[0];
-    h_bit            <= g_bit;
-    h_free           <= g_free;
-    report.rd_row[0] <= report.base_row[g_tag.user] + ROW_W'(g_even >> 1);
-    report.rd_row[1] <= report.base_row[g_tag.user] + ROW_W'(g_odd >> 1);
+    h_tag         <= g_tag;
+    h_entry0      <= g_entry0;
+    h_entry1      <= g_entry1;
+    h_swap        <= g_word[0];
+    h_bit         <= g_bit;
+    h_free        <= g_free;
+    report.rd_row <= hs_valid ? hs_rd_row : g_rd_row;
   end
 
   // STAGE H: BUFFER READ AND RELEASE
@@ -390,6 +472,80 @@ module czf_unpack
       .rd_data     (report.rd_data),
       .angle       (angle)
   );
+
+  // HEADER READ
+  logic                   hr_valid;
+  logic [     USER_W-1:0] hr_user;
+  logic                   hr_last;
+  logic                   hr_swap;
+  logic [WORD_BITS_W-1:0] hr_bit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.flush || cfg.start) hr_valid <= 1'b0;
+    else hr_valid <= hs_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    hr_user <= hs_user;
+    hr_last <= hs_last;
+    hr_swap <= hs_word[0];
+    hr_bit  <= code_bit[hs_user];
+  end
+
+  // HEADER CODES
+  logic                                    hc_valid;
+  logic [      USER_W-1:0]                 hc_user;
+  logic                                    hc_last;
+  logic                                    hc_swap;
+  logic [ WORD_BITS_W-1:0]                 hc_bit;
+  logic [2*AXI_DATA_W-1:0]                 hc_window;
+  logic [   CODE_BITS-1:0]                 hc_bits;
+  logic [      MAX_NC-1:0][SNR_CODE_W-1:0] hc_code;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.flush || cfg.start) hc_valid <= 1'b0;
+    else hc_valid <= hr_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    hc_user <= hr_user;
+    hc_last <= hr_last;
+    hc_swap <= hr_swap;
+    hc_bit  <= hr_bit;
+  end
+
+  assign hc_window = hc_swap ? {report.rd_data[0], report.rd_data[1]} :
+      {report.rd_data[1], report.rd_data[0]};
+  assign hc_bits = hc_window[{1'b0, hc_bit}+:CODE_BITS];
+
+  always_comb begin
+    for (int n = 0; n < MAX_NC; n++) begin
+      if (!codes_taken || (3'(n) >= user_nc[hc_user])) hc_code[n] = '0;
+      else if (code_mode[hc_user] == SNR_USER) hc_code[n] = hc_bits[SNR_CODE_W-1:0];
+      else hc_code[n] = hc_bits[n*SNR_CODE_W+:SNR_CODE_W];
+    end
+  end
+
+  logic hdr_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.flush || cfg.start) begin
+      snr.valid <= 1'b0;
+      hdr_done  <= 1'b0;
+    end else begin
+      snr.valid <= hc_valid;
+      if (snr.valid && snr.last) hdr_done <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    snr.row   <= user_row[hc_user];
+    snr.count <= user_nc[hc_user];
+    snr.code  <= hc_code;
+    snr.last  <= hc_last;
+  end
+
+  assign cfg.hdr_done = hdr_done;
 
   // NEXT-GROUP READY
   // ready_end is the last bit of the group that the next token will start.
