@@ -24,6 +24,7 @@ module czf_jobctl
   localparam logic [NGROUPS_W-1:0] GROUPS_MAX = NGROUPS_W'(MAX_GROUPS);
   localparam logic [FIELD_COUNT_W-1:0] FIELDS_MAX = FIELD_COUNT_W'(NFIELD);
   localparam logic [10:0] BITS_MAX = 11'd1024;  // header and group bits of a layout
+  localparam int SNR_END_W = SNR_POS_W + 2;  // header bit after the last SNR code
   localparam logic [COUNT_W-1:0] IRQ_DELAY = COUNT_W'(2);  // push to the first cycle of irq
   // czf_rdma registers the R channel and then its error pulse, so rd.error comes two cycles after
   // the beat. An abort arrives in its write cycle and holds its push as long, which gives the beat
@@ -103,11 +104,24 @@ module czf_jobctl
     {age_borrow, age_low} <= {1'b0, tsf_taken[31:0]} - {1'b0, job.tsf[31:0]};
   end
 
-  // Stage 2, length product, field pairs, layout limits and field bits, high half of the age
+  // Stage 2, length product, field pairs, layout and SNR limits, field bits, high half of the age
   logic [NUSER-1:0][  2*NGROUPS_W-1:0] group_product;
   logic [NUSER-1:0][FIELD_COUNT_W-1:0] field_pairs;
   logic [NUSER-1:0]                    layout_invalid;
+  logic [NUSER-1:0]                    snr_invalid;
   logic [     31:0]                    age_high;
+
+  logic                                snr_used;
+  logic [NUSER-1:0][    SNR_END_W-1:0] snr_end;
+
+  assign snr_used = job.mmse && !job.su;
+
+  always_comb begin
+    for (int u = 0; u < NUSER; u++) begin
+      snr_end[u] = SNR_END_W'(user_layout[u].snr_pos) + ((user_layout[u].snr_mode == SNR_STREAM) ?
+          SNR_END_W'({job.nc[u], 3'b000}) : SNR_END_W'(SNR_CODE_W));
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int u = 0; u < NUSER; u++) begin
@@ -120,6 +134,9 @@ module czf_jobctl
                                               (user_layout[u].group_bits > BITS_MAX) ||
                                               (user_layout[u].header_bits > BITS_MAX) ||
                                               jobq.layout_overlong[job.layout[u]]);
+      snr_invalid[u] <= user_active[u] && snr_used &&
+          ((user_layout[u].snr_mode == SNR_NONE) || (user_layout[u].snr_mode == SNR_RESERVED) ||
+           (snr_end[u] > SNR_END_W'(user_layout[u].header_bits)));
     end
     age_high <= tsf_taken[63:32] - job.tsf[63:32] - 32'(age_borrow);
   end
@@ -151,7 +168,7 @@ module czf_jobctl
       user_short[u] <= user_active[u] && ({job.len[u], 3'b000} < report_bits[u]);
     end
     pair_total <= (pair_partial[0] + pair_partial[1]) + (pair_partial[2] + pair_partial[3]);
-    layout_bad <= |layout_invalid;
+    layout_bad <= |{layout_invalid, snr_invalid};
   end
 
   // Stage 5, status in priority order
@@ -177,12 +194,15 @@ module czf_jobctl
   logic [GROUP_W-1:0] last_group;
   logic               tokens_done;
   logic               slot_due;
+  logic               group_ready;
   logic               token;
   logic               skip;
 
+  // Group 0 also waits for the header step.
+  assign group_ready   = cfg.grp_data_ready && (cfg.hdr_done || (next_group != '0));
   assign slot_due      = (state == ST_RUN) && !tokens_done && (slot_timer == '0);
-  assign token         = slot_due && cfg.grp_data_ready;
-  assign skip          = slot_due && !cfg.grp_data_ready;
+  assign token         = slot_due && group_ready;
+  assign skip          = slot_due && !group_ready;
 
   assign cfg.grp_valid = token;
   assign cfg.grp       = next_group;
@@ -313,6 +333,22 @@ module czf_jobctl
       endcase
     end
   end
+
+  // HEADER TOKEN
+  // The ready flag still shows the previous job in the start cycle, so the token waits one cycle
+  // more.
+  logic hdr_owed;
+  logic hdr_token;
+
+  assign hdr_token = (state == ST_RUN) && hdr_owed && !start && cfg.grp_data_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) hdr_owed <= 1'b0;
+    else if (grant_now) hdr_owed <= 1'b1;
+    else if (hdr_token || (state != ST_RUN)) hdr_owed <= 1'b0;
+  end
+
+  assign cfg.hdr_valid = hdr_token;
 
   // SLOT TIMER AND GROUP COUNT
   always_ff @(posedge clk) begin
