@@ -23,6 +23,8 @@ module czf_jobctl_check
     input logic        [NLAYOUT-1:0] run_layouts,
     input logic        [  NSLOT-1:0] run_slots,
     input logic        [NLAYOUT-1:0] layout_overlong,
+    input layout_cfg_t [NLAYOUT-1:0] layout_cfg,
+    input logic                      slot_skipped,
     input logic                      result_bank,
     input logic                      check_done,
     input logic                      mode_bad,
@@ -38,6 +40,8 @@ module czf_jobctl_check
     input logic               grp_first,
     input logic               grp_last,
     input logic               grp_data_ready,
+    input logic               hdr_valid,
+    input logic               hdr_done,
 
     // Reader, bank table and weight writes
     input logic               rd_error,
@@ -89,6 +93,7 @@ module czf_jobctl_check
   logic [          9:0] since_slot;
   logic                 slot_seen;
   logic                 slot_attempt;
+  logic                 hdr_seen;
 
   assign grant_taken = disp_grant && disp_req && !abort_job;
   assign slot_attempt = tokens_open &&
@@ -106,6 +111,7 @@ module czf_jobctl_check
       tokens_issued <= '0;
       since_slot    <= '0;
       slot_seen     <= 1'b0;
+      hdr_seen      <= 1'b0;
     end else begin
       if (pop) begin
         in_engine   <= 1'b1;
@@ -129,7 +135,9 @@ module czf_jobctl_check
         tokens_issued <= '0;
         since_slot    <= '0;
         slot_seen     <= 1'b0;
+        hdr_seen      <= 1'b0;
       end else if (tokens_open) begin
+        if (hdr_valid) hdr_seen <= 1'b1;
         since_slot <= since_slot + 1'b1;
         if (slot_attempt) begin
           since_slot <= '0;
@@ -214,6 +222,29 @@ module czf_jobctl_check
   assert property (check_done && !mode_bad && (job_overlong != '0) |->
                    check_status == JOB_BAD_LAYOUT);
 
+  // An MMSE job that is not SU needs valid SNR codes inside every user's header.
+  logic snr_bad;
+
+  always_comb begin
+    snr_bad = 1'b0;
+    for (int u = 0; u < NUSER; u++) begin
+      if ((COUNT8_W'(u) < job.users) && job.mmse && !job.su) begin
+        unique case (layout_cfg[job.layout[u]].snr_mode)
+          SNR_USER:
+          snr_bad |= (32'(layout_cfg[job.layout[u]].snr_pos) + 32'(SNR_CODE_W)) >
+              32'(layout_cfg[job.layout[u]].header_bits);
+          SNR_STREAM:
+          snr_bad |= (32'(layout_cfg[job.layout[u]].snr_pos) + 32'(SNR_CODE_W) * 32'(job.nc[u])) >
+              32'(layout_cfg[job.layout[u]].header_bits);
+          default: snr_bad = 1'b1;
+        endcase
+      end
+    end
+  end
+
+  a_check_snr_codes :
+  assert property (check_done && !mode_bad && snr_bad |-> check_status == JOB_BAD_LAYOUT);
+
   // GRANT AND START
   a_grant_needs_request :
   assert property (disp_grant |-> disp_req);
@@ -236,12 +267,42 @@ module czf_jobctl_check
   a_job_stable_running :
   assert property (disable iff (!settled[1]) own_bank && $past(own_bank) |-> $stable(job));
 
+  // HEADER TOKEN
+  // One a job, in the first cycle after the start in which group 0 is ready, and before group 0.
+  a_hdr_running :
+  assert property (hdr_valid |-> tokens_open && !start && !job_end);
+
+  a_hdr_once :
+  assert property (hdr_valid |-> !hdr_seen);
+
+  a_hdr_ready :
+  assert property (hdr_valid |-> grp_data_ready && (expected_grp == '0) && (tokens_issued == '0));
+
+  a_hdr_first_ready :
+  assert property (tokens_open && !hdr_seen && !start && !job_end && grp_data_ready |-> hdr_valid);
+
+  a_hdr_before_done :
+  assert property (job_end && job_ok |-> hdr_seen);
+
   // GROUP TOKENS
+  // Group 0 also waits for the end of the header step, and a slot skipped for it is counted.
+  logic group_ready;
+  assign group_ready = grp_data_ready && (hdr_done || (expected_grp != '0));
+
   a_token_on_slot :
-  assert property (grp_valid |-> slot_attempt && grp_data_ready);
+  assert property (grp_valid |-> slot_attempt && group_ready);
 
   a_slot_used_when_ready :
-  assert property (slot_attempt && grp_data_ready |-> grp_valid);
+  assert property (slot_attempt && group_ready |-> grp_valid);
+
+  a_group0_after_hdr :
+  assert property (grp_valid && grp_first |-> hdr_seen && hdr_done);
+
+  a_skip_counted :
+  assert property (slot_attempt && !grp_valid && !job_end |=> slot_skipped);
+
+  a_skip_only_on_slot :
+  assert property (disable iff (!settled[1]) slot_skipped |-> $past(slot_attempt && !grp_valid));
 
   a_token_order :
   assert property (grp_valid |-> (grp == expected_grp) && (grp_first == (grp == '0)));
@@ -313,6 +374,8 @@ bind czf_jobctl czf_jobctl_check #(
     .run_layouts           (jobq.run_layouts),
     .run_slots             (jobq.run_slots),
     .layout_overlong       (jobq.layout_overlong),
+    .layout_cfg            (desc.layout_cfg),
+    .slot_skipped          (jobq.slot_skipped),
     .result_bank           (jobq.result_bank),
     .check_done            (check_done),
     .mode_bad              (mode_bad),
@@ -326,6 +389,8 @@ bind czf_jobctl czf_jobctl_check #(
     .grp_first             (cfg.grp_first),
     .grp_last              (cfg.grp_last),
     .grp_data_ready        (cfg.grp_data_ready),
+    .hdr_valid             (cfg.hdr_valid),
+    .hdr_done              (cfg.hdr_done),
     .rd_error              (rd.error),
     .rd_idle               (rd.idle),
     .disp_req              (bank.disp_req),

@@ -4,7 +4,8 @@ module czf_unpack_check
 #(
     parameter int ROW_W         = 8,
     parameter int SLICE_W       = 10,
-    parameter int STREAM_WORD_W = 15
+    parameter int STREAM_WORD_W = 15,
+    parameter int HDR_ITEM_LAT  = 4    // header token to the first item
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -35,7 +36,23 @@ module czf_unpack_check
     input logic        [   NUSER-1:0][        ROW_W-1:0] base_row,
     input logic        [   NUSER-1:0][      SLICE_W-1:0] size,
     input logic        [   NUSER-1:0][STREAM_WORD_W-1:0] level,
-    input logic        [   NUSER-1:0][STREAM_WORD_W-1:0] freed
+    input logic        [   NUSER-1:0][STREAM_WORD_W-1:0] freed,
+
+    // Header step, which reads a few fields of the job and of the layouts
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_t                                       job,
+    input layout_cfg_t [ NLAYOUT-1:0]                 layout_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                       hdr_valid,
+    input logic                                       hdr_done,
+    input logic                                       hdr_read,
+    input logic        [  USER_W-1:0]                 hdr_user,
+    input logic                                       pair_read,
+    input logic                                       snr_valid,
+    input logic        [STREAM_W-1:0]                 snr_row,
+    input logic        [         2:0]                 snr_count,
+    input logic        [  MAX_NC-1:0][SNR_CODE_W-1:0] snr_code,
+    input logic                                       snr_last
 );
 
   // START
@@ -125,6 +142,114 @@ module czf_unpack_check
     assert property (@(posedge clk) disable iff (!judge) job_active && part_valid && COUNT8_W'(u) < users |-> freed[u] <= level[u]);
   end
 
+  // HEADER STEP
+  // One step a job, after the setup, and never while pairs are read.
+  logic              hdr_seen;
+  logic              snr_open;
+  logic              snr_closed;
+  logic [USER_W-1:0] snr_user;
+  logic [STREAM_W:0] snr_next_row;
+  logic              hdr_done_before;
+  logic              last_left;  // the last item left in the cycle before
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hdr_done_before <= 1'b0;
+      last_left       <= 1'b0;
+    end else begin
+      hdr_done_before <= hdr_done;
+      last_left       <= snr_valid && snr_last && !start && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || flush) begin
+      hdr_seen     <= 1'b0;
+      snr_open     <= 1'b0;
+      snr_closed   <= 1'b0;
+      snr_user     <= '0;
+      snr_next_row <= '0;
+    end else begin
+      if (hdr_valid) begin
+        hdr_seen <= 1'b1;
+        snr_open <= 1'b1;
+      end
+      if (snr_valid) begin
+        snr_user     <= snr_user + 1'b1;
+        snr_next_row <= snr_next_row + (STREAM_W + 1)'(snr_count);
+        if (snr_last) begin
+          snr_open   <= 1'b0;
+          snr_closed <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_hdr_in_job :
+  assert property (@(posedge clk) disable iff (!judge) hdr_valid |-> job_active && !hdr_seen && !start && !flush);
+
+  a_hdr_apart_from_pairs :
+  assert property (@(posedge clk) disable iff (!judge) hdr_read |-> !pair_read);
+
+  a_hdr_before_tokens :
+  assert property (@(posedge clk) disable iff (!judge) grp_valid |-> hdr_done);
+
+  // The codes lie in words that are written and not yet released.
+  logic               codes_taken;
+  logic        [10:0] code_last_bit;
+  logic        [10:0] code_first_bit;
+  /* verilator lint_off UNUSEDSIGNAL */
+  layout_cfg_t        hdr_layout;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign codes_taken = job.mmse && !job.su;
+  assign hdr_layout = layout_cfg[job.layout[hdr_user]];
+  assign code_first_bit = 11'({job.addr[hdr_user][3:0], 3'b000}) + 11'(hdr_layout.snr_pos);
+  assign code_last_bit = code_first_bit - 1'b1 + ((hdr_layout.snr_mode == SNR_STREAM) ?
+      11'({job.nc[hdr_user], 3'b000}) : 11'(SNR_CODE_W));
+
+  a_hdr_codes_written :
+  assert property (@(posedge clk) disable iff (!judge) hdr_read && codes_taken |-> level[hdr_user] > STREAM_WORD_W'(code_last_bit >> 7));
+
+  for (genvar u = 0; u < NUSER; u++) begin : g_header_user
+    a_hdr_nothing_released :
+    assert property (@(posedge clk) disable iff (!judge) job_active && !hdr_done |-> freed[u] == '0);
+  end
+
+  // SNR ITEMS
+  // One item a user, back to back in user order, each with the rows of its streams.
+  a_snr_in_step :
+  assert property (@(posedge clk) disable iff (!judge) snr_valid |-> snr_open && !snr_closed);
+
+  a_snr_first_item :
+  assert property (@(posedge clk) disable iff (!judge) hdr_valid && job_active ##1 (!start && !flush) [* HDR_ITEM_LAT] |-> snr_valid);
+
+  a_snr_back_to_back :
+  assert property (@(posedge clk) disable iff (!judge) snr_valid && !snr_last ##1 !start && !flush |-> snr_valid);
+
+  a_snr_row :
+  assert property (@(posedge clk) disable iff (!judge) snr_valid |-> (STREAM_W + 1)'(snr_row) == snr_next_row && snr_row == job.first_stream[snr_user]);
+
+  a_snr_count :
+  assert property (@(posedge clk) disable iff (!judge) snr_valid |-> snr_count == job.nc[snr_user] && snr_count != '0);
+
+  a_snr_last_user :
+  assert property (@(posedge clk) disable iff (!judge) snr_valid |-> snr_last == (COUNT8_W'(snr_user) + 1'b1 == job.users));
+
+  a_snr_every_row :
+  assert property (@(posedge clk) disable iff (!judge) snr_valid && snr_last |-> snr_next_row + (STREAM_W + 1)'(snr_count) == (STREAM_W + 1)'(job.k));
+
+  for (genvar n = 0; n < MAX_NC; n++) begin : g_code
+    a_snr_code_unused :
+    assert property (@(posedge clk) disable iff (!judge) snr_valid && (!codes_taken || 3'(n) >= snr_count) |-> snr_code[n] == '0);
+  end
+
+  a_hdr_done_after_last :
+  assert property (@(posedge clk) disable iff (!judge) hdr_done && !hdr_done_before |-> last_left);
+
+  a_hdr_done_held :
+  assert property (@(posedge clk) disable iff (!judge) hdr_done && !start && !flush |=> hdr_done);
+
 endmodule
 
 bind czf_unpack czf_unpack_check #(
@@ -157,9 +282,21 @@ bind czf_unpack czf_unpack_check #(
     .field_second   (u_field.j_second),
     .rd_en          (report.rd_en),
     .rd_row         (report.rd_row),
-    .read_user      (h_tag.user),
+    .read_user      (hr_valid ? hr_user : h_tag.user),
     .base_row       (report.base_row),
     .size           (report.size),
     .level          (report.level),
-    .freed          (report.freed)
+    .freed          (report.freed),
+    .job            (cfg.job),
+    .layout_cfg     (desc.layout_cfg),
+    .hdr_valid      (cfg.hdr_valid),
+    .hdr_done       (cfg.hdr_done),
+    .hdr_read       (hs_valid),
+    .hdr_user       (hs_user),
+    .pair_read      (g_valid),
+    .snr_valid      (snr.valid),
+    .snr_row        (snr.row),
+    .snr_count      (snr.count),
+    .snr_code       (snr.code),
+    .snr_last       (snr.last)
 );
