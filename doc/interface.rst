@@ -571,6 +571,15 @@ skipped when the header step has not finished at the slot's start. Under the mem
 header step always finishes in time, so this never happens there. With a slower memory the wait
 delays group 0's slot in whole slots, and every slot it delays is counted as skipped.
 
+Whether a slot is skipped is decided by the arrival of the beat that completes a group, that is
+the last beat to arrive that group ``g`` of any user needs, counted in the cycle of its ``RVALID``
+and ``RREADY`` handshake. A slot starting in cycle ``s`` takes group ``g > 0`` exactly when that
+beat arrived in cycle ``s - T_HOLD`` or earlier, with ``T_HOLD`` = 4. Group 0 also waits for the
+header step, so its slot takes it exactly when the beat arrived in cycle ``s - (T_HOLD + U +
+T_HDR)`` or earlier, with ``T_HDR`` = 4. With eight users the beat must therefore arrive 16 cycles
+before the slot, and with one user 9 cycles before it. Otherwise the slot is skipped and the next
+slot, ``P`` cycles later, is judged by the same rule.
+
 The job ends when the weight word of its last group is written. In the next cycle the result is
 pushed, or held until the result FIFO has room, and the shadow bank becomes ``READY`` from the
 cycle after that. ``JOB_DONE`` is set

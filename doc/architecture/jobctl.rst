@@ -2,8 +2,8 @@ czf_jobctl
 ==========
 
 czf_jobctl runs one sounding job at a time. It takes the head of the job queue, checks it in a
-fixed number of cycles, asks czf_seq for the shadow bank, issues the group tokens on the slot
-grid, ends the job on its last weight write, on an error beat or on an abort, and pushes the
+fixed number of cycles, asks czf_seq for the shadow bank, starts the header step, issues the group
+tokens on the slot grid, ends the job on its last weight write, on an error beat or on an abort, and pushes the
 result into the FIFO in czf_regs.
 
 States
@@ -25,7 +25,7 @@ States
      - ``bank.disp_req`` high
      - ``bank.disp_grant`` or an abort
    * - RUN
-     - ``cfg.start``, slot grid, statistics
+     - ``cfg.start``, header token, slot grid, statistics
      - last weight write, ``rd.error`` or an abort
    * - END
      - result offered to the FIFO
@@ -58,8 +58,8 @@ a fixed count.
    * - t + 1
      - layout lookup for every user, mode checks, low half of ``tsf - job TSF``
    * - t + 2
-     - ``Ngroups * GROUP_BITS`` for every user (11 x 11 bits), field pairs, layout limits and the
-       field-bit flag of czf_regs, high half of the age
+     - ``Ngroups * GROUP_BITS`` for every user (11 x 11 bits), field pairs, layout limits, the
+       field-bit flag of czf_regs and the SNR fields, high half of the age
    * - t + 3
      - ``HEADER_BITS + product``, partial pair sums, age against ``CSI_MAX_AGE``
    * - t + 4
@@ -72,6 +72,11 @@ a fixed count.
 ``SHORT_REPORT`` uses ``USER_LEN < ceil(bits / 8)``, which equals ``8 * USER_LEN < bits`` and needs
 no rounding. The sum of the field widths of each layout is kept by czf_regs, which shows on
 ``jobq.layout_overlong`` the layouts whose fields add up to more than their group bits. ``STALE`` takes the TSF of the take cycle. Only the job's users are checked.
+
+In a job with the MMSE bit set and SU clear, each user's layout also fails when its SNR mode is 0
+or 3 or when ``SNR_POS + 8 * codes`` is above its header bits, with one code in mode 1 and
+``Nc(u)`` in mode 2. The sum is 12 bits wide, so it never wraps. It is taken in the same stage as
+the other layout limits, so ``CHECK_LAT`` stays 6.
 
 Where the specification is silent we chose the following.
 
@@ -86,13 +91,25 @@ Where the specification is silent we chose the following.
   ``job_end`` with ``job_ok`` low and a flush pulse.
 * The last weight write is recognised on ``wwrite.last`` for the job's bank, after the last token.
 
+Header token
+------------
+
+``cfg.hdr_valid`` is a one-cycle pulse, given once for every job that reaches RUN, in the first
+cycle after ``cfg.start`` in which ``cfg.grp_data_ready`` is high. The flag then shows group 0 of
+every user. In the start cycle the flag still belongs to the previous job, because czf_unpack
+clears it at the start, so that cycle is never taken. The owed token is set at the grant and
+cleared when it issues or the job leaves RUN, so an error or abort in the header step leaves
+nothing for the next job. czf_unpack then reads one user a cycle and raises ``cfg.hdr_done``
+``U + 4`` cycles after the token.
+
 Group slots
 -----------
 
 The slot timer is loaded at the grant so that the first slot falls ``T0 = 640`` cycles after the
 grant cycle, and every following slot ``P = 8K`` cycles after the previous one. In a slot cycle the
-token issues if ``cfg.grp_data_ready`` is high in that cycle. Otherwise the slot is skipped, counted
-in the job and pulsed to czf_regs. ``grp_first`` and ``grp_last`` come from the group counter and
+token issues if ``cfg.grp_data_ready`` is high in that cycle, and for group 0 only if
+``cfg.hdr_done`` is high as well. Otherwise the slot is skipped, counted in the job and pulsed to
+czf_regs. ``grp_first`` and ``grp_last`` come from the group counter and
 ``Ngroups - 1``, and no token issues after the last group.
 
 End of a job
@@ -174,9 +191,15 @@ czf_jobctl_check is bound into czf_jobctl. It asserts:
 * a grant only with a request, the request held until grant or abort and dropped after the grant,
   ``start`` exactly one cycle after a grant, the granted bank in ``cfg.job`` and the job stable
   while the bank is owned;
+* an SNR layout that an MMSE job which is not SU cannot use gives ``BAD_LAYOUT`` unless the job
+  fails ``BAD_MODE``;
+* the header token once for each grant, never in the start cycle or after the job's end, only with
+  group 0 ready, in the first such cycle, and before group 0's token, and a job ending well has had
+  it;
 * the first slot ``T0`` after the grant and each later slot ``P`` after the previous one, a token
-  exactly in a slot with data ready, groups in order with correct first and last flags, and no
-  token outside a running job;
+  exactly in a slot with data ready (and for group 0 the header step done), groups in order with
+  correct first and last flags, and no token outside a running job;
+* a slot without a token is counted as skipped in the next cycle, and no other cycle is;
 * ``job_end`` once for each grant and on the granted bank, ``cfg.flush`` only with a failed end,
   the last write at address ``Ngroups - 1`` and only after every token, ``job_end`` with ``job_ok``
   one cycle after the last write, ``job_end``, flush and push one cycle after ``rd.error`` with

@@ -9,7 +9,8 @@ pair's bits from the report buffer, splits them into the two fields and sends th
 beat with ``user_last``, even when it holds no angle.
 
 The unit also tells czf_jobctl whether the next group can start (``cfg.grp_data_ready``) and hands
-the words of finished groups back to czf_rdma.
+the words of finished groups back to czf_rdma. Before group 0 it runs the header step, which reads
+each user's SNR codes from its report header and sends them to czf_gram on czf_snr_if.
 
 Pipeline
 --------
@@ -86,6 +87,59 @@ A φ field of width ``b`` and code ``k`` becomes ``(2k + 1) << (9 - b)`` and a �
 ``(2k + 1) << (7 - b)``. Row, column and the ψ flag come from the entry. Entry ``2j+1`` of the
 last pair of a layout with an odd field count is not a field and is ignored.
 
+Header step
+-----------
+
+czf_jobctl gives the header token (``cfg.hdr_valid``) once a job, as soon as group 0 is ready for
+every user. Each user's header lies in front of its group 0, so every word that holds a code has
+been written by then. Nothing is released before group 0's last pair, so none has been given back
+either. The step runs in every job, so that MMSE and plain jobs share one path and one timing.
+
+The header token is at cycle ``H``, and user ``u`` counts from 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - cycle
+     - stage
+     - work
+   * - ``H + 1 + u``
+     - HS
+     - header sequencer holds the user, word of its first code, bank rows of that word and the next
+   * - ``H + 2 + u``
+     - HR
+     - buffer read of both banks, through the same read registers as stage H
+   * - ``H + 3 + u``
+     - HC
+     - 32-bit window at the code's bit, codes of the user's streams
+   * - ``H + 4 + u``
+     -
+     - item on czf_snr_if
+   * - ``H + 4 + U``
+     -
+     - ``cfg.hdr_done`` rises
+
+The first code of user ``u`` starts at report bit ``8o + SNR_POS``, which is at most 1,143, so
+it lies in word 0 to 8 and the codes of a user end in word 9 at the latest. A slice holds at least
+32 words, so these never wrap. Both words are read only if they have been written, as for a pair.
+A code that straddles two words is cut from the pair of words like a field.
+
+In mode 1 the code in the low 8 bits goes to every stream of the user, and in mode 2 stream ``n``
+takes bits ``8n + 7`` to ``8n``. Codes of streams at or above ``Nc(u)`` are sent as zero. In a job
+without the MMSE bit, or an SU job, the buffer is not read and every code is zero. Each item
+carries the row of the user's first stream (``first_stream(u)``), its stream count and ``last`` on
+user ``U - 1``. ``cfg.hdr_done`` rises in the cycle after the last item and stays high until the
+next ``cfg.start`` or ``cfg.flush``.
+
+At the contract limit the beat that completes group 0 lands 578 cycles after ``cfg.start``
+(czf_rdma note, section Timing), the header token follows at 582 and group 0's slot is at 639. With eight
+users ``cfg.hdr_done`` rises at 594, 45 cycles before the slot, so the header step never delays
+group 0 under the contract.
+
+The header reads and the pair reads share the read registers. The header step has ended before
+group 0's token, and pair reads start seven cycles after a token, so the two never meet.
+
 Ready flag and release
 ----------------------
 
@@ -108,7 +162,9 @@ Setup, flush and reset
 
 The job's layouts, group sizes and starting positions are copied in the cycle after
 ``cfg.start``, when ``cfg.job`` is valid. ``cfg.start``, ``cfg.flush`` and reset clear the
-sequencer, the stage valid flags, the release counts and the ready flag. A token before the setup
+sequencer, the stage valid flags, the release counts and the ready flag, and the header sequencer,
+its stage flags, the item valid and ``cfg.hdr_done``. A flush in the middle of the header step
+therefore leaves no item and no ``cfg.hdr_done`` behind. A token before the setup
 is refused by the checker. The ready flag also waits for ``report.part_valid``.
 
 Checker
@@ -123,4 +179,14 @@ czf_unpack_check is bound into czf_unpack and asserts:
 * angle indices are not zero, ψ indices lie in the first quarter, φ codes are at most 9 bits and ψ
   codes at most 7, and no entry of type 3 is used;
 * buffer reads stay inside the user's slice;
-* released words never decrease within a job and never pass the written words.
+* released words never decrease within a job and never pass the written words;
+* the header token comes once a job, inside the job, and the header reads never meet pair reads;
+* the words that hold a user's codes are written when the header step reads them, and no word of
+  any user is released before ``cfg.hdr_done``;
+* no group token comes without ``cfg.hdr_done``;
+* SNR items come only inside the header step, the first four cycles after the token and then back to
+  back, with rows in increasing order from 0, each row of the job exactly once, the row and count
+  of each user's streams, ``last`` exactly on the last user and nothing after it until the next
+  job;
+* codes are zero in a job that takes none and for streams at or above the user's count;
+* ``cfg.hdr_done`` rises only in the cycle after the last item and holds until a start or a flush.
