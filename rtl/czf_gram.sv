@@ -1,4 +1,4 @@
-// Stacks the users' V^H into H, forms the upper triangle of G = HH^H + lambda I and keeps H for czf_wprod.
+// Stacks the users' V^H into H, forms the upper triangle of G = HH^H + diag(lambda) and keeps H for czf_wprod.
 module czf_gram
   import czf_pkg::*;
   import czf_fp_pkg::*;
@@ -8,7 +8,10 @@ module czf_gram
           czf_jobcfg_if.gram cfg,
           czf_vcol_if.gram   vcol,
           czf_gmat_if.gram   gmat,
-          czf_hrow_if.gram   hrow
+          czf_hrow_if.gram   hrow,
+          czf_snr_if.gram    snr,
+          czf_lambda_if.gram lambda,
+          czf_wwrite_if.mon  wwrite
 );
 
   // H skew buffer: a slot of eight rows for each of the last 16 groups
@@ -134,6 +137,34 @@ module czf_gram
       .wdata(row_data)
   );
 
+  // ROW LAMBDA
+  // The header step's last flag is for the checker, since the walk ends at row K-1.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic snr_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic lambda_overflow;
+
+  assign snr_last = snr.last;
+
+  czf_gram_lambda u_row_lambda (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (cfg.start),
+      .flush     (cfg.flush),
+      .job_k     (cfg.job.k),
+      .job_mmse  (cfg.job.mmse),
+      .job_su    (cfg.job.su),
+      .job_lambda(cfg.job.lambda),
+      .job_done  (wwrite.valid && wwrite.last),
+      .snr_valid (snr.valid),
+      .snr_row   (snr.row),
+      .snr_count (snr.count),
+      .snr_code  (snr.code),
+      .lambda    (lambda.lambda),
+      .valid     (lambda.valid),
+      .overflow  (lambda_overflow)
+  );
+
   // ENTRY SEQUENCE
   // Entries leave in row-major order of the upper triangle, one a cycle, once the group's last
   // row is in.
@@ -239,7 +270,7 @@ module czf_gram
       right[a] <= column[a];
     end
     dot_tag    <= read_tag;
-    dot_addend <= diagonal ? cfg.job.lambda : FP_ZERO;
+    dot_addend <= diagonal ? lambda.lambda[read_tag.row] : FP_ZERO;
   end
 
   // DOT PRODUCT AND LAMBDA
@@ -372,6 +403,8 @@ module czf_gram
     if (!rst_n || cfg.start) begin
       cfg.gram_overflow <= 1'b0;
     end else if (((dot_done && dot_overflow) || (entry_valid && sum_overflow)) && !cfg.job.su) begin
+      cfg.gram_overflow <= 1'b1;
+    end else if (lambda_overflow) begin
       cfg.gram_overflow <= 1'b1;
     end
   end

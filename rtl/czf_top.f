@@ -51,6 +51,7 @@ rtl/czf_givens_pe.sv
 rtl/czf_givens_rotor.sv
 rtl/czf_givens_collect.sv
 rtl/czf_givens.sv
+rtl/czf_gram_lambda.sv
 rtl/czf_gram.sv
 rtl/czf_gj_pe.sv
 rtl/czf_gj_pivot.sv

@@ -202,12 +202,15 @@ module czf_top
   );
 
   czf_gram u_gram (
-      .clk  (clk),
-      .rst_n(rst_n_unit[RST_GRAM]),
-      .cfg  (jobcfg.gram),
-      .vcol (vcol.gram),
-      .gmat (gmat.gram),
-      .hrow (hrow.gram)
+      .clk   (clk),
+      .rst_n (rst_n_unit[RST_GRAM]),
+      .cfg   (jobcfg.gram),
+      .vcol  (vcol.gram),
+      .gmat  (gmat.gram),
+      .hrow  (hrow.gram),
+      .snr   (snr_codes.gram),
+      .lambda(row_lambda.gram),
+      .wwrite(wwrite.mon)
   );
 
   czf_gj u_gj (
