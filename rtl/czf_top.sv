@@ -227,6 +227,7 @@ module czf_top
       .cfg   (jobcfg.wprod),
       .ginv  (ginv.wprod),
       .hrow  (hrow.wprod),
+      .lambda(row_lambda.wprod),
       .wwrite(wwrite.wprod)
   );
 

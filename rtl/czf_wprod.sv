@@ -7,6 +7,7 @@ module czf_wprod
           czf_jobcfg_if.wprod cfg,
           czf_ginv_if.wprod   ginv,
           czf_hrow_if.wprod   hrow,
+          czf_lambda_if.wprod lambda,
           czf_wwrite_if.wprod wwrite
 );
 
@@ -33,7 +34,6 @@ module czf_wprod
   logic [           COUNT8_W-1:0]              nt;
   logic [            NSTREAM-1:0]              lane_used;
   logic [               NANT-1:0]              row_used;
-  fp_t                                         lambda;
   fp_t                                         gain;
   logic                                        frobenius;
   logic [               NANT-1:0][  ANT_W-1:0] antenna;
@@ -76,7 +76,6 @@ module czf_wprod
       .job_k         (cfg.job.k),
       .period        (cfg.job.period),
       .job_frobenius (cfg.job.frobenius),
-      .job_lambda    (cfg.job.lambda),
       .job_gain      (cfg.job.gain),
       .job_bank      (cfg.job.bank),
       .clear         (clear),
@@ -84,7 +83,6 @@ module czf_wprod
       .nt            (nt),
       .lane_used     (lane_used),
       .row_used      (row_used),
-      .lambda        (lambda),
       .gain          (gain),
       .frobenius     (frobenius),
       .antenna       (antenna),
@@ -123,6 +121,13 @@ module czf_wprod
       .out_overflow  (out_overflow),
       .overflow      (cfg.wprod_overflow)
   );
+
+  // The lambda register's valid flag is for the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic lambda_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign lambda_valid = lambda.valid;
 
   // STORES
   // X and H are kept by row for the residual and by column for the first stage.
@@ -324,7 +329,7 @@ module czf_wprod
       .clear   (clear),
       .k       (k),
       .row_used(row_used),
-      .lambda  (lambda),
+      .lambda  (lambda.lambda),
       .start   (resid_start),
       .identity(resid_identity),
       .read    (resid_read),

@@ -25,7 +25,6 @@ module czf_wprod_ctl
     input  logic [    COUNT8_W-1:0]              job_k,
     input  logic [    PERIOD_W-1:0]              period,
     input  logic                                 job_frobenius,
-    input  fp_t                                  job_lambda,
     input  fp_t                                  job_gain,
     input  logic                                 job_bank,
     // Job fields for the stages
@@ -34,7 +33,6 @@ module czf_wprod_ctl
     output logic [    COUNT8_W-1:0]              nt,
     output logic [     NSTREAM-1:0]              lane_used,
     output logic [        NANT-1:0]              row_used,
-    output fp_t                                  lambda,
     output fp_t                                  gain,
     output logic                                 frobenius,
     output logic [        NANT-1:0][  ANT_W-1:0] antenna,
@@ -104,8 +102,7 @@ module czf_wprod_ctl
   end
 
   always_ff @(posedge clk) begin
-    lambda <= job_lambda;
-    gain   <= job_gain;
+    gain <= job_gain;
   end
 
   // Active antenna a drives the a-th set bit of the mask.

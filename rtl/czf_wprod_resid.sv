@@ -1,4 +1,4 @@
-// Second weight-product stage, the residual E = I - HW - lambda X, one entry a cycle.
+// Second weight-product stage, the residual E = I - HW - diag(lambda) X, one entry a cycle.
 module czf_wprod_resid
   import czf_pkg::*;
 #(
@@ -10,7 +10,7 @@ module czf_wprod_resid
     input  logic                    clear,
     input  logic [    COUNT8_W-1:0] k,
     input  logic [        NANT-1:0] row_used,
-    input  fp_t                     lambda,
+    input  fp_t  [     NSTREAM-1:0] lambda,    // lambda_k of row k, read live
     input  logic                    start,
     input  logic                    identity,
     // Row reads, data in the next cycle: H row k, W column c, and 12 cycles later X row k
@@ -148,6 +148,8 @@ module czf_wprod_resid
   );
 
   // X LAMBDA
+  // Lambda of row k is taken from czf_gram's register at every entry, never at the job's start,
+  // because at the start the register still holds the previous job's values.
   cfp_t x_entry;
   fp_t  lambda_held;
   cfp_t x_scaled;
@@ -155,7 +157,7 @@ module czf_wprod_resid
 
   always_ff @(posedge clk) begin
     x_entry     <= x_row[stage[X_READ_DELAY].col];
-    lambda_held <= lambda;
+    lambda_held <= lambda[stage[X_READ_DELAY].row];
   end
 
   czf_cscale u_x_scale (

@@ -8,6 +8,7 @@ module czf_wprod_tb;
   localparam int WORD_LAT_CYCLES = 112;  // store write to word write, plus 4P
   localparam int WORD_LAT_PERIODS = 4;
   localparam int H_READ_LAT = 2;
+  localparam int LAMBDA_LOAD = 12;  // start to the lambda register's valid, below START_GAP
 
   // CLOCK AND RESET
   logic            clk;
@@ -32,6 +33,7 @@ module czf_wprod_tb;
   czf_ginv_if ginv ();
   czf_hrow_if hrow ();
   czf_wwrite_if wwrite ();
+  czf_lambda_if row_lambda ();
 
   czf_wprod dut (
       .clk   (clk),
@@ -39,6 +41,7 @@ module czf_wprod_tb;
       .cfg   (cfg.wprod),
       .ginv  (ginv.wprod),
       .hrow  (hrow.wprod),
+      .lambda(row_lambda.wprod),
       .wwrite(wwrite.wprod)
   );
 
@@ -301,6 +304,35 @@ module czf_wprod_tb;
                ginv.grp,
                ginv.row
                ));
+        end
+      end
+    end
+  end
+
+  // LAMBDA REGISTER
+  // czf_gram's register as czf_wprod sees it: every row takes the job's lambda LAMBDA_LOAD cycles
+  // after the start and is valid until the job's last word or a flush. Until then the rows hold
+  // the bit inverse of the job's lambda, so a lambda taken at the start gives wrong words.
+  int lambda_wait;
+
+  initial begin
+    lambda_wait = 0;
+    row_lambda.valid = 1'b0;
+    row_lambda.lambda = '0;
+    forever begin
+      @(posedge clk);
+      if (!rst_n || cfg.flush || (wwrite.valid && wwrite.last)) begin
+        row_lambda.valid <= 1'b0;
+        lambda_wait = 0;
+      end else if (cfg.start) begin
+        row_lambda.valid <= 1'b0;
+        for (int r = 0; r < NSTREAM; r++) row_lambda.lambda[r] <= ~cfg.job.lambda;
+        lambda_wait = LAMBDA_LOAD;
+      end else if (lambda_wait > 0) begin
+        lambda_wait--;
+        if (lambda_wait == 0) begin
+          for (int r = 0; r < NSTREAM; r++) row_lambda.lambda[r] <= cfg.job.lambda;
+          row_lambda.valid <= 1'b1;
         end
       end
     end
