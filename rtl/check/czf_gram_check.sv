@@ -1,4 +1,4 @@
-// Assertions on the column input, the G entry order and timing, and the H skew buffer of czf_gram.
+// Assertions on the column input, the G entry order and timing, the H skew buffer and the row lambda of czf_gram.
 module czf_gram_check
   import czf_pkg::*;
 (
@@ -29,9 +29,25 @@ module czf_gram_check
     input logic [ GROUP_W-1:0] hrow_rd_grp,
     input logic [STREAM_W-1:0] hrow_rd_row,
 
+    // Header step items
+    input logic                snr_valid,
+    input logic [STREAM_W-1:0] snr_row,
+    input logic [         2:0] snr_count,
+    input logic                snr_last,
+
+    // Row lambda
+    input fp_t  [ NSTREAM-1:0] lambda,
+    input logic                lambda_valid,
+    input logic                lambda_write,
+    input logic [STREAM_W-1:0] lambda_write_row,
+    input logic                lambda_write_last,
+    input logic                job_done,
+
     // Internal
-    input logic start_group,
-    input logic computing
+    input logic                start_group,
+    input logic                computing,
+    input logic                diagonal_read,
+    input logic [STREAM_W-1:0] diagonal_row
 );
 
   localparam int COLUMN_GAP = 8;  // fewest cycles between two columns
@@ -175,6 +191,125 @@ module czf_gram_check
   assert property (@(posedge clk) disable iff (!judge) hrow_rd_en |-> COUNT8_W'(hrow_rd_row) < k)
   else $error("czf_gram: H row %0d read at K %0d", hrow_rd_row, k);
 
+  // HEADER STEP ITEMS
+  // Each user's item covers the rows that follow the previous one, and the last ends at row K-1.
+  logic [COUNT8_W-1:0] next_item_row;
+  logic                items_done;
+  logic [COUNT8_W-1:0] item_end;
+
+  assign item_end = COUNT8_W'(snr_row) + COUNT8_W'(snr_count);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || flush) begin
+      next_item_row <= '0;
+      items_done    <= 1'b0;
+    end else if (snr_valid) begin
+      next_item_row <= item_end;
+      items_done    <= snr_last;
+    end
+  end
+
+  a_item_count :
+  assert property (@(posedge clk) disable iff (!judge || start || flush) snr_valid |-> snr_count >= 3'd1 && snr_count <= 3'(MAX_NC))
+  else $error("czf_gram: SNR item of %0d streams", snr_count);
+
+  a_item_rows :
+  assert property (@(posedge clk) disable iff (!judge || start || flush) snr_valid |-> COUNT8_W'(snr_row) == next_item_row && item_end <= k)
+  else
+    $error(
+        "czf_gram: SNR item of rows %0d to %0d, expected from row %0d at K %0d",
+        snr_row,
+        item_end - COUNT8_W'(1),
+        next_item_row,
+        k
+    );
+
+  a_item_last :
+  assert property (@(posedge clk) disable iff (!judge || start || flush) snr_valid |-> snr_last == (item_end == k))
+  else
+    $error(
+        "czf_gram: last flag %0b on the SNR item that ends at row %0d of %0d", snr_last, item_end, k
+    );
+
+  a_items_once :
+  assert property (@(posedge clk) disable iff (!judge || start || flush) snr_valid |-> !items_done)
+  else $error("czf_gram: SNR item after the job's last one");
+
+  // ROW LAMBDA
+  // Each row below K is written once a job, in row order, and the register holds still from the
+  // last row's write to the job's last word.
+  logic [ NSTREAM-1:0] converted;
+  logic [COUNT8_W-1:0] next_write_row;
+  fp_t  [ NSTREAM-1:0] lambda_before;
+  logic                valid_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || flush) begin
+      converted      <= '0;
+      next_write_row <= '0;
+    end else if (lambda_write) begin
+      converted[lambda_write_row] <= 1'b1;
+      next_write_row              <= next_write_row + COUNT8_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) valid_before <= 1'b0;
+    else valid_before <= lambda_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    lambda_before <= lambda;
+  end
+
+  a_lambda_row_once :
+  assert property (@(posedge clk) disable iff (!judge || start || flush) lambda_write |-> !converted[lambda_write_row])
+  else $error("czf_gram: lambda of row %0d converted twice in a job", lambda_write_row);
+
+  a_lambda_row_order :
+  assert property (@(posedge clk) disable iff (!judge || start || flush) lambda_write |-> COUNT8_W'(lambda_write_row) == next_write_row && COUNT8_W'(lambda_write_row) < k)
+  else
+    $error(
+        "czf_gram: lambda of row %0d written, expected row %0d at K %0d",
+        lambda_write_row,
+        next_write_row,
+        k
+    );
+
+  a_lambda_last_row :
+  assert property (@(posedge clk) disable iff (!judge || start || flush) lambda_write |-> lambda_write_last == (COUNT8_W'(lambda_write_row) == k - COUNT8_W'(1)))
+  else
+    $error(
+        "czf_gram: last flag %0b on the lambda of row %0d at K %0d",
+        lambda_write_last,
+        lambda_write_row,
+        k
+    );
+
+  a_lambda_no_write_while_valid :
+  assert property (@(posedge clk) disable iff (!judge) lambda_write |-> !lambda_valid)
+  else $error("czf_gram: lambda of row %0d written while the register is valid", lambda_write_row);
+
+  a_lambda_stable :
+  assert property (@(posedge clk) disable iff (!judge) lambda_valid && valid_before |-> lambda === lambda_before)
+  else $error("czf_gram: lambda register changed while valid");
+
+  a_lambda_valid_rise :
+  assert property (@(posedge clk) disable iff (!judge) lambda_valid && !valid_before |-> $past(
+      lambda_write && lambda_write_last
+  ))
+  else $error("czf_gram: lambda valid without the last row's write");
+
+  a_lambda_valid_fall :
+  assert property (@(posedge clk) disable iff (!judge) !lambda_valid && valid_before |-> $past(
+      start || flush || job_done
+  ))
+  else $error("czf_gram: lambda valid dropped before the job's last word");
+
+  a_lambda_at_diagonal :
+  assert property (@(posedge clk) disable iff (!judge || flush) diagonal_read |-> lambda_valid)
+  else $error("czf_gram: diagonal entry of row %0d reads lambda before it is valid", diagonal_row);
+
   // OVERFLOW
   a_overflow_cleared :
   assert property (@(posedge clk) disable iff (!judge) start |=> !overflow)
@@ -183,24 +318,36 @@ module czf_gram_check
 endmodule
 
 bind czf_gram czf_gram_check u_check (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .start      (cfg.start),
-    .flush      (cfg.flush),
-    .k          (cfg.job.k),
-    .overflow   (cfg.gram_overflow),
-    .vcol_valid (vcol.valid),
-    .vcol_grp   (vcol.grp),
-    .vcol_stream(vcol.stream),
-    .vcol_last  (vcol.last),
-    .gmat_valid (gmat.valid),
-    .gmat_grp   (gmat.grp),
-    .gmat_row   (gmat.row),
-    .gmat_col   (gmat.col),
-    .gmat_last  (gmat.last),
-    .hrow_rd_en (hrow.rd_en),
-    .hrow_rd_grp(hrow.rd_grp),
-    .hrow_rd_row(hrow.rd_row),
-    .start_group(row_valid && row_last),
-    .computing  (computing)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .start            (cfg.start),
+    .flush            (cfg.flush),
+    .k                (cfg.job.k),
+    .overflow         (cfg.gram_overflow),
+    .vcol_valid       (vcol.valid),
+    .vcol_grp         (vcol.grp),
+    .vcol_stream      (vcol.stream),
+    .vcol_last        (vcol.last),
+    .gmat_valid       (gmat.valid),
+    .gmat_grp         (gmat.grp),
+    .gmat_row         (gmat.row),
+    .gmat_col         (gmat.col),
+    .gmat_last        (gmat.last),
+    .hrow_rd_en       (hrow.rd_en),
+    .hrow_rd_grp      (hrow.rd_grp),
+    .hrow_rd_row      (hrow.rd_row),
+    .snr_valid        (snr.valid),
+    .snr_row          (snr.row),
+    .snr_count        (snr.count),
+    .snr_last         (snr.last),
+    .lambda           (lambda.lambda),
+    .lambda_valid     (lambda.valid),
+    .lambda_write     (u_row_lambda.write),
+    .lambda_write_row (u_row_lambda.product_row),
+    .lambda_write_last(u_row_lambda.product_last),
+    .job_done         (wwrite.valid && wwrite.last),
+    .start_group      (row_valid && row_last),
+    .computing        (computing),
+    .diagonal_read    (read_valid && diagonal),
+    .diagonal_row     (read_tag.row)
 );

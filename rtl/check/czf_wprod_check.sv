@@ -40,6 +40,9 @@ module czf_wprod_check
     input logic                           e_first,
     input logic                           fix_done,
     input logic [$clog2(DELAY_DEPTH)-1:0] scale_delay,
+    // Row lambda, taken by the residual
+    input logic                           lambda_use,
+    input logic                           lambda_valid,
     // Words
     input logic                           wwrite_valid,
     input logic                           wwrite_bank,
@@ -93,6 +96,11 @@ module czf_wprod_check
   assert property (resid_start |-> !resid_busy);
   a_fix_not_busy :
   assert property (fix_start |-> !fix_busy);
+
+  // ROW LAMBDA
+  // Lambda is taken live from czf_gram, so its register must be complete at every residual entry.
+  a_lambda_valid_at_use :
+  assert property (lambda_use |-> lambda_valid);
 
   a_delay_in_range :
   assert property ($isunknown(scale_delay) || scale_delay < $clog2(DELAY_DEPTH)'(DELAY_DEPTH - 1));
@@ -237,6 +245,8 @@ bind czf_wprod czf_wprod_check #(
     .e_first         (e_valid && e_row_index == '0 && u_resid.stage[u_resid.STAGE_LAT-1].col == '0),
     .fix_done        (fix_read && u_fix.final_entry),
     .scale_delay     (scale_delay),
+    .lambda_use      (u_resid.stage_valid[u_resid.X_READ_DELAY]),
+    .lambda_valid    (lambda.valid),
     .wwrite_valid    (wwrite.valid),
     .wwrite_bank     (wwrite.bank),
     .wwrite_addr     (wwrite.addr),
