@@ -2,8 +2,8 @@ czf_gram
 ========
 
 czf_gram turns the columns of V that czf_givens sends into the rows of H, forms the upper triangle
-of ``G = HH^H + λI`` for each group as the specification's section "Weights", step 1, says, and
-keeps H for czf_wprod. Row ``k`` of H is the conjugate of stream ``k``'s column, streams in user
+of ``G = HH^H + diag(λ_k)`` for each group as the specification's section "Weights", step 1, says,
+and keeps H for czf_wprod. It also holds the job's per-row λ, which czf_wprod reads as well. Row ``k`` of H is the conjugate of stream ``k``'s column, streams in user
 order, with antennas at and above Nt set to zero. G takes one dot product of length 8 a cycle on
 czf_cdot8 (eight complex MACs), ``K(K+1)/2`` entries a group, sent on czf_gmat_if in row-major
 order of the upper triangle.
@@ -49,9 +49,9 @@ Entries
 When the group's last column is in, the entries are issued one a cycle in row-major order. Each
 issue reads row ``c`` from the current-group RAM. On a diagonal entry the same read also loads row
 ``r`` into a register, which serves the rest of row ``r`` of G, so one read a cycle is enough. The
-dot product is ``H[r] · conj(H[c])``, and λ is then added to the real part by one adder. Off the
-diagonal the adder adds +0, which returns the dot product unchanged, so every entry has the same
-path.
+dot product is ``H[r] · conj(H[c])``, and ``λ_r`` of the entry's row is then added to the real part
+by one adder. Off the diagonal the adder adds +0, which returns the dot product unchanged, so every
+entry has the same path.
 
 Row ``c`` is conjugated before the operand register and czf_cdot8 runs with ``conj_b`` clear. The
 negation is the same ``fp_neg`` that czf_cmul would apply, so the bits are those of ``conj_b`` set,
@@ -81,7 +81,7 @@ rewritten.
    * - t + 2 + e
      - row ``c`` read, row ``r`` register loaded on the diagonal
    * - t + 4 + e
-     - operands into czf_cdot8 (row ``c`` conjugated)
+     - operands into czf_cdot8 (row ``c`` conjugated), and ``λ_r`` or +0 into the adder's delay
    * - t + 18 + e
      - dot product into the λ adder
    * - t + 21 + e
@@ -131,11 +131,55 @@ That is 10 slots at K = 8 and 16 at K = 1 (15.5), so 16 slots cover every mode. 
 group's rows stay for ``15P - 50`` cycles after its last G entry when groups come back to back,
 which is 910 cycles at K = 8 and 70 at K = 1, against 8P = 512 and 64.
 
+Row lambda
+----------
+
+Each row ``k`` of G has its own ``λ_k`` (specification, section Regularization). czf_gram_lambda
+keeps the eight values in a register that drives czf_lambda_if, from which the diagonal adder and
+czf_wprod's residual both read them. The register is loaded in the header step, which every job
+that passed its checks takes before group 0, MMSE or not.
+
+In the header step czf_unpack sends one item a user on czf_snr_if, in user order, with the row of
+the user's first stream, its stream count and a code for each stream. Each row of an eight-row code
+register takes its code from the item that covers it, picked by the row's offset from the item's
+first row, and sets its held bit. A row counter then walks rows 0 to K-1 and issues a row in the
+first cycle its code is held. Items of one stream are followed as they come, and items of up to
+four streams are caught up with one row a cycle.
+
+The issued row's code selects its entry of the SNR_LIN table (czf_snr_rom), and the entry is
+registered and multiplied by ``JOB_LAMBDA`` on one czf_fmul. In a job that is not MMSE, or is SU,
+the row takes ``JOB_LAMBDA`` itself in place of the product after the same cycles, so both modes
+load the register at the same time and a fixed-mode job gives the bits of release 1.1.
+
+.. list-table:: Row lambda, row issued in cycle t
+   :header-rows: 1
+   :widths: 22 78
+
+   * - cycle
+     - work
+   * - t
+     - code of the row selected, table entry registered
+   * - t + 1
+     - table entry and ``JOB_LAMBDA`` into czf_fmul
+   * - t + 3
+     - product or ``JOB_LAMBDA`` written into the row, and valid set with row K-1
+
+The valid flag is set with the write of row K-1 and cleared by ``cfg.start``, ``cfg.flush`` and
+the job's last word write (``valid`` and ``last`` on czf_wwrite_if, taken from its monitor
+modport). Nothing is written between, because the walk stops at row K-1 and restarts only at the
+next start. A row is held from the cycle after its item, so the register is valid at most
+``K + 4`` cycles after the header step's first item, long before group 0's first diagonal entry.
+Rows at and above K are not converted and keep old values, and nothing reads them.
+
+Note that czf_wprod reads the register at every residual entry. At a job's start the register
+still holds the previous job's values, so a copy taken at the start would be wrong.
+
 Overflow
 --------
 
 The overflow of czf_cdot8 and of the λ adder, for valid entries only, sets ``cfg.gram_overflow``,
-which is cleared at ``cfg.start``.
+which is cleared at ``cfg.start``. In an MMSE job that is not SU, the overflow of a row's
+conversion sets it too.
 
 Checker
 -------
@@ -149,6 +193,12 @@ czf_gram_check is bound into the unit and asserts:
 * the last entry leaves exactly 59 cycles after the group's last column, and never without one;
 * every czf_hrow_if read names a group whose rows are still in their slot (the checker keeps the
   group written into each slot), and a row below K;
+* each header-step item has 1 to 4 streams and starts at the row after the previous item's last,
+  the last item ends at row K-1, and no item follows it in the job;
+* each row below K is converted once a job, in row order, with the last flag on row K-1;
+* the λ register is never written while valid and does not change while valid, its valid flag
+  rises only after the write of row K-1 and falls only at a start, a flush or the job's last word,
+  and it is valid at every diagonal entry;
 * the overflow flag is clear after ``cfg.start``.
 
 Verification

@@ -3,7 +3,8 @@ czf_wprod
 
 czf_wprod turns X from czf_gj and H from czf_gram into the weight word of each group, following
 the specification's section "Weights", steps 3 to 6: ``W = H^H X``, one residual correction
-``E = I - HW - λX``, ``W <- W + WE`` (skipped when X = I), column norms, reciprocal square root,
+``E[k][c] = δ(k,c) - (T[k][c] + X[k][c] λ_k)`` with ``T = HW``, ``W <- W + WE`` (skipped when
+X = I), column norms, reciprocal square root,
 per-stream or Frobenius normalization with the output gain, rounding to Q1.11 and the word in
 physical-antenna rows. Three stages of eight complex MACs (czf_cdot8) and a norm and scaling stage
 each take one group per P cycles and work on consecutive groups at the same time.
@@ -65,7 +66,7 @@ is read from czf_gram in that cycle, so both are written together two cycles lat
      - ``Nt x K``, columns k outer
      - ``u + 8``
      - ``W[a][k]`` 16 cycles after its read
-   * - E = I - HW - λX
+   * - E = I - HW - diag(λ) X
      - ``K x K``, columns c outer
      - ``u + 24 + P``
      - ``E[k][c]`` 22 cycles after its read
@@ -90,9 +91,12 @@ Each stage starts only when its inputs of the whole group are stored, and it iss
 ``8K = P`` entries, so one start every P cycles never overlaps the previous group. The start times
 are ``A + B P``, so a slot skipped by czf_jobctl shifts a group's events and keeps its latency.
 
-* The residual computes ``T = H W`` on one czf_cdot8 and ``X[k][c] λ`` on a complex-by-real
+* The residual computes ``T = H W`` on one czf_cdot8 and ``X[k][c] λ_k`` on a complex-by-real
   multiply. X is read a second time twelve cycles after H, so the product meets T without a long
-  delay line. Then ``T + Xλ`` and ``δ - (T + Xλ)`` on two complex adders.
+  delay line. Then ``T + Xλ`` and ``δ - (T + Xλ)`` on two complex adders. ``λ_k`` is selected by
+  the entry's row from czf_gram's register on czf_lambda_if and registered with ``X[k][c]``. It is
+  read at every entry and never kept from the job's start, because at the start the register still
+  holds the previous job's values.
 * The correction adds ``W[a][c]`` to the dot product of row a of W with column c of E. For a group
   with X = I the operands of the dot product are zero, so it gives +0, which returns W unchanged,
   and none of the correction's overflows count.
@@ -226,6 +230,8 @@ Ports
        dropped
    * - czf_hrow_if
      - one read a row, in the cycle the X row arrives
+   * - czf_lambda_if
+     - ``λ_k`` of each row, valid from the header step to the job's last word
    * - czf_wwrite_if
      - one word a group, to ``cfg.job.bank`` at the group's address, ``last`` on the job's last
        group
@@ -307,4 +313,5 @@ row, that no group record is overwritten and no stage restarts while busy, that 
 rings never hold more than 32 rows, that the column stores never hold more than 4 groups and the
 W row store more than 8, that every word is written exactly ``114 + 4P`` cycles after
 its group's first X row at that group's address and to the job's bank, that the saturation pulse
-comes with the word and counts at most 128, and that the overflow flag is clear after a start.
+comes with the word and counts at most 128, that the overflow flag is clear after a start, and
+that czf_gram's λ register is valid at every residual entry.
