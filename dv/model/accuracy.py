@@ -12,6 +12,11 @@ TARGET_DB = -40.0
 MAX_CONDITION = 100.0
 CHUNK = 2000
 
+# MMSE run: every stream's SNR code is drawn uniformly over the codes from 0 to 40 dB, and JOB_LAMBDA
+# is the stream count unless given.
+MMSE_SNR_DB = (0.0, 40.0)
+MMSE_SEED_OFFSET = 1000
+
 
 def draw_groups(rng, count, nt, ncs, correlated, codebook):
     """Bit-true H of groups whose reconstructed H has a condition number up to 100.
@@ -94,6 +99,64 @@ def measure(h, nt, k, gain, frobenius):
     return leakage_db(hc, w_hw), leakage_db(hc, w_float), leakage_db(hc, w_ref), saturated
 
 
+def draw_codes(rng, groups, k, snr_db=MMSE_SNR_DB):
+    """SNR codes (groups, k), uniform over the codes of the SNR range."""
+    low, high = (int(c) for c in ch.snr_code(snr_db))
+    return rng.integers(low, high + 1, size=(groups, k))
+
+
+def normalise(w, gain, frobenius):
+    """Columns of float W scaled as the block does: each to norm gain, or W to Frobenius norm gain."""
+    if frobenius:
+        return w * (gain / np.linalg.norm(w, axis=(1, 2)))[:, None, None]
+    return w * (gain / np.linalg.norm(w, axis=1))[:, None, :]
+
+
+def mmse_reference(hc, lambdas, gain, frobenius):
+    """Float64 H^H (H H^H + diag(lambda))^-1 on the model's H and lambdas, normalized like the block."""
+    hh = np.conj(hc).transpose(0, 2, 1)
+    k = hc.shape[1]
+    regularized = hc @ hh + np.eye(k) * fp.to_float(lambdas)[:, None, :]
+    return normalise(hh @ np.linalg.inv(regularized), gain, frobenius)
+
+
+def relative_error(w, reference):
+    """Relative error of every stream's weight column, (groups, k)."""
+    return np.linalg.norm(w - reference, axis=1) / np.linalg.norm(reference, axis=1)
+
+
+def mmse_lambdas(scale, codes):
+    """lambda_k of every group and row from the codes, and the number of conversions that overflowed."""
+    lambdas, overflow = model.snr_lambdas(scale, codes)
+    return lambdas, int(overflow.sum())
+
+
+def measure_mmse(h, nt, k, lambdas, gain, frobenius):
+    """Relative errors of the model's weights (Q1.11, and before it) against float64 MMSE weights.
+
+    lambdas: (groups, k) lambda_k of each group. Also returns the saturated parts, the flagged groups
+    and the Q1.11 weights.
+    """
+    hc = channel_matrix(h, nt, k)
+    words = []
+    hardware = []
+    unrounded = []
+    saturated = 0
+    flagged = 0
+    for start in range(0, h[0].shape[0], CHUNK):
+        part = (h[0][start:start + CHUNK], h[1][start:start + CHUNK])
+        result = model.weights(part, k, nt, lam=lambdas[start:start + CHUNK], threshold=0, gain=gain,
+                               frobenius=frobenius)
+        words.append(result.q11)
+        hardware.append(q11_matrix(result.q11, nt, k))
+        unrounded.append(fp.to_complex(result.w)[:, :nt, :k] * fp.to_float(result.scale)[:, None, :k])
+        saturated += int(result.saturated.sum())
+        flagged += int(result.flagged.sum())
+    reference = mmse_reference(hc, lambdas, fp.to_float(gain), frobenius)
+    return (relative_error(np.concatenate(hardware), reference),
+            relative_error(np.concatenate(unrounded), reference), saturated, flagged, np.concatenate(words))
+
+
 def misses(leakage):
     """Groups whose worst stream is not below the target, and the worst stream of every group."""
     worst = leakage.max(axis=1)
@@ -113,6 +176,8 @@ def main():
     parser.add_argument("--gain", type=float, default=1.25)
     parser.add_argument("--frobenius", action="store_true")
     parser.add_argument("--codebook", default="7,9", help="b_psi,b_phi")
+    parser.add_argument("--mmse-scale", type=float, help="JOB_LAMBDA of the MMSE run, the stream count if "
+                        "not given")
     args = parser.parse_args()
 
     ncs = [int(n) for n in args.streams.split(",")]
@@ -125,7 +190,8 @@ def main():
 
     missed = False
     met_sets = 0
-    for name, h, cond, _ in channel_sets(args.seed, args.groups, args.nt, ncs, codebook):
+    sets = channel_sets(args.seed, args.groups, args.nt, ncs, codebook)
+    for name, h, cond, _ in sets:
         count = len(cond)
         hw, unrounded, reference, saturated = measure(h, args.nt, k, gain, args.frobenius)
         above, worst = misses(hw)
@@ -140,8 +206,28 @@ def main():
         missed |= not figure < TARGET_DB
         met_sets += int(figure < TARGET_DB)
     print("target %.0f dB %s" % (TARGET_DB, "missed" if missed else "met"))
-    print("%d passed, %d failed" % (met_sets, 2 - met_sets))
-    return 1 if missed else 0
+
+    # MMSE: the same groups with per-row lambda, measured against float64 MMSE weights, no target
+    scale = int(fp.from_float(k if args.mmse_scale is None else args.mmse_scale))
+    low, high = (int(c) for c in ch.snr_code(MMSE_SNR_DB))
+    print("MMSE: JOB_LAMBDA %.6g (0x%07x), SNR codes of every stream uniform over %d to %d (%.0f to %.0f dB), "
+          "relative error of each stream's weight column against float64 MMSE weights on the same H, "
+          "lambdas and normalisation, measured only" % (fp.to_float(scale), scale, low, high, *MMSE_SNR_DB))
+    rng = np.random.default_rng(args.seed + MMSE_SEED_OFFSET)
+    measured = 0
+    for name, h, cond, _ in sets:
+        lambdas, overflows = mmse_lambdas(scale, draw_codes(rng, len(cond), k))
+        hw, unrounded, saturated, flagged, _ = measure_mmse(h, args.nt, k, lambdas, gain, args.frobenius)
+        figure = np.percentile(hw, 99) if hw.size else float("nan")
+        ok = bool(np.isfinite(figure)) and hw.shape == (len(cond), k)
+        measured += int(ok)
+        print("%-15s %5d groups: 99th percentile relative error %s (before Q1.11 %.2e), largest %.2e, "
+              "%d flagged groups, %d saturated parts, %d lambda overflows"
+              % ("mmse " + name, len(cond), "%.2e" % figure if ok else "missing", np.percentile(unrounded, 99),
+                 hw.max(), flagged, saturated, overflows))
+    passed = met_sets + measured
+    print("%d passed, %d failed" % (passed, 2 * len(sets) - passed))
+    return 1 if missed or measured < len(sets) else 0
 
 
 if __name__ == "__main__":
