@@ -3,6 +3,7 @@
 ACCURACY_RTL_BUILD ?= $(BUILD)/accuracy_rtl
 ACCURACY_RTL_JOBS ?= 3
 ACCURACY_RTL_GAINS ?= 1.0,1.25
+ACCURACY_RTL_MMSE_GAINS ?= 1.25
 ACCURACY_RTL_LOG_F := dv/tb/czf_tb_tone_log.f
 ACCURACY_RTL_BINARY := $(ACCURACY_RTL_BUILD)/verilator/czf_tb
 ACCURACY_RTL_FLAGS := $(subst -j 0,-j $(ACCURACY_RTL_JOBS),$(TB_VERILATOR_FLAGS))
@@ -21,4 +22,5 @@ $(ACCURACY_RTL_BINARY): $(TB_LISTS) $(TB_FILES) $(TB_RTL_LISTS) $(TB_RTL_SOURCES
 accuracy-rtl: $(ACCURACY_RTL_BINARY) | $(LOGS)
 	$(PYTHON) dv/model/accuracy_rtl.py --binary $(ACCURACY_RTL_BINARY) \
 	  --out $(ACCURACY_RTL_BUILD)/cases --jobs $(ACCURACY_RTL_JOBS) --gains $(ACCURACY_RTL_GAINS) \
+	  --mmse-gains "$(ACCURACY_RTL_MMSE_GAINS)" \
 	  2>&1 | tee $(LOGS)/accuracy_rtl.log

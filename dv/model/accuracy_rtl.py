@@ -31,6 +31,11 @@ TONE_SHIFT = 11
 COLUMNS_PER_SYMBOL = NFFT // JOB_GROUPS
 PROBE_SYMBOLS = K // COLUMNS_PER_SYMBOL
 
+# MMSE jobs: each user's report carries one code for the job, drawn over the range of accuracy.py. Even
+# users hold it in mode 1 at the start of an 8-bit header, odd users in mode 2 at bit 5 of a 16-bit one.
+MMSE_LAYOUTS = ((8, 0, ch.SNR_USER), (16, 5, ch.SNR_STREAM))
+MMSE_SEED_OFFSET = 2000
+
 
 # PROBE PPDU
 
@@ -71,23 +76,37 @@ def check_probe_arithmetic(cfg, words, tone_map, ngroups):
 # CASES
 
 
-def build_case(name, seed, tag, gain, codes):
-    """One sounding job of the set's groups, then a probe PPDU on its bank."""
+def mmse_layout(user):
+    header_bits, snr_pos, snr_mode = MMSE_LAYOUTS[user % 2]
+    return ch.make_layout(NT, 1, CODEBOOK, header_bits=header_bits, snr_pos=snr_pos, snr_mode=snr_mode)
+
+
+def build_case(name, seed, tag, gain, codes, mmse=None):
+    """One sounding job of the set's groups, then a probe PPDU on its bank.
+
+    mmse: None for a job at lambda 0, or (JOB_LAMBDA, SNR code of each user) for an MMSE job.
+    """
     ngroups = len(codes[0][0])
-    case = mc.Case(name, seed, "accuracy job of %d groups at JOB_GAIN %.6g: job time, result, and a probe "
-                   "PPDU that returns every weight column" % (ngroups, fp.to_float(gain)), [], use_cases=[3])
-    layout = ch.make_layout(NT, 1, CODEBOOK)
-    layout_index = case.layout_index(layout)
+    kind = "" if mmse is None else "MMSE "
+    case = mc.Case(name, seed, "%saccuracy job of %d groups at JOB_GAIN %.6g: job time, result, and a probe "
+                   "PPDU that returns every weight column" % (kind, ngroups, fp.to_float(gain)), [], use_cases=[3])
     users = []
     for user, (phi_code, psi_code) in enumerate(codes):
-        data = ch.pack_report(case.rng, layout, phi_code, psi_code)
+        if mmse is None:
+            layout = ch.make_layout(NT, 1, CODEBOOK)
+            data = ch.pack_report(case.rng, layout, phi_code, psi_code)
+        else:
+            layout = mmse_layout(user)
+            data = ch.pack_report(case.rng, layout, phi_code, psi_code, snr_codes=[mmse[1][user]])
         address = mc.REPORT_BASE + user * mc.REPORT_REGION
         case.memory.write(address, data)
-        users.append(model.UserCfg(address, len(data), layout_index, STREAMS[user]))
+        users.append(model.UserCfg(address, len(data), case.layout_index(layout), STREAMS[user]))
     job = model.Job(tag, ANT_MASK, users, ngroups, model.NFFT_CODES[NFFT], model.NG_CODES[NG], SLOT,
-                    lam=0, threshold=0, gain=gain)
+                    lam=0 if mmse is None else mmse[0], threshold=0, gain=gain, mmse=mmse is not None)
     result = model.run_job(job, case.layouts, case.memory)
     assert result.status == model.JOB_OK and result.complete
+    if mmse is not None:
+        assert result.codes == list(mmse[1])
     for group in range(ngroups):
         case.weight_lines.append("%02x %03x %s" % (tag, group, model.word_hex(result.words[group])))
     plan = mc.Plan(job, result)
@@ -157,8 +176,8 @@ def read_tone_log(path, ngroups):
 
 def run_case(task):
     """Generate, simulate and read back one job. Returns the weights of the model and of the RTL."""
-    name, folder, gain, tag, codes, options = task
-    case, result = build_case(name, options["seed"], tag, gain, codes)
+    name, folder, gain, tag, codes, mmse, options = task
+    case, result = build_case(name, options["seed"], tag, gain, codes, mmse)
     case.write_files(folder)
     tone_log = os.path.join(folder, "tone_log.txt")
     if os.path.exists(tone_log):
@@ -189,6 +208,13 @@ def run_case(task):
 def model_leakage(task):
     h, gain = task
     return accuracy.measure(h, NT, K, gain, False)[0]
+
+
+def model_mmse(task):
+    """The model's Q1.11 weights of every group with its job's lambdas, and their relative errors."""
+    h, gain, lambdas = task
+    error, _, _, _, q11 = accuracy.measure_mmse(h, NT, K, lambdas, gain, False)
+    return q11, error
 
 
 # REPORT
@@ -245,12 +271,52 @@ def figures(name, label, h, cond, leakage_model, words_model, words_rtl, jobs):
     return passed, failed
 
 
+def mmse_figures(name, label, h, gain, lambdas, direct, words_model, words_rtl, jobs):
+    """Compare the RTL's MMSE weights with the model's and print their relative error, which has no target.
+
+    direct: (Q1.11 weights, relative errors) of accuracy.measure_mmse on the same groups and lambdas.
+    Returns (passed, failed).
+    """
+    passed = 0
+    failed = 0
+    q11_direct, error_model = direct
+
+    # The case's weights come through the SNR codes in the reports and must be the direct model's.
+    if np.array_equal(model.to_words(q11_direct, ANT_MASK), words_model):
+        passed += 1
+    else:
+        failed += 1
+        print("FAIL %s %s: the weights of the cases differ from the model's with the same lambdas" % (name, label))
+
+    if words_rtl is None:
+        print("FAIL %s %s: no RTL figure, a job did not run" % (name, label))
+        return passed, failed + 1
+    equal = (words_rtl == words_model).all(axis=(1, 2, 3))
+    hc = accuracy.channel_matrix(h, NT, K)
+    reference = accuracy.mmse_reference(hc, lambdas, fp.to_float(gain), False)
+    error_rtl = accuracy.relative_error(accuracy.q11_matrix(words_rtl, NT, K), reference)
+    figure_rtl = np.percentile(error_rtl, 99)
+    figure_model = np.percentile(error_model, 99)
+    if equal.all() and figure_rtl == figure_model:
+        passed += 1
+    else:
+        failed += 1
+        print("FAIL %s %s: %d groups whose RTL weights differ from the model's, figures %.6e and %.6e"
+              % (name, label, int((~equal).sum()), figure_rtl, figure_model))
+    print("%-15s %s: %d groups in %d jobs, RTL 99th percentile relative error %.2e (model %.2e), "
+          "%d of %d weight words bit-exact, measured only"
+          % ("mmse " + name, label, len(equal), jobs, figure_rtl, figure_model, int(equal.sum()), len(equal)))
+    return passed, failed
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--binary", required=True, help="testbench built with the tone log")
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--gains", default="1.0,1.25")
+    parser.add_argument("--mmse-gains", default="1.25", help="gains of the MMSE jobs, none if empty")
+    parser.add_argument("--mmse-scale", type=float, default=float(K), help="JOB_LAMBDA of the MMSE jobs")
     parser.add_argument("--groups", type=int, default=10000)
     parser.add_argument("--seed", type=int, default=1, help="seed of the channels")
     parser.add_argument("--case-seed", type=int, default=1)
@@ -265,6 +331,8 @@ def main():
         print("0 passed, 1 failed")
         return 1
     gains = [int(fp.from_float(float(g))) for g in args.gains.split(",")]
+    mmse_gains = [int(fp.from_float(float(g))) for g in args.mmse_gains.split(",") if g.strip()]
+    scale = int(fp.from_float(args.mmse_scale))
     sets = accuracy.channel_sets(args.seed, args.groups, NT, STREAMS, CODEBOOK)
     options = {"binary": binary, "seed": args.case_seed, "tb_seed": args.tb_seed,
                "max_cycles": args.max_cycles}
@@ -279,14 +347,40 @@ def main():
                 chunk = [(phi[start:start + JOB_GROUPS], psi[start:start + JOB_GROUPS]) for phi, psi in codes]
                 case_name = "%s_gain%s_job%d" % (name, ("%.2f" % fp.to_float(gain)).replace(".", "p"), job)
                 tasks.append((case_name, os.path.abspath(os.path.join(args.out, case_name)), gain,
-                              0x80 + job, chunk, options))
+                              0x80 + job, chunk, None, options))
+
+    # MMSE jobs: one SNR code a user and job, so the lambdas of a group are those of its job
+    rng = np.random.default_rng(args.seed + MMSE_SEED_OFFSET)
+    mmse_lambdas = {}
+    mmse_codes = {name: [[int(c) for c in accuracy.draw_codes(rng, 1, K)[0]]
+                         for _ in range(0, len(cond), JOB_GROUPS)] for name, _, cond, _ in sets}
+    if mmse_gains:
+        low, high = (int(c) for c in ch.snr_code(accuracy.MMSE_SNR_DB))
+        print("MMSE jobs: JOB_LAMBDA %.6g, one SNR code a user and job, uniform over %d to %d (%.0f to %.0f dB), "
+              "relative error of each stream's weight column against float64 MMSE weights, measured only"
+              % (fp.to_float(scale), low, high, *accuracy.MMSE_SNR_DB))
+    for name, h, cond, codes in sets:
+        per_group = []
+        for job, start in enumerate(range(0, len(cond), JOB_GROUPS)):
+            lambdas, _ = model.snr_lambdas(scale, mmse_codes[name][job])
+            per_group.append(np.tile(lambdas, (min(JOB_GROUPS, len(cond) - start), 1)))
+        mmse_lambdas[name] = np.concatenate(per_group)
+        for gain in mmse_gains:
+            for job, start in enumerate(range(0, len(cond), JOB_GROUPS)):
+                chunk = [(phi[start:start + JOB_GROUPS], psi[start:start + JOB_GROUPS]) for phi, psi in codes]
+                case_name = "mmse_%s_gain%s_job%d" % (name, ("%.2f" % fp.to_float(gain)).replace(".", "p"), job)
+                tasks.append((case_name, os.path.abspath(os.path.join(args.out, case_name)), gain,
+                              0xA0 + job, chunk, (scale, mmse_codes[name][job]), options))
 
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         runs = {task[0]: pool.submit(run_case, task) for task in tasks}
         leakages = {(gain, name): pool.submit(model_leakage, (h, gain))
                     for gain in gains for name, h, _, _ in sets}
+        direct = {(gain, name): pool.submit(model_mmse, (h, gain, mmse_lambdas[name]))
+                  for gain in mmse_gains for name, h, _, _ in sets}
         runs = {key: value.result() for key, value in runs.items()}
         leakages = {key: value.result() for key, value in leakages.items()}
+        direct = {key: value.result() for key, value in direct.items()}
 
     passed = 0
     failed = 0
@@ -309,6 +403,18 @@ def main():
             pieces = [runs[n]["rtl"] for n in names]
             words_rtl = None if any(p is None for p in pieces) else np.concatenate(pieces)
             p, f = figures(name, label, h, cond, leakages[(gain, name)], words_model, words_rtl, len(names))
+            passed += p
+            failed += f
+
+    for gain in mmse_gains:
+        label = "gain %.2f" % fp.to_float(gain)
+        for name, h, cond, _ in sets:
+            names = [t[0] for t in tasks if t[2] == gain and t[0].startswith("mmse_%s_" % name)]
+            words_model = np.concatenate([runs[n]["model"] for n in names])
+            pieces = [runs[n]["rtl"] for n in names]
+            words_rtl = None if any(p is None for p in pieces) else np.concatenate(pieces)
+            p, f = mmse_figures(name, label, h, gain, mmse_lambdas[name], direct[(gain, name)], words_model,
+                                words_rtl, len(names))
             passed += p
             failed += f
 
