@@ -46,11 +46,13 @@ rtl/czf_rdma.sv
 rtl/czf_unpack_field.sv
 rtl/czf_unpack.sv
 rtl/czf_sincos_rom.sv
+rtl/czf_snr_rom.sv
 rtl/czf_givens_sincos.sv
 rtl/czf_givens_pe.sv
 rtl/czf_givens_rotor.sv
 rtl/czf_givens_collect.sv
 rtl/czf_givens.sv
+rtl/czf_gram_lambda.sv
 rtl/czf_gram.sv
 rtl/czf_gj_pe.sv
 rtl/czf_gj_pivot.sv
