@@ -19,10 +19,14 @@ CODE_MAX = model.SNR_CODE_MAX
 # header cases that place an abort, an error beat or a reset on the header step.
 HOLD_AFTER_GRANT = 150
 
-# Cycles from the beat that completes every user's group 0 to the start of group 0's slot below which
-# the slot is skipped, for U users (interface specification, section Flow). None until the
-# specification gives it, and the slow-memory header case then refuses to generate.
-HEADER_SLOT_WINDOW = None
+# From the specification (section Flow): group 0's slot in cycle s takes group 0 only when the beat
+# that completes it arrived in cycle s - (T_HOLD + U + T_HDR) or earlier, for U users.
+T_HOLD = 4
+T_HDR = 4
+
+
+def header_slot_window(users):
+    return T_HOLD + users + T_HDR
 
 
 # JOBS
@@ -420,8 +424,6 @@ def header_error_case(seed):
 
 
 def header_slow_case(seed):
-    if HEADER_SLOT_WINDOW is None:
-        raise ValueError("the header step's window of section Flow is not in the specification yet")
     case = Case("mmse_header_slow", seed, "c_header_after_slot, c_header_slot_skipped, c_slot_skipped: a memory "
                 "slower than its contract gives the beat that completes every user's group 0 from two cycles "
                 "inside to two cycles outside the header step's window before group 0's slot, for one user "
@@ -431,7 +433,7 @@ def header_slow_case(seed):
     slot_start = model.T_GRANT + model.T0
     rounds = []
     for users in (1, model.NUSER):
-        window = HEADER_SLOT_WINDOW(users)
+        window = header_slot_window(users)
         for lead in range(window - 2, window + 3):
             plan = held_job(case, 0x80 + len(rounds), users, 8, 0xFF, len(rounds) % 2)
             rounds.append((plan, lead, int(lead < window)))
