@@ -532,21 +532,27 @@ seed 1, as counted in their own coverage data.
    * - cover point
      - condition
      - hit by
-   * - ``cg_snr.mode``, ``cg_snr.count``
-     - SNR mode 1 and 2, and 1 to 4 streams in an item
-     - ``mmse_snr_modes``, ``mmse_random_16``
+   * - ``cg_snr.mode``
+     - SNR mode 1 and 2
+     - ``mmse_snr_modes``, ``mmse_random_16`` and most MMSE cases
+   * - ``cg_snr.count``
+     - 1 to 4 streams in an item
+     - ``mmse_random_16``
    * - ``c_snr_user_shared``, ``c_snr_stream_several``
      - mode 1 for a user of several streams, mode 2 for a user of several streams
-     - ``mmse_snr_modes``
+     - ``mmse_snr_modes``, ``mmse_alternate_banks``, ``mmse_random_16``
    * - ``c_snr_header_start``, ``c_snr_header_end``
      - the first code at header bit 0, the last code ending on the header's last bit
      - ``mmse_snr_modes``
    * - ``c_snr_code_min``, ``c_snr_code_max``
      - a code of -128, of 127, among the item's streams
      - ``mmse_snr_modes``, ``mmse_lambda_range``
-   * - ``c_header_fixed_job``, ``c_header_single_user``
-     - ``hdr_valid`` in a job with the MMSE bit clear, and in an SU job with it set
-     - every job case, ``mmse_bad_layout``
+   * - ``c_header_fixed_job``
+     - ``hdr_valid`` in a job with the MMSE bit clear
+     - every ``job_*`` case, ``mmse_alternate_banks``
+   * - ``c_header_single_user``
+     - ``hdr_valid`` in an SU job with the MMSE bit set
+     - ``mmse_bad_layout``, ``mmse_random_16``
    * - ``c_header_late``
      - ``hdr_valid`` at least 512 cycles after the grant (two reads at the contract's limit) and
        before group 0's slot
