@@ -1,7 +1,7 @@
 Known issues
 ============
 
-This is the list of release 1.1.1. Every item is a missed target, a check that is not run, a
+This is the list of release 1.2.0. Every item is a missed target, a check that is not run, a
 failing test or a weakness found by review. Each has its reason and its best figure where there is
 one. None of them is a data corruption, a hang or a missing feature.
 
@@ -31,11 +31,11 @@ one. None of them is a data corruption, a hang or a missing feature.
        lost, is not tested.
    * - Ideal-clock slack of the float multiplier
      - In the synthesized block (``make synth``) the second stage of czf_fmul shows negative slack
-       with ideal clocks and no buffering: -210 ps in czf_givens, -118 ps in czf_gram, -89 ps in
-       czf_wprod and -68 ps in czf_gj. These units did not change in release 1.1.1, and the figures
-       move from one synthesis to the next (-175, -117, -144 and -122 ps in release 1.1.0). Every
-       one of them meets both corners after layout (``make pnr-UNIT``), so the figure is the
-       pessimism of the ideal model on wide nets. No timing exception is set.
+       with ideal clocks and no buffering: -86 ps in czf_givens, -48 ps in czf_gram, -102 ps in
+       czf_wprod and -214 ps in czf_gj. czf_givens and czf_gj did not change in release 1.2.0, and
+       the figures move from one synthesis to the next (-210, -118, -89 and -68 ps in release
+       1.1.1). Every one of them meets both corners after layout (``make pnr-UNIT``), so the figure
+       is the pessimism of the ideal model on wide nets. No timing exception is set.
    * - Whole-block margin rests on the synthesis aim
      - ``make synth`` meets 3,125 ps by 52 ps by its estimate of the layout. Synthesis sizes the
        gates for 98.5% of the period (tool notes, section Synthesis and layout). With the RTL of
@@ -76,3 +76,16 @@ one. None of them is a data corruption, a hang or a missing feature.
        planted faults. A text search of the bound checkers, the cover module and the proof
        harnesses found no other ``$past`` of a net declared in a generate loop, but nothing stops a
        later assertion of that form from judging the wrong value without failing.
+   * - No accuracy target for MMSE weights
+     - The requirements set no accuracy target for MMSE jobs. ``make accuracy`` prints the 99th
+       percentile of the relative error of the weights against float64 MMSE weights on the same
+       reconstructed V, λ values and normalization (``JOB_LAMBDA`` = 8, codes drawn uniformly over
+       0 to 40 dB) and fails only when the figure cannot be computed. The leakage target at λ = 0
+       and its figures are unchanged.
+   * - Header-step sweeps rest on the read order
+     - ``mmse_header_abort`` and ``mmse_header_error`` place an abort or an error beat on each
+       cycle of the header step by holding report beats until known cycles. They assume that each
+       two-beat report is read in one burst and that the first bursts are issued in user order,
+       which the specification does not require. A reader that orders its bursts otherwise makes
+       the memory model fail the run, so the cases would fail rather than pass without testing the
+       header step.
