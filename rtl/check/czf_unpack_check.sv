@@ -222,10 +222,10 @@ module czf_unpack_check
   assert property (@(posedge clk) disable iff (!judge) snr_valid |-> snr_open && !snr_closed);
 
   a_snr_first_item :
-  assert property (@(posedge clk) disable iff (!judge) hdr_valid && job_active ##1 (!start && !flush) [* HDR_ITEM_LAT] |-> snr_valid);
+  assert property (@(posedge clk) disable iff (!judge) hdr_valid && job_active && !start && !flush ##1 (!start && !flush) [* HDR_ITEM_LAT - 1] |=> snr_valid);
 
   a_snr_back_to_back :
-  assert property (@(posedge clk) disable iff (!judge) snr_valid && !snr_last ##1 !start && !flush |-> snr_valid);
+  assert property (@(posedge clk) disable iff (!judge) snr_valid && !snr_last && !start && !flush |=> snr_valid);
 
   a_snr_row :
   assert property (@(posedge clk) disable iff (!judge) snr_valid |-> (STREAM_W + 1)'(snr_row) == snr_next_row && snr_row == job.first_stream[snr_user]);
