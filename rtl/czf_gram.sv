@@ -402,9 +402,8 @@ module czf_gram
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.start) begin
       cfg.gram_overflow <= 1'b0;
-    end else if (((dot_done && dot_overflow) || (entry_valid && sum_overflow)) && !cfg.job.su) begin
-      cfg.gram_overflow <= 1'b1;
-    end else if (lambda_overflow) begin
+    end else if ((((dot_done && dot_overflow) || (entry_valid && sum_overflow)) && !cfg.job.su) ||
+                 lambda_overflow) begin
       cfg.gram_overflow <= 1'b1;
     end
   end
