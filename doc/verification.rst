@@ -430,6 +430,12 @@ stays unhit until one is written.
      - ``mmse_snr_modes``, ``mmse_bad_layout``, ``mmse_random_16``
      - ``c_snr_header_start``, ``c_snr_header_end``
    * - MMSE
+     - Every entry of the SNR_LIN table equals the model's value, and each of the 256 codes reaches
+       the diagonal and the residual of a job with bit-exact weights
+     - model self-test ``test_snr_lin_table_of_the_rtl`` (the table file against the model),
+       ``mmse_snr_table`` (32 jobs of eight codes each)
+     - line coverage of czf_snr_rom
+   * - MMSE
      - Codes -128 and 127, and users of -10 dB and 53.75 dB in one job
      - ``mmse_snr_modes``, ``mmse_lambda_range``, ``mmse_random_16``
      - ``c_snr_code_min``, ``c_snr_code_max``

@@ -554,6 +554,35 @@ def random_case(seed, count=16):
     return case
 
 
+# SNR TABLE
+
+
+def table_case(seed):
+    case = Case("mmse_snr_table", seed, "cg_snr.code: every one of the 256 SNR codes, eight a job over 32 MMSE jobs "
+                "of two four-stream users with one code a stream, each job's JOB_LAMBDA set so that its rows "
+                "take lambda near 1/2, so that every entry of SNR_LIN reaches the diagonal and the residual; "
+                "weights exact", [])
+    rng = case.rng
+    plans = []
+    for n in range(32):
+        codes = [int(c) for c in rng.permutation(np.arange(CODE_MIN + 8 * n, CODE_MIN + 8 * n + 8))]
+        middle = CODE_MIN + 8 * n + 3.5
+        scale = 0.5 * 10.0 ** ((22 + middle / 4) / 10)
+        plan = snr_job(case, 0x90 + n, [4, 4], [
+            (40, 0, SNR_STREAM, codes[:4]),
+            (48, 8, SNR_STREAM, codes[4:]),
+        ], 2, 256, n % 2, "iid", scale=scale)
+        assert plan.result.codes == codes
+        assert not plan.result.overflow
+        plans.append(plan)
+
+    setup(case, plans[:2])
+    for n, plan in enumerate(plans):
+        run_and_commit(case, plan, "table%d" % n)
+    finish(case)
+    return case
+
+
 def cases():
     return {
         "mmse_snr_modes": modes_case,
@@ -565,4 +594,5 @@ def cases():
         "mmse_header_slow": header_slow_case,
         "mmse_u8s1_g1024_4k": worst_case,
         "mmse_random_16": random_case,
+        "mmse_snr_table": table_case,
     }

@@ -1,5 +1,7 @@
 from fractions import Fraction
+from pathlib import Path
 import math
+import re
 
 import numpy as np
 import pytest
@@ -708,6 +710,20 @@ def test_snr_lin_against_decimal():
     assert abs(fp.to_float(model.snr_lin(0)) / 10 ** -2.2 - 1) < 2 ** -17
     assert abs(fp.to_float(model.snr_lin(127)) / 10 ** -5.375 - 1) < 2 ** -17
     assert (np.diff(fp.to_float(model.SNR_LIN)) < 0).all()
+
+
+def test_snr_lin_table_of_the_rtl():
+    # The RTL's table is a generated constant file; every one of its 256 entries must be the model's.
+    path = Path(__file__).resolve().parents[2] / "rtl" / "czf_snr_rom.sv"
+    entries = {}
+    for line in path.read_text().splitlines():
+        match = re.match(r"\s*8'h([0-9a-f]{2}):\s*data = 25'h([0-9a-f]+);", line)
+        if match:
+            entries[int(match.group(1), 16)] = int(match.group(2), 16)
+    assert sorted(entries) == list(range(256))
+    for index, value in entries.items():
+        code = index - 256 if index >= 128 else index
+        assert value == int(model.snr_lin(code)), code
 
 
 def test_snr_lambdas_saturate_and_flush():
