@@ -134,10 +134,10 @@ which is 910 cycles at K = 8 and 70 at K = 1, against 8P = 512 and 64.
 Row lambda
 ----------
 
-Each row ``k`` of G has its own ``λ_k`` (specification, section Regularization). czf_gram_lambda
-keeps the eight values in a register that drives czf_lambda_if, from which the diagonal adder and
-czf_wprod's residual both read them. The register is loaded in the header step, which every job
-that passed its checks takes before group 0, MMSE or not.
+Each row ``k`` of G has its own ``λ_k``, as the specification's section "Regularization" says.
+czf_gram_lambda keeps the eight values in a register that drives czf_lambda_if, from which the
+diagonal adder and czf_wprod's residual both read them. The register is loaded in the header step,
+which every job that passed its checks takes before group 0, MMSE or not.
 
 In the header step czf_unpack sends one item a user on czf_snr_if, in user order, with the row of
 the user's first stream, its stream count and a code for each stream. Each row of an eight-row code
