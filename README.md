@@ -6,9 +6,10 @@ over 256 to 4,096 tones. A sounding job turns each user's Givens-angle compresse
 report, read over AXI4, into weights for every feedback group by regularized complex Gauss-Jordan
 inversion in a 25-bit float. The tone path precodes one tone per cycle and delivers it exactly
 16 cycles after it enters, in every mode. A tone between the representative tones of two groups
-can take weights interpolated between the two groups' words, at the same rate and latency.
+can take weights interpolated between the two groups' words, at the same rate and latency. A
+job can regularize each stream by the SNR that its user reported (MMSE).
 
-This is release 1.1.1 (`VERSION`). What it leaves open is listed in `doc/known_issues.rst`.
+This is release 1.2.0 (`VERSION`). What it leaves open is listed in `doc/known_issues.rst`.
 
 ```
             APB4                TX vector      TSF
@@ -36,6 +37,10 @@ This is release 1.1.1 (`VERSION`). What it leaves open is listed in `doc/known_i
 - Every mode at run time: 1 to 8 antennas, 1 to 8 users with 1 to 4 streams each and at most 8 in
   total, FFT sizes of 256 to 4,096, grouping of 1 to 16 with up to 1,024 groups, SU steering,
   λ regularization, per-stream or Frobenius normalization and an output gain.
+- MMSE regularization: with the `JOB_MODE` MMSE bit, row `k` of G and of the residual takes its
+  own `λ_k = JOB_LAMBDA × 10^(-SNR_k/10)`, from the 8-bit SNR codes (22 + c/4 dB) in each user's
+  report header. Each layout says where its codes are, one for the user or one for each stream. A
+  header step reads them before group 0 within the job time of every other job.
 - One group every `8K` cycles through every sounding unit. Job time is a closed form of K and
   Ngroups (interface specification, section Job time). The worst job takes 67,067 cycles.
 - Two weight banks of 1,024 words of 1,536 bits, with bank states, a two-entry pending queue of TX
@@ -73,14 +78,14 @@ them, and compiles Verilator's generated C++ through a cache that starts empty i
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the block and on the simulation build, and a check that every RTL file is as Verible's formatter writes it |
+| `make lint` | Verilator `-Wall` and slang on the block and on the simulation build, a check that every RTL file is as Verible's formatter writes it, and a check that the sine and SNR tables are as their scripts write them |
 | `make elab` | the elaboration check for latches, combinational loops, undriven and multiply driven nets |
 | `make test` | model self-tests, the czf_arith, czf_givens, czf_gj and czf_wprod unit testbenches (Verilator and the event simulator), every top-level case (Verilator and the event simulator), nine top-level cases from two random starts in each simulator (`test-top-random`, `test-top-random-sim`) and `make accuracy` |
 | `make formal` | SymbiYosys proofs on czf_seq and czf_regs, and their properties as SVA in the event simulator |
 | `make coverage` | line, branch and cover-point coverage of every test in Verilator, with the exclusions of `dv/cov/exclusions.txt` |
 | `make mutants` | the 36 deliberate test bugs of `dv/mutants/mutants.tsv` (18 control, 18 datapath), each applied to a copy of the RTL and run against its test, and the equivalence proof of each survivor listed in `dv/mutants/equivalent.tsv`, run on that copy |
-| `make accuracy` | the inter-stream leakage measure over 10,000 groups on the bit-true model |
-| `make accuracy-rtl` | the same measure on the weights that the RTL returns through the tone path, 20 jobs of up to 1,024 groups (outside CI, about 12 minutes with its build) |
+| `make accuracy` | the inter-stream leakage measure over 10,000 groups on the bit-true model, and the error of MMSE weights on the same groups against float64 MMSE weights |
+| `make accuracy-rtl` | the same measures on the weights that the RTL returns through the tone path, 30 jobs of up to 1,024 groups (outside CI, about 14 minutes with its build) |
 | `make synth` | synthesis of the whole block at the slow corner, with figures per unit |
 | `make pnr`, `make pnr-UNIT`, `make pnr-table` | layout unit by unit and its table (outside CI, see `syn/README.rst`) |
 | `make gate-reset`, `make gate-top`, `make gate-top-x` | the netlist of `make synth` in the event simulator: reset from unknown values, and one top-level case from a random and from an unknown start (outside CI) |
