@@ -54,10 +54,10 @@ one. None of them is a data corruption, a hang or a missing feature.
        instances.
    * - Netlist runs
      - The netlist of ``make synth`` runs one top-level case (``interp_ng1`` by default) from a
-       random and from an unknown start, and the reset check. For release 1.1.1 the netlist also
-       ran ``apb_read_timing`` from both starts, and earlier netlists ran
-       ``interp_unwritten_next`` and ``job_u2s4_g1``. No other case has run on a netlist, and no
-       routed netlist has run a test. The two copies of the descriptor table keep their copy
+       random and from an unknown start, and the reset check. For release 1.2.0 the netlist also
+       ran ``mmse_alternate_banks`` from both starts, and earlier netlists ran
+       ``apb_read_timing``, ``interp_unwritten_next`` and ``job_u2s4_g1``. No other case has run
+       on a netlist, and no routed netlist has run a test. The two copies of the descriptor table keep their copy
        tables across reset by design, so a netlist started from unknown values reads unknown
        descriptor words until firmware writes them. These cases write the entries of the layouts
        they use before their jobs.
