@@ -23,6 +23,12 @@ one. None of them is a data corruption, a hang or a missing feature.
        m004 changes which of the rotor's product overflow flags reach its output, and none of them
        can be raised by a V built from rotations and unit phases, and m018 changes a reset value that
        only enables a read whose data nothing takes. Neither is killed by a test or proved equivalent.
+   * - Open mutant m046
+     - m046 swaps the word order of the header window that czf_unpack reads the SNR codes from. The
+       draw named ``ppdu_random_200``, the case that runs the line most often, which has no MMSE
+       job, and a job that is not MMSE takes no code, so the mutant survives its test. It is listed
+       in ``dv/mutants/open.txt`` and is neither killed nor proved. No other test was run against
+       it.
    * - Overflow sources of czf_wprod not driven alone
      - The czf_wprod unit testbench raises the residual's overflow only through ``X λ`` and the
        correction's only through ``W E``. The ``H W`` product, the residual's two adds and the
