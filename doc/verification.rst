@@ -736,11 +736,20 @@ Groups whose worst stream is above -40 dB are printed.
      - 247 of 5,000
      - met
 
-All 20 jobs passed with every one of their 8,192 probe tones bit-exact, and the RTL's weight
-words equal the model's for all 10,000 groups at both gains. The run ends with ``31 passed, 1
-failed``, the failure being the correlated set at the reset gain (see the known issues). With the
-testbench built, the run took 2 minutes 49 seconds on 3 cores. From an empty build folder on a
-heavily loaded machine, the whole target took 11.5 minutes, of which 4.4 were the build. The target
+The requirements set no accuracy target for MMSE jobs, so both targets also measure MMSE weights
+and report the figure without judging it. The same groups run as MMSE jobs with ``JOB_LAMBDA`` = 8
+and SNR codes drawn uniformly over 0 to 40 dB (codes -88 to 72), and the relative error of each
+stream's Q1.11 weight column is taken against float64 MMSE weights on the same reconstructed V, the
+same λ values and the same normalization. ``make accuracy`` gives a 99th percentile of 5.66e-4
+i.i.d. and 5.65e-4 correlated over its 10,000 groups. ``make accuracy-rtl`` runs 10 MMSE jobs at
+``JOB_GAIN`` 1.25 with one code a user and job, and its figures are 5.64e-4 i.i.d. and 5.63e-4
+correlated, equal to the model's on the same jobs.
+
+On revision 8b30d29 all 30 jobs passed with every one of their 8,192 probe tones bit-exact, and the
+RTL's weight words equal the model's for all 15,000 groups of the two gains and the MMSE jobs. The
+run ends with ``45 passed, 1 failed``, the failure being the correlated set at the reset gain (see
+the known issues). With the testbench built, the run took 4 minutes 34 seconds on 3 cores, and
+the whole target took 7.4 minutes from a build folder that held an earlier build of the testbench. The target
 is therefore not part of ``make test``. ``ACCURACY_RTL_GAINS=1.25`` runs the operating gain
 only, and ``ACCURACY_RTL_JOBS`` sets the number of parallel jobs (default 3).
 
@@ -902,11 +911,12 @@ for a proof).
 Sign-off runs
 -------------
 
-These runs stay outside CI because of their time. For release 1.1.1 each was run on a revision
+These runs stay outside CI because of their time. For release 1.2.0 each was run on a revision
 whose RTL is that of the release, and the README gives their figures. Layout was run again for the
-units whose RTL changed (czf_regs, czf_winterp and czf_seq), and the other units keep their layouts
-of release 1.1.0 or 1.0, whose RTL and settings they still have. The netlist ran ``interp_ng1``
-and ``apb_read_timing`` from both starts. ``make accuracy-rtl`` was not run for release 1.1.1.
+units whose RTL changed (czf_regs, czf_jobctl, czf_unpack, czf_gram, and czf_wprod_resid and
+czf_wprod_ctl of czf_wprod), and the other units keep their layouts of an earlier release, whose
+RTL and settings they still have. The netlist ran ``interp_ng1`` and ``mmse_alternate_banks`` from
+both starts.
 
 .. list-table::
    :header-rows: 1
@@ -927,5 +937,5 @@ and ``apb_read_timing`` from both starts. ``make accuracy-rtl`` was not run for 
      - ``interp_ng1`` (``GATE_CASE``) on the netlist from a random and from an unknown start, with
        every check of the testbench
    * - ``make accuracy-rtl``
-     - the 10,000 accuracy groups through czf_top at ``JOB_GAIN`` 1.0 and 1.25, every weight word
-       back through the tone path and compared with the model
+     - the 10,000 accuracy groups through czf_top at ``JOB_GAIN`` 1.0 and 1.25, and as MMSE jobs
+       at 1.25, every weight word back through the tone path and compared with the model
