@@ -45,6 +45,8 @@ module czf_jobctl_eq
     output logic                 cfg_grp_first,
     output logic                 cfg_grp_last,
     input  logic                 cfg_grp_data_ready,
+    output logic                 cfg_hdr_valid,
+    input  logic                 cfg_hdr_done,
     input  logic                 cfg_singular,
     input  logic                 cfg_weight_sat_valid,
     input  logic [          7:0] cfg_weight_sat,
@@ -92,6 +94,7 @@ module czf_jobctl_eq
   assign jobq.result_space        = jobq_result_space;
   assign jobq.layout_overlong     = jobq_layout_overlong;
   assign cfg.grp_data_ready       = cfg_grp_data_ready;
+  assign cfg.hdr_done             = cfg_hdr_done;
   assign cfg.singular             = cfg_singular;
   assign cfg.weight_sat_valid     = cfg_weight_sat_valid;
   assign cfg.weight_sat           = cfg_weight_sat;
@@ -135,6 +138,7 @@ module czf_jobctl_eq
   assign cfg_grp                     = cfg.grp;
   assign cfg_grp_first               = cfg.grp_first;
   assign cfg_grp_last                = cfg.grp_last;
+  assign cfg_hdr_valid               = cfg.hdr_valid;
   assign bank_disp_req               = bank.disp_req;
   assign bank_job_end                = bank.job_end;
   assign bank_job_ok                 = bank.job_ok;
