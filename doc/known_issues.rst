@@ -23,6 +23,13 @@ one. None of them is a data corruption, a hang or a missing feature.
        m004 changes which of the rotor's product overflow flags reach its output, and none of them
        can be raised by a V built from rotations and unit phases, and m018 changes a reset value that
        only enables a read whose data nothing takes. Neither is killed by a test or proved equivalent.
+   * - Two-core CI time of an earlier revision
+     - The two-core time of ``.ci/run`` in the README (73.3 minutes) was measured on revision
+       3d7bb24, whose mutant run failed on the equivalence proofs of m009 and m038, because two
+       inputs of those proofs had not followed the header token and the MMSE bit. The fixes change
+       only those inputs, and the proofs then pass in 7 and 61 seconds, against 11 and 29 seconds
+       to fail, so the time of the fixed revision on two cores is expected to differ by about a
+       minute. It was not measured on two cores, and the fixed revision was measured on eight.
    * - Open mutant m046
      - m046 swaps the word order of the header window that czf_unpack reads the SNR codes from. The
        draw named ``ppdu_random_200``, the case that runs the line most often, which has no MMSE

@@ -812,8 +812,9 @@ Code is never excluded only because no test reaches it.
 Results
 -------
 
-The figures below come from ``make coverage`` with seed 1 over the 82 top-level cases and the four
-unit testbenches, in the ``.ci/run`` of release 1.1.1. The data of 86 runs was merged.
+The figures below come from ``make coverage`` with seed 1 over the 92 top-level cases and the four
+unit testbenches, in the two-core ``.ci/run`` of revision 3d7bb24 of release 1.2.0, whose RTL and
+tests are those of the release. The data of 96 runs was merged.
 
 .. list-table::
    :header-rows: 1
@@ -823,13 +824,13 @@ unit testbenches, in the ``.ci/run`` of release 1.1.1. The data of 86 runs was m
      - result
      - limit
    * - line coverage of the RTL
-     - 100% (1,326 of 1,326 points)
+     - 100% (1,624 of 1,624 points)
      - 90%
    * - branch coverage of the RTL
-     - 99.3% (860 of 866 points)
+     - 99.3% (901 of 907 points)
      - 90%
    * - cover points of this plan
-     - 107 of 107 hit, none open
+     - 128 of 128 hit, none open
      - all
 
 The six missed branch points are the ``if`` arms of ``response_code`` in czf_seq_txv, each of
@@ -846,7 +847,7 @@ whose notes in ``dv/mutants`` give the details). Each row of ``dv/mutants/mutant
 the fault and the test that must fail. The runner applies the row to a copy of the RTL, builds the
 test from that copy and runs it, and never changes the RTL itself.
 
-The table holds 36 rows, 18 in control logic and 18 in the datapath. The lines are drawn by
+The table holds 40 rows, 20 in control logic and 20 in the datapath. The lines are drawn by
 ``draw.py`` with a seeded shuffle, and each fault comes from a fixed list of operators. Draws only
 append rows, the table is committed before its new rows run, and a row leaves the table only when
 it no longer builds or its line is gone.
@@ -859,12 +860,16 @@ the prover passes. A failed, undecided or timed-out proof leaves the row a survi
 run.
 
 The four rows m040 to m043 were drawn from the lines of weight interpolation only (the mutation
-notes in ``dv/mutants`` give the command), and each names ``ppdu_random_alpha_200``.
+notes in ``dv/mutants`` give the command), and each names ``ppdu_random_alpha_200``. The four rows
+m044 to m047 were drawn from the lines of MMSE regularization only, on a survey of every
+top-level case, two from each class.
 
-In the ``.ci/run`` of release 1.1.1, 31 of the 36 rows were killed by their tests, m040 to m043
-among them (m040 by an assertion of czf_seq_check, the other three by the IFFT sink), m009, m038
-and m039 were proved equivalent on their own copies, and m004 and m018 are waived with the
-reasons in ``dv/mutants/waivers.txt``. No row is open.
+In the eight-core ``.ci/run`` of revision 7627ba2, 34 of the 40 rows were killed by their tests,
+among them m044 (by an assertion of czf_gram_check), m045 and m047 (by assertions of
+czf_unpack_check), m009, m038 and m039 were proved equivalent on their own copies, and m004 and
+m018 are waived with the reasons in ``dv/mutants/waivers.txt``. m046 is open: its drawn test,
+``ppdu_random_200``, runs no MMSE job, so the SNR codes that its line selects are never taken
+there (``dv/mutants/open.txt`` and the known issues).
 
 Continuous integration
 ----------------------
