@@ -102,39 +102,44 @@ Python 3.11 with NumPy, SciPy and pytest runs the model (`dv/requirements.txt`).
 
 ## Measured results
 
-The figures of release 1.1.1, each with the target that measured it. The CI figures come from
-`.ci/run` on fresh clones with an empty `HOME` on the development machine, with nothing else
-running on the cores it was given: on two cores (`taskset -c 0,1`) of revision 154e4b0, while the
-other six cores ran short development builds and tests, and on all eight cores of revision
-0913096. Both revisions differ from this one only in documents and, for 154e4b0, the `VERSION`
-file. Synthesis, the layouts of the
-changed units and the netlist runs ran on revisions whose RTL, synthesis script and layout settings
-are those of this revision. `make accuracy-rtl` was not run again for this release: its figures
-are those of release 1.1.0, whose sounding path this release does not change, and the tone path
-that carries the weights back is checked bit for bit by every top-level case. Units whose RTL did
-not change keep their layouts of release 1.1.0 or 1.0 (`syn/README.rst`, section Results).
+The figures of release 1.2.0, each with the target that measured it. The CI figures come from
+`.ci/run` on fresh clones with an empty `HOME` on the development machine: on two cores
+(`taskset -c 0,1`) of revision 3d7bb24, while the other six cores ran layout, synthesis, netlist,
+coverage, mutant and accuracy runs of this release, and on all eight cores of revision 7627ba2
+with nothing else running. The two-core run failed in `make mutants` only: the equivalence proofs
+of mutants m009 and m038 failed, because the wrapper of czf_jobctl in the proof did not yet bring
+out the header token and the invariant of m038 still named the bits of the job word before the
+MMSE bit. Revisions 2f7ed9e and 7627ba2 fix the two proof inputs and change no other file, and the
+eight-core run is on 7627ba2.
+Synthesis, the layouts of the changed units, the netlist runs and `make accuracy-rtl` ran on
+revisions whose RTL, synthesis script and layout settings are those of this revision. Units whose
+RTL did not change keep their layouts of an earlier release (`syn/README.rst`, section Results).
 
 | figure | target | result |
 |---|---|---|
 | tone latency L | `make test` (IFFT sink checks every cycle) | 16 cycles in every tested mode, interpolated or not |
 | random PPDUs on random interpolated maps, 200 PPDUs | `make test`, case `ppdu_random_alpha_200` | 113,476 passed, 0 failed, every tone bit-exact on its cycle |
 | worst job time (8 antennas, 8 users, 1,024 groups) | `make test`, case `job_u8s1_g1024` | 67,067 cycles from doorbell to `irq`, equal to the formula |
+| worst MMSE job time, every report 4 bytes below a 4 KB boundary, reads at 256 cycles | `make test`, case `mmse_u8s1_g1024_4k` | equal to the formula, 36,946 passed, 0 failed |
+| random MMSE and fixed jobs, 16 jobs of random mode, SNR mode, position and code | `make test`, case `mmse_random_16` | 27,139 passed, 0 failed, every weight and tone bit-exact |
 | job time against the formula | `make test`, every job case | equal to the cycle, both counts, reads at random latency up to 256 cycles |
-| top-level cases in each simulator | `make test-top`, `make test-top-sim` | 82 passed, 0 failed in each |
-| top-level cases from random initial values, 9 cases from 2 starts | `make test-top-random`, `make test-top-random-sim` | 18 passed, 0 failed in each simulator |
+| top-level cases in each simulator | `make test-top`, `make test-top-sim` | 92 passed, 0 failed in each |
+| top-level cases from random initial values, 10 cases from 2 starts | `make test-top-random`, `make test-top-random-sim` | 20 passed, 0 failed in each simulator |
 | czf_wprod against the model, 1,527 words, 10 overflow groups, 11 flushed jobs | `make test-wprod` | 1,549 passed, 0 failed in each simulator |
 | inter-stream leakage, 99th percentile, 10,000 groups, `JOB_GAIN` 1.25 | `make accuracy` (bit-true model) | -42.1 dB i.i.d. (70 saturated parts), -40.6 dB correlated (25 saturated parts) |
-| the same, on the RTL's own weights (release 1.1.0) | `make accuracy-rtl` | `JOB_GAIN` 1.25: -42.1 dB i.i.d., -40.6 dB correlated, both met; 1.0: -40.4 dB and -38.8 dB, the correlated set misses; all 20,000 weight words of both gains bit-exact with the model |
-| line and branch coverage of `rtl/` | `make coverage` | 100% of lines (1,326) and 99.3% of branches (860 of 866); all 107 cover points of the plan |
+| the same, on the RTL's own weights (revision 8b30d29) | `make accuracy-rtl` | `JOB_GAIN` 1.25: -42.1 dB i.i.d., -40.6 dB correlated, both met; 1.0: -40.4 dB and -38.8 dB, the correlated set misses; all 20,000 weight words of both gains bit-exact with the model |
+| MMSE weights against float64 MMSE, 99th percentile of the relative error, `JOB_LAMBDA` 8, codes over 0 to 40 dB (no target) | `make accuracy` (bit-true model) | 5.66e-4 i.i.d., 5.65e-4 correlated |
+| the same, on the RTL's own weights, 10 MMSE jobs at `JOB_GAIN` 1.25 (revision 8b30d29) | `make accuracy-rtl` | 5.64e-4 i.i.d., 5.63e-4 correlated, all 10,000 weight words bit-exact with the model |
+| line and branch coverage of `rtl/` | `make coverage` | 100% of lines (1,624) and 99.3% of branches (901 of 907); all 128 cover points of the plan |
 | formal proofs | `make formal` | 15 of 15 (13 unbounded proofs and 2 cover runs) |
-| mutants | `make mutants` | 31 of 36 killed (m040 to m043 of weight interpolation among them), m009, m038 and m039 proved equivalent by proofs run on their copies, m004 and m018 waived (see known issues) |
-| whole CI run on eight cores | `.ci/run` | 18.8 minutes, 170,424 checks passed and none failed |
-| whole CI run on two cores | `.ci/run` | 66.3 minutes, 170,424 checks passed and none failed; the mutant runs took 36.4 of them |
-| synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 827,470 cells, area 309,572 um2, +52.4 ps by the layout estimate, with gates sized for 98.5% of the period |
+| mutants | `make mutants` | 34 of 40 killed (m044, m045 and m047 of MMSE regularization among them), m009, m038 and m039 proved equivalent by proofs run on their copies, m004 and m018 waived, m046 open (see known issues) |
+| whole CI run on eight cores (revision 7627ba2) | `.ci/run` | 25.2 minutes, 170,485 checks passed and none failed |
+| whole CI run on two cores (revision 3d7bb24) | `.ci/run` | 73.3 minutes, 170,483 checks passed; failed on the equivalence proofs of m009 and m038 only (see above); the mutant runs took 42.5 of them |
+| synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 833,142 cells, area 310,335 um2, +52.2 ps by the layout estimate, with gates sized for 98.5% of the period |
 | layout of every unit | `make pnr-UNIT`, `make pnr-table` | 21 of 21 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below) |
 | netlist from unknown values: control outputs in and after reset | `make gate-reset` | 1,413 passed, 0 failed |
 | netlist, case `interp_ng1` (interpolated maps), random and unknown start | `make gate-top`, `make gate-top-x` | 3,406 passed, 0 failed, each |
-| netlist, case `apb_read_timing` (APB wait states), random and unknown start | `make gate-top GATE_CASE=apb_read_timing`, `make gate-top-x GATE_CASE=apb_read_timing` | 2,666 passed, 0 failed, each |
+| netlist, case `mmse_alternate_banks` (MMSE, fixed and zero λ in turn), random and unknown start | `make gate-top GATE_CASE=mmse_alternate_banks`, `make gate-top-x GATE_CASE=mmse_alternate_banks` | 8,474 passed, 0 failed, each |
 
 Cells, area and the worst path of each unit inside the synthesized block (`make synth`). Slack is
 by ideal clocks with no buffering, which is pessimistic on wide nets, and the whole block meets
@@ -142,18 +147,18 @@ by ideal clocks with no buffering, which is pessimistic on wide nets, and the wh
 
 | unit | cells | area (um2) | worst path with ideal clocks that ends in the unit | slack (ps) |
 |---|---|---|---|---|
-| czf_regs | 29,700 | 32,870 | `u_tables.sum_layout[0]` to `u_tables.part_sum[6]` | +1079 |
-| czf_jobctl | 8,352 | 1,255 | `u_regs/u_jobs.read_ptr[0]` to `doorbell_cycles[31]` | +590 |
-| czf_rdma | 13,032 | 7,291 | `u_issue.pick_user[0]` to `u_issue.req_beat[39]` | +552 |
-| czf_unpack | 8,364 | 1,213 | `u_jobctl/job[587]` to `ready_end[82]` | +1435 |
-| czf_givens | 121,544 | 18,008 | `g_stage[1].u_pe.u_psi_im.u_sin_x.s1_partial[1][0]` to `g_stage[1].u_pe.u_psi_im.u_sin_x.y[1]` | -210 |
-| czf_gram | 70,046 | 15,263 | `u_dot.g_product[1].u_cmul.u_imag_real.s1_partial[1][0]` to `u_dot.g_product[1].u_cmul.u_imag_real.y[8]` | -118 |
-| czf_gj | 130,872 | 23,729 | `u_array.g_pe[1].u_pe.u_cmul.u_real_real.s1_partial[1][0]` to `u_array.g_pe[1].u_pe.u_cmul.u_real_real.y[0]` | -68 |
-| czf_wprod | 235,275 | 48,936 | `u_resid.u_product.g_product[7].u_cmul.u_imag_real.s1_partial[1][0]` to `u_resid.u_product.g_product[7].u_cmul.u_imag_real.y[2]` | -89 |
-| czf_wmem | 15,740 | 134,362 | `u_seq/u_bank.active` to `g_bank[1].g_half[0].u_ram.g_macros.g_row[0].g_column[5].u_tile.g_256x256.u_macro/ce_in` | +1950 |
-| czf_winterp | 34,695 | 4,700 | `alpha_row[16]` to `tone.weights[574]` | +1329 |
-| czf_seq | 12,691 | 2,037 | `u_txv.in_tsf[0]` to `u_txv.fmt_oldest[41]` | +668 |
-| czf_tone | 146,849 | 19,791 | `product_ri[2][2][1]` to `pair_im[2][1][28]` | +603 |
+| czf_regs | 30,228 | 32,938 | `u_tables.sum_layout[2]` to `u_tables.part_sum[6]` | +1144 |
+| czf_jobctl | 9,269 | 1,373 | `u_regs/u_jobs.read_ptr[0]` to `doorbell_cycles[31]` | +345 |
+| czf_rdma | 13,014 | 7,288 | `u_issue.pick_user[1]` to `u_issue.req_beat[39]` | +617 |
+| czf_unpack | 10,180 | 1,468 | `e_tag[15]` to `f_ring_bit[16]` | +1491 |
+| czf_givens | 121,798 | 18,018 | `g_stage[0].u_pe.u_phi.u_cos_y.s1_partial[1][0]` to `g_stage[0].u_pe.u_phi.u_cos_y.y[15]` | -86 |
+| czf_gram | 72,559 | 15,594 | `u_dot.g_product[0].u_cmul.u_imag_imag.s1_partial[1][0]` to `u_dot.g_product[0].u_cmul.u_imag_imag.y[10]` | -48 |
+| czf_gj | 130,440 | 23,716 | `u_array.g_pe[2].u_pe.u_cmul.u_imag_real.s1_partial[1][0]` to `u_array.g_pe[2].u_pe.u_cmul.u_imag_real.y[7]` | -214 |
+| czf_wprod | 235,403 | 48,949 | `u_w.u_dot.g_product[7].u_cmul.u_real_imag.s1_partial[1][0]` to `u_w.u_dot.g_product[7].u_cmul.u_real_imag.y[0]` | -102 |
+| czf_wmem | 15,721 | 134,358 | `u_seq/u_bank.active` to `g_bank[0].g_half[1].u_ram.g_macros.g_row[0].g_column[5].u_tile.g_256x256.u_macro/ce_in` | +2223 |
+| czf_winterp | 34,682 | 4,702 | `alpha_row[36]` to `tone.weights[790]` | +1235 |
+| czf_seq | 12,721 | 2,042 | `u_txv.in_tsf[0]` to `u_txv.fmt_oldest[54]` | +557 |
+| czf_tone | 146,825 | 19,775 | `product_ri[2][0][1]` to `pair_im[2][0][28]` | +603 |
 
 Layout of each unit on its own die (`make pnr-UNIT`). Cells and area are those of the routed
 design with its macros, and slacks are in picoseconds. czf_wprod is laid out by its parts and the
@@ -161,16 +166,16 @@ weight memory at 64 words a bank.
 
 | target | cells | area (um2) | setup WC | hold WC | setup BC | hold BC | router DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
-| pnr-czf_regs | 43,196 | 34,182 | 473.7 | 70.5 | 1,218.4 | 7.8 | 0 | equal |
-| pnr-czf_jobctl | 12,715 | 1,625 | 849.5 | 27.7 | 1,698.7 | 23.3 | 0 | equal |
+| pnr-czf_regs | 41,355 | 33,982 | 787.6 | 64.4 | 1,356.1 | 14.1 | 0 | equal |
+| pnr-czf_jobctl | 14,428 | 1,780 | 864.8 | 32.6 | 1,709.0 | 24.9 | 0 | equal |
 | pnr-czf_rdma | 20,844 | 8,320 | 1,184.1 | 33.6 | 1,935.2 | 9.4 | 0 | equal |
-| pnr-czf_unpack | 10,240 | 1,367 | 1,562.1 | 36.5 | 1,826.0 | 19.9 | 0 | equal |
+| pnr-czf_unpack | 12,602 | 1,656 | 1,555.8 | 30.8 | 1,819.4 | 19.3 | 0 | equal |
 | pnr-czf_givens | 128,432 | 18,790 | 1,084.5 | 40.6 | 1,881.9 | 14.9 | 0 | equal |
-| pnr-czf_gram | 80,546 | 16,555 | 1,117.2 | 30.2 | 1,913.9 | 12.2 | 0 | equal |
+| pnr-czf_gram | 83,928 | 16,959 | 678.8 | 43.8 | 1,675.0 | 16.9 | 0 | equal |
 | pnr-czf_gj | 146,245 | 25,640 | 1,178.9 | 35.9 | 1,836.0 | 16.9 | 0 | equal |
-| pnr-czf_wprod_ctl | 9,220 | 1,173 | 1,770.5 | 33.3 | 1,829.1 | 19.5 | 0 | equal |
+| pnr-czf_wprod_ctl | 8,989 | 1,149 | 1,767.7 | 30.5 | 1,828.3 | 17.8 | 0 | equal |
 | pnr-czf_wprod_w | 59,819 | 7,898 | 1,113.6 | 51.2 | 1,749.2 | 17.0 | 0 | equal |
-| pnr-czf_wprod_resid | 64,601 | 8,611 | 950.4 | 49.2 | 1,827.5 | 19.9 | 0 | equal |
+| pnr-czf_wprod_resid | 66,998 | 8,727 | 946.2 | 49.7 | 1,828.0 | 20.1 | 0 | equal |
 | pnr-czf_wprod_fix | 62,313 | 8,368 | 1,154.8 | 48.4 | 1,751.7 | 19.3 | 0 | equal |
 | pnr-czf_wprod_norm | 19,325 | 2,592 | 967.2 | 43.9 | 1,768.3 | 23.2 | 0 | equal |
 | pnr-czf_wprod_out | 14,215 | 2,433 | 1,331.6 | 63.2 | 1,774.0 | 24.6 | 0 | equal |
