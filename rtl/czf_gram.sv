@@ -138,13 +138,7 @@ module czf_gram
   );
 
   // ROW LAMBDA
-  // The header step's last flag is for the checker, since the walk ends at row K-1.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic snr_last;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic lambda_overflow;
-
-  assign snr_last = snr.last;
 
   czf_gram_lambda u_row_lambda (
       .clk       (clk),

@@ -122,13 +122,6 @@ module czf_wprod
       .overflow      (cfg.wprod_overflow)
   );
 
-  // The lambda register's valid flag is for the checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic lambda_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign lambda_valid = lambda.valid;
-
   // STORES
   // X and H are kept by row for the residual and by column for the first stage.
   logic                   w_read;
