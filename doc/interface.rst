@@ -226,7 +226,7 @@ seen at the tone or TX-vector ports one cycle after the event.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010200 (release 1.2.0: major in 31:16, minor in 15:8, patch in 7:0)
+     - 0x00010300 (release 1.3.0: major in 31:16, minor in 15:8, patch in 7:0)
    * - 0x008
      - ``CTRL``
      - WO
@@ -266,8 +266,9 @@ seen at the tone or TX-vector ports one cycle after the event.
    * - 0x100
      - ``JOB_MODE``
      - RW
-     - antenna mask (7:0), users minus one (10:8), SU (12), Frobenius (13), MMSE (14), tone-map
-       slot (17:16), FFT size code (22:20), grouping code (26:24, 0 to 4 for Ng of 1 to 16)
+     - antenna mask (7:0), users minus one (10:8), SU (12), Frobenius (13), MMSE (14), limit
+       (15), tone-map slot (17:16), FFT size code (22:20), grouping code (26:24, 0 to 4 for Ng of
+       1 to 16)
    * - 0x104
      - ``JOB_GROUPS``
      - RW
@@ -292,6 +293,10 @@ seen at the tone or TX-vector ports one cycle after the event.
      - ``DOORBELL``
      - WO
      - any write queues the staged job
+   * - 0x120 + 4p
+     - ``JOB_ANT_LIMIT``
+     - RW
+     - power limit of physical antenna ``p`` as a float (24:0), reset 1.0
    * - 0x140 + 16u
      - ``USER_ADDR_LO``
      - RW
@@ -333,6 +338,10 @@ seen at the tone or TX-vector ports one cycle after the event.
      - ``RESULT_POP``
      - WO
      - any write removes the head result
+   * - 0x1D8
+     - ``RESULT_LIMITED``
+     - RO
+     - groups whose weights the power limits scaled (10:0)
    * - 0x200 + 8l
      - ``LAYOUT_CFG``
      - RW, locked
@@ -535,7 +544,9 @@ and no read beat is owed. It is then checked, in this order of priority:
 
 1. ``BAD_MODE``: the antenna mask is zero, a user has more streams than Nt, the total K is above 8
    or above Nt, Ngroups is 0 or above 1,024, a code is out of range, or SU is set with more than
-   one user.
+   one user. A job with the limit bit set is also refused when the limit of an antenna in its mask
+   is not a positive float, that is when its sign is set or its exponent is 0. Limits of antennas
+   outside the mask are not looked at.
 2. ``BAD_LAYOUT``: for some user, the layout's field count is 0, or its group bits are 0, or
    the widths of its entries 0 to ``FIELDS(u) - 1`` add up to more than ``GROUP_BITS(u)``
    (an entry's width is its ``width − 1`` field plus one, whatever its type), or the fields of
@@ -613,10 +624,13 @@ Results
        without valid SNR codes for an MMSE job
    * - 5
      - ``BAD_MODE``
-     - mode out of range
+     - mode out of range, or a power limit that is not positive
    * - 6
      - ``ABORTED``
      - aborted or flushed
+
+``RESULT_LIMITED`` (section Power limits) counts the groups whose weights the power limits
+scaled.
 
 ``RESULT_CYCLES_DOORBELL`` is the number of cycles from the doorbell's APB access cycle to the
 first cycle in which ``irq`` is high (counted as if ``JOB_DONE`` were enabled).
@@ -632,7 +646,7 @@ grantable, and for which no slot is skipped::
    T_job = T_GRANT + T0 + (Ngroups - 1) * P + T_PIPE + T_DONE
 
 with ``P = 8K`` and the constants below. ``T_job`` does not depend on Nt, the number of users, the
-SU flag, the MMSE bit or λ. A skipped slot adds ``P``.
+SU flag, the MMSE bit, λ, the limit bit or the limits. A skipped slot adds ``P``.
 
 .. list-table::
    :header-rows: 1
@@ -648,7 +662,7 @@ SU flag, the MMSE bit or λ. A skipped slot adds ``P``.
      - 640
      - grant to the start of group 0
    * - ``T_PIPE``
-     - ``305 + 10P``
+     - ``353 + 10P``
      - start of the last group to the write of its word
    * - ``T_DONE``
      - 3
@@ -755,7 +769,8 @@ Values are 25-bit floats: sign (24), exponent with bias 127 (23:16) and fraction
 * The reciprocal and the reciprocal square root follow the algorithms in :doc:`arith`. The
   reciprocal of zero, and the reciprocal square root of zero or a negative value, give ``FP_MAX``
   with the overflow flag.
-* Any overflow in a job sets the result's float-overflow bit.
+* Any overflow in a job sets the result's float-overflow bit, except in the limit step, where
+  only the operations listed in section Power limits count.
 
 Angles
 ~~~~~~
@@ -835,7 +850,9 @@ order and streams within a user in order, and row ``k`` of ``H`` is the conjugat
    per-stream normalization ``s_c = mul(rsqrt(n_c), gain)``. For Frobenius normalization
    ``s_c = mul(rsqrt(F), gain)`` for every column, where ``F`` is the 8-term sum of ``n_c`` over
    ``c < K``.
-6. Each part of ``W[a][c] · s_c`` is converted to Q1.11: multiplied by 2^11, rounded to the nearest
+6. The limit step (section Power limits) turns each ``s_c`` into ``s'_c``. It returns ``s_c``
+   unchanged when the limit bit is clear.
+7. Each part of ``W[a][c] · s'_c`` is converted to Q1.11: multiplied by 2^11, rounded to the nearest
    integer with ties to even, and saturated to -2,048..2,047. Each saturated part counts once in
    ``RESULT_WEIGHT_SAT``.
 
@@ -863,6 +880,104 @@ float format to nearest with ties to even. The multiply is the float multiply of
 format, so a ``λ_k`` above ``FP_MAX`` saturates and sets the job's float-overflow bit, and one
 below the range is +0. Rows ``k >= K`` are not converted. An SU job ignores the MMSE bit, does no
 conversion and takes no code from its report.
+
+Power limits
+~~~~~~~~~~~~
+
+Each transmit chain has its own power rating. A job with the limit bit set scales the weights of
+each group by one common factor, exactly enough that no active antenna passes the limit that
+``JOB_ANT_LIMIT`` gives for its physical antenna. One factor for every column keeps ``HW``
+diagonal, so the nulls of zero forcing are kept. A limit is a power in weight units: a row whose
+only entry has magnitude 1.0 before the rounding of step 7 has power 1.0.
+
+The step runs on each group after step 5, for the job's active rows ``a < Nt`` and columns
+``c < K``. ``ant(a)`` is the physical antenna of active antenna ``a``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - quantity
+     - definition
+   * - ``e(a, c)``
+     - ``add(mul(re, re), mul(im, im))`` of ``W[a][c]`` after step 4, the same power that ``n_c``
+       sums in step 5
+   * - ``q(c)``
+     - ``mul(s_c, s_c)``, with ``s_c`` the scale of step 5, gain included. For Frobenius
+       normalization every column has the same ``s_c`` and ``q(c)``.
+   * - ``p(a)``
+     - the 8-term sum of ``t_c = mul(e(a, c), q(c))`` for ``c < K`` and ``t_c = +0`` for
+       ``c >= K``, on the tree of section Float format
+   * - ``R(p)``
+     - ``recip(JOB_ANT_LIMIT(p))``, formed once a job for each antenna ``p`` in the mask
+   * - ``r(a)``
+     - ``mul(p(a), R(ant(a)))``
+   * - ``m``
+     - the largest ``r(a)`` over ``a < Nt``. Every ``r(a)`` is +0 or positive.
+   * - ``s'_c``
+     - ``s_c`` when the limit bit is clear or ``m <= 1.0``, otherwise ``mul(s_c, rsqrt(m))``
+
+A group with the limit bit set and ``m > 1.0`` is *limited*. With the limit bit clear, or with
+limits that no group reaches, every word equals that of the same job without the bit, bit for bit.
+SU jobs and groups with ``X = I`` are limited like any other, since a power amplifier does not
+know why its row is large.
+
+Only these operations of the step can set the float-overflow bit, and only in a job with the
+limit bit set: ``R`` of the antennas in the mask, ``q(c)`` for ``c < K``, the products
+``mul(e(a, c), q(c))`` for ``c < K``, the sum ``p(a)`` and ``r(a)`` of every row ``a < Nt``, and
+``rsqrt(m)`` and ``s'_c`` only in a limited group. A job whose limits never bind therefore raises
+nothing from the step, also with ``m = +0`` from huge limits or a zero gain. ``R`` never overflows
+in a job that passed its checks, because its limits are positive, and ``rsqrt(m)`` and ``s'_c``
+cannot overflow when ``m > 1.0``. ``r(a)`` overflows when ``p(a) R`` passes ``FP_MAX``, which for
+the smallest limit, 2^-126, takes ``p(a)`` of about 4 or more, so a gain above 1.
+
+``RESULT_LIMITED`` counts the weight words of the job written for limited groups, at most 1,024.
+It is zero in a job with the limit bit clear. A job that ends other than ``OK`` counts the limited
+words written before it ended.
+
+Bound on stored words
+^^^^^^^^^^^^^^^^^^^^^
+
+The step works on rounded floats, and the word is rounded to Q1.11 afterwards, so a row can end
+slightly above its limit. Let ``P(a)`` be the power of row ``a`` of a stored word, the sum of
+``(I^2 + Q^2) / 2^22`` over its ``K`` coefficients, and ``L`` the limit of ``ant(a)``. For every
+word of a job with the limit bit set, if the job's float-overflow bit is clear and no value of
+the step for that row (a power, product or partial sum) fell below the float range,
+
+   ``sqrt(P(a)) <= sqrt(L (1 + ε)) + sqrt(2K) 2^-12``, with ``ε = 2^-12``.
+
+In a limited group the row that gives ``m`` also keeps at least
+``sqrt(P(a)) >= sqrt(L (1 - ε)) - sqrt(2K) 2^-12``, under the same conditions and when none of its
+parts saturated.
+
+The derivation uses ``u = 2^-17`` for the relative error of add and multiply, and ``2^-16`` for
+``recip`` and ``rsqrt``, whose largest errors are 0.522 and 0.517 ulp (:doc:`arith`). Every term
+of the step is +0 or positive, so each operation moves it by at most its own factor:
+
+* ``e(a, c) >= (1 - u)^2 |W[a][c]|^2``, ``q(c) >= (1 - u) s_c^2``, and one product and three adds
+  give ``p(a) >= (1 - u)^7 S(a)`` with ``S(a)`` the exact sum of ``|W[a][c]|^2 s_c^2``.
+* ``r(a) >= (1 - u)(1 - 2^-16) p(a) / L``, and ``m >= r(a)``, so
+  ``S(a) <= m L / ((1 - u)^8 (1 - 2^-16))``.
+* In a limited group ``s'_c <= s_c m^-1/2 (1 + 2^-16)(1 + u)``, and the scaling of step 7 adds
+  ``(1 + u)`` to each part. The scaled row before rounding therefore has a power of at most
+  ``L (1 + u)^4 (1 + 2^-16)^2 / ((1 - u)^8 (1 - 2^-16))``, which is below ``L (1 + 2^-12)``.
+  With ``m <= 1.0`` the same steps without the root give less.
+* Rounding moves each of the ``2K`` parts by at most half an LSB, ``2^-12``, and saturation only
+  reduces a part. The row's error vector has a norm of at most ``sqrt(2K) 2^-12``, which the
+  triangle inequality adds to the norm of the row.
+
+The lower bound follows from the same steps with the factors taken the other way.
+
+An interpolated tone (section Tone maps) of a bank written by a limited job takes a convex
+combination of two words of the job, whose row norm is at most the larger of the two, and the
+interpolation rounds each part once more by at most half an LSB. Its weights therefore satisfy
+the looser bound
+
+   ``sqrt(P(a)) <= sqrt(L (1 + ε)) + sqrt(2K) 2^-11``
+
+for every tone whose two groups meet the conditions above. ``w0 = (100, 99)`` and
+``w1 = (99, 100)`` at ``α = 128`` give ``(100, 100)``, above the power of both words, so the bound
+on stored words alone does not cover the tones.
 
 Weight banks and TX vectors
 ---------------------------

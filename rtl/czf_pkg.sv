@@ -145,6 +145,7 @@ package czf_pkg;
 
   localparam int TXV_LAT = 4;  // txv_valid to txv_resp_valid
   localparam int T0 = 640;  // dispatch grant to the start of group 0
+  localparam int LIMIT_LAT = 48;  // limit step, scales of czf_wprod_norm to those of czf_wprod_out
   localparam int TXV_QUEUE_DEPTH = 2;
 
   // DESCRIPTOR ENTRY
@@ -199,7 +200,10 @@ package czf_pkg;
   localparam int TMAP_ALPHA_LSB = 16;
 
   // JOB
+  // The limit fields lead, so the bit positions of the older fields stay where they were.
   typedef struct packed {
+    logic                               limit;         // per-antenna power limits
+    logic [NANT-1:0][FP_W-1:0]          ant_limit;     // by physical antenna
     logic [7:0]                         id;
     logic [TSF_W-1:0]                   tsf;
     logic [NANT-1:0]                    ant_mask;
@@ -302,6 +306,7 @@ package czf_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_JOB_GAIN = 18'h00110;
   localparam logic [APB_ADDR_W-1:0] REG_JOB_ID = 18'h00114;
   localparam logic [APB_ADDR_W-1:0] REG_DOORBELL = 18'h00118;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_ANT_LIMIT = 18'h00120;  // 4 bytes an antenna
   localparam logic [APB_ADDR_W-1:0] REG_USER_BASE = 18'h00140;  // 16 bytes a user
   localparam logic [APB_ADDR_W-1:0] REG_RESULT_INFO = 18'h001c0;
   localparam logic [APB_ADDR_W-1:0] REG_RESULT_WEIGHT_SAT = 18'h001c4;
@@ -309,12 +314,13 @@ package czf_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RESULT_CYCLES_DISPATCH = 18'h001cc;
   localparam logic [APB_ADDR_W-1:0] REG_RESULT_SLOT_DELAY = 18'h001d0;
   localparam logic [APB_ADDR_W-1:0] REG_RESULT_POP = 18'h001d4;
+  localparam logic [APB_ADDR_W-1:0] REG_RESULT_LIMITED = 18'h001d8;
   localparam logic [APB_ADDR_W-1:0] REG_LAYOUT_BASE = 18'h00200;  // 8 bytes a layout
   localparam logic [APB_ADDR_W-1:0] DESC_WINDOW_BASE = 18'h01000;  // 128 bytes a layout
   localparam logic [APB_ADDR_W-1:0] TMAP_WINDOW_BASE = 18'h10000;  // 16 KiB a slot
 
   localparam logic [31:0] ID_VALUE = 32'h435a_4642;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0200;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0300;
 
   // CTRL bits, each a pulse on write
   localparam int CTRL_ABORT = 0;

@@ -27,6 +27,7 @@ interface czf_jobcfg_if;
   logic               singular;  // pulse, one flagged group (czf_gj)
   logic               weight_sat_valid;  // pulse per written word (czf_wprod)
   logic [        7:0] weight_sat;  // saturated I or Q values in that word
+  logic               weight_limited;  // that word's group was scaled by the power limits
   // Float overflow seen in the current job, each unit's own sticky flag
   logic               givens_overflow;
   logic               gram_overflow;
@@ -47,6 +48,7 @@ interface czf_jobcfg_if;
       input singular,
       input weight_sat_valid,
       input weight_sat,
+      input weight_limited,
       input givens_overflow,
       input gram_overflow,
       input gj_overflow,
@@ -78,6 +80,7 @@ interface czf_jobcfg_if;
       input flush,
       output weight_sat_valid,
       output weight_sat,
+      output weight_limited,
       output wprod_overflow
   );
 

@@ -31,6 +31,7 @@ interface czf_jobq_if;
   logic        [   COUNT_W-1:0] result_cycles_doorbell;
   logic        [   COUNT_W-1:0] result_cycles_dispatch;
   logic        [   COUNT_W-1:0] result_slot_delay;
+  logic        [SINGULAR_W-1:0] result_limited;
 
   // Engine status
   logic                         busy;
@@ -67,6 +68,7 @@ interface czf_jobq_if;
       input result_cycles_doorbell,
       input result_cycles_dispatch,
       input result_slot_delay,
+      input result_limited,
       input busy,
       input reads_owed,
       input run_layouts,
@@ -98,6 +100,7 @@ interface czf_jobq_if;
       output result_cycles_doorbell,
       output result_cycles_dispatch,
       output result_slot_delay,
+      output result_limited,
       output busy,
       output reads_owed,
       output run_layouts,
