@@ -87,9 +87,23 @@ module czf_jobctl
   logic        [     31:0] age_low;
   logic                    age_borrow;
 
-  logic                    mode_bad_next;
+  // A limited job needs a positive limit on every antenna of its mask.
+  fp_fields_t  [ NANT-1:0] limit_fields;
+  logic        [ NANT-1:0] limit_invalid;
+
+  assign limit_fields = job.ant_limit;
+
+  always_comb begin
+    for (int p = 0; p < NANT; p++) begin
+      limit_invalid[p] = job.ant_mask[p] &&
+          (limit_fields[p].sign || (limit_fields[p].exponent == '0));
+    end
+  end
+
+  logic mode_bad_next;
   always_comb begin
     mode_bad_next = (job.ant_mask == '0) || (job.k > COUNT8_W'(NSTREAM)) || (job.k > job.nt);
+    mode_bad_next = mode_bad_next || (job.limit && (limit_invalid != '0));
     mode_bad_next = mode_bad_next || (job.ngroups == '0) || (job.ngroups > GROUPS_MAX);
     mode_bad_next = mode_bad_next || (job.nfft > NFFT_4096) || (job.ng > NG_16);
     mode_bad_next = mode_bad_next || (job.su && (job.users > COUNT8_W'(1)));
@@ -382,6 +396,7 @@ module czf_jobctl
   logic [   COUNT_W-1:0] slot_delay;
   logic [   COUNT_W-1:0] weight_sat;
   logic [SINGULAR_W-1:0] singular;
+  logic [SINGULAR_W-1:0] limited;
   logic                  overflow;
   logic                  overflow_now;
 
@@ -397,6 +412,7 @@ module czf_jobctl
       slot_delay      <= '0;
       weight_sat      <= '0;
       singular        <= '0;
+      limited         <= '0;
       overflow        <= 1'b0;
     end else begin
       if (state == ST_IDLE) doorbell_cycles <= jobq.cycle - jobq.head_stamp + IRQ_DELAY + 1'b1;
@@ -410,11 +426,13 @@ module czf_jobctl
         slot_delay <= '0;
         weight_sat <= '0;
         singular   <= '0;
+        limited    <= '0;
         overflow   <= 1'b0;
       end else if (state == ST_RUN) begin
         if (skip && (slot_delay != '1)) slot_delay <= slot_delay + 1'b1;
         if (cfg.weight_sat_valid) weight_sat <= weight_sat + COUNT_W'(cfg.weight_sat);
         if (cfg.singular) singular <= singular + 1'b1;
+        if (cfg.weight_sat_valid && cfg.weight_limited) limited <= limited + 1'b1;
         // Sticky flags are cleared by the units at start, so the start cycle is not sampled.
         if (!start) overflow <= overflow || overflow_now;
       end
@@ -504,6 +522,7 @@ module czf_jobctl
   assign jobq.result_cycles_doorbell = doorbell_cycles;
   assign jobq.result_cycles_dispatch = dispatch_cycles;
   assign jobq.result_slot_delay      = slot_delay;
+  assign jobq.result_limited         = limited;
 
   assign cfg.job                     = job;
   assign cfg.start                   = start;

@@ -42,6 +42,7 @@ module czf_regs_jobs
   localparam logic [5:0] OFS_GAIN = REG_JOB_GAIN[7:2];
   localparam logic [5:0] OFS_ID = REG_JOB_ID[7:2];
   localparam logic [5:0] OFS_DOORBELL = REG_DOORBELL[7:2];
+  localparam logic [5:0] OFS_ANT_LIMIT = REG_JOB_ANT_LIMIT[7:2];
   localparam logic [5:0] OFS_USER_BASE = REG_USER_BASE[7:2];
   localparam logic [5:0] OFS_RESULT_INFO = REG_RESULT_INFO[7:2];
   localparam logic [5:0] OFS_RESULT_WEIGHT_SAT = REG_RESULT_WEIGHT_SAT[7:2];
@@ -49,6 +50,7 @@ module czf_regs_jobs
   localparam logic [5:0] OFS_RESULT_CYCLES_DISPATCH = REG_RESULT_CYCLES_DISPATCH[7:2];
   localparam logic [5:0] OFS_RESULT_SLOT_DELAY = REG_RESULT_SLOT_DELAY[7:2];
   localparam logic [5:0] OFS_RESULT_POP = REG_RESULT_POP[7:2];
+  localparam logic [5:0] OFS_RESULT_LIMITED = REG_RESULT_LIMITED[7:2];
 
   localparam int USER_LO = 0;
   localparam int USER_HI = 1;
@@ -57,8 +59,9 @@ module czf_regs_jobs
 
   // ACCESS DECODE
   // Result registers take precedence over the user window where the two overlap.
-  localparam int RESULT_COUNT = 6;
+  localparam int RESULT_COUNT = 7;
   localparam logic [5:0] USER_WORDS = 6'(4 * NUSER);
+  localparam logic [5:0] LIMIT_WORDS = 6'(NANT);
 
   logic [RESULT_COUNT-1:0] result_sel;
   logic                    job_sel;
@@ -66,11 +69,15 @@ module czf_regs_jobs
   logic                    user_sel;
   logic [      USER_W-1:0] user_index;
   logic [             1:0] user_reg;
+  logic [             5:0] limit_offset;
+  logic                    limit_sel;
+  logic [       ANT_W-1:0] limit_index;
   logic                    write_en;
   logic                    doorbell;
   logic                    result_pop;
 
   assign result_sel = {
+    offset == OFS_RESULT_LIMITED,
     offset == OFS_RESULT_POP,
     offset == OFS_RESULT_SLOT_DELAY,
     offset == OFS_RESULT_CYCLES_DISPATCH,
@@ -88,7 +95,11 @@ module czf_regs_jobs
   assign user_index = user_offset[4:2];
   assign user_reg = user_offset[1:0];
 
-  assign hit = job_sel || user_sel || (|result_sel);
+  assign limit_offset = offset - OFS_ANT_LIMIT;
+  assign limit_sel = (offset >= OFS_ANT_LIMIT) && (limit_offset < LIMIT_WORDS);
+  assign limit_index = limit_offset[ANT_W-1:0];
+
+  assign hit = job_sel || limit_sel || user_sel || (|result_sel);
   assign write_en = sel && write && hit;
   assign doorbell = write_en && (offset == OFS_DOORBELL);
   assign refused = doorbell && (queue_count == QUEUE_W'(JOBQ_DEPTH));
@@ -101,6 +112,7 @@ module czf_regs_jobs
     logic              su;
     logic              frobenius;
     logic              mmse;
+    logic              limit;
     logic [SLOT_W-1:0] tmap_slot;
     logic [2:0]        nfft;
     logic [2:0]        ng;
@@ -112,6 +124,7 @@ module czf_regs_jobs
   fp_t                                     threshold;
   fp_t                                     gain;
   logic  [          7:0]                   job_id;
+  logic  [     NANT-1:0][        FP_W-1:0] ant_limit;
   logic  [    NUSER-1:0][  AXI_ADDR_W-1:0] user_addr;
   logic  [    NUSER-1:0][REPORT_LEN_W-1:0] user_len;
   logic  [    NUSER-1:0][    LAYOUT_W-1:0] user_layout;
@@ -125,6 +138,7 @@ module czf_regs_jobs
       threshold   <= FP_ZERO;
       gain        <= FP_ONE;
       job_id      <= '0;
+      ant_limit   <= {NANT{FP_ONE}};
       user_addr   <= '0;
       user_len    <= '0;
       user_layout <= '0;
@@ -140,6 +154,8 @@ module czf_regs_jobs
             user_nc_m1[user_index]  <= wdata[5:4];
           end
         endcase
+      end else if (limit_sel) begin
+        ant_limit[limit_index] <= wdata[FP_W-1:0];
       end else begin
         unique case (offset)
           OFS_MODE: begin
@@ -148,6 +164,7 @@ module czf_regs_jobs
             mode.su        <= wdata[12];
             mode.frobenius <= wdata[13];
             mode.mmse      <= wdata[14];
+            mode.limit     <= wdata[15];
             mode.tmap_slot <= wdata[17:16];
             mode.nfft      <= wdata[22:20];
             mode.ng        <= wdata[26:24];
@@ -173,6 +190,7 @@ module czf_regs_jobs
   fp_t                                     threshold_in;
   fp_t                                     gain_in;
   logic  [          7:0]                   job_id_in;
+  logic  [     NANT-1:0][        FP_W-1:0] ant_limit_in;
   logic  [    NUSER-1:0][  AXI_ADDR_W-1:0] user_addr_in;
   logic  [    NUSER-1:0][REPORT_LEN_W-1:0] user_len_in;
   logic  [    NUSER-1:0][    LAYOUT_W-1:0] user_layout_in;
@@ -184,6 +202,7 @@ module czf_regs_jobs
   assign threshold_in   = rst_n ? threshold : FP_ZERO;
   assign gain_in        = rst_n ? gain : FP_ONE;
   assign job_id_in      = rst_n ? job_id : '0;
+  assign ant_limit_in   = rst_n ? ant_limit : {NANT{FP_ONE}};
   assign user_addr_in   = rst_n ? user_addr : '0;
   assign user_len_in    = rst_n ? user_len : '0;
   assign user_layout_in = rst_n ? user_layout : '0;
@@ -217,6 +236,8 @@ module czf_regs_jobs
 
   // K above 15 saturates so that the dispatch check still sees it above eight.
   always_ff @(posedge clk) begin
+    staged_job.limit <= mode_in.limit;
+    staged_job.ant_limit <= ant_limit_in;
     staged_job.id <= job_id_in;
     staged_job.tsf <= '0;  // stamped at the doorbell
     staged_job.ant_mask <= mode_in.ant_mask;
@@ -331,6 +352,7 @@ module czf_regs_jobs
     logic [COUNT_W-1:0]    cycles_doorbell;
     logic [COUNT_W-1:0]    cycles_dispatch;
     logic [COUNT_W-1:0]    slot_delay;
+    logic [SINGULAR_W-1:0] limited;
   } result_t;
 
   result_t [RESQ_DEPTH-1:0] result_entry;
@@ -347,6 +369,7 @@ module czf_regs_jobs
   assign result_in.cycles_doorbell = jobq.result_cycles_doorbell;
   assign result_in.cycles_dispatch = jobq.result_cycles_dispatch;
   assign result_in.slot_delay      = jobq.result_slot_delay;
+  assign result_in.limited         = jobq.result_limited;
 
   assign result_push               = jobq.result_push;
   assign result_kept               = result_count - QUEUE_W'(result_pop);
@@ -386,6 +409,8 @@ module czf_regs_jobs
           rdata[5:4] = user_nc_m1[user_index];
         end
       endcase
+    end else if (limit_sel) begin
+      rdata[FP_W-1:0] = ant_limit[limit_index];
     end else begin
       unique case (offset)
         OFS_MODE: begin
@@ -394,6 +419,7 @@ module czf_regs_jobs
           rdata[12]    = mode.su;
           rdata[13]    = mode.frobenius;
           rdata[14]    = mode.mmse;
+          rdata[15]    = mode.limit;
           rdata[17:16] = mode.tmap_slot;
           rdata[22:20] = mode.nfft;
           rdata[26:24] = mode.ng;
@@ -415,6 +441,7 @@ module czf_regs_jobs
         OFS_RESULT_CYCLES_DOORBELL: rdata = head_result.cycles_doorbell;
         OFS_RESULT_CYCLES_DISPATCH: rdata = head_result.cycles_dispatch;
         OFS_RESULT_SLOT_DELAY: rdata = head_result.slot_delay;
+        OFS_RESULT_LIMITED: rdata[SINGULAR_W-1:0] = head_result.limited;
         default: rdata = '0;
       endcase
     end
