@@ -26,6 +26,7 @@
 #define CZF_JOB_GAIN                0x00110u
 #define CZF_JOB_ID                  0x00114u
 #define CZF_DOORBELL                0x00118u
+#define CZF_JOB_ANT_LIMIT(p)        (0x00120u + 4u * (p))
 #define CZF_USER_ADDR_LO(u)         (0x00140u + 16u * (u))
 #define CZF_USER_ADDR_HI(u)         (0x00144u + 16u * (u))
 #define CZF_USER_LEN(u)             (0x00148u + 16u * (u))
@@ -36,13 +37,14 @@
 #define CZF_RESULT_CYCLES_DISPATCH  0x001ccu
 #define CZF_RESULT_SLOT_DELAY       0x001d0u
 #define CZF_RESULT_POP              0x001d4u
+#define CZF_RESULT_LIMITED          0x001d8u
 #define CZF_LAYOUT_CFG(l)           (0x00200u + 8u * (l))
 #define CZF_LAYOUT_GROUP_BITS(l)    (0x00204u + 8u * (l))
 #define CZF_DESC_WORD(l, j)         (0x01000u + 128u * (l) + 4u * (j))
 #define CZF_TMAP_ENTRY(s, t)        (0x10000u + 0x4000u * (s) + 4u * (t))
 
 #define CZF_ID_VALUE                0x435a4642u
-#define CZF_VERSION_VALUE           0x00010200u
+#define CZF_VERSION_VALUE           0x00010300u
 
 /* CTRL commands */
 #define CZF_CTRL_ABORT              (1u << 0)
@@ -95,6 +97,12 @@ enum czf_bank_state {
    (((uint32_t)(ng) & 0x7u) << 24))
 /* MMSE: the lambda of each stream from its SNR code, scaled by JOB_LAMBDA */
 #define CZF_JOB_MODE_MMSE           (1u << 14)
+/* Limit: each group scaled so that no antenna of the mask passes its JOB_ANT_LIMIT */
+#define CZF_JOB_MODE_LIMIT          (1u << 15)
+
+/* JOB_ANT_LIMIT: a power as a float, positive for every antenna of a limited job's mask */
+#define CZF_JOB_ANT_LIMIT_MASK      0x01ffffffu
+#define CZF_JOB_ANT_LIMIT_ONE       0x007f0000u
 
 enum czf_nfft { CZF_NFFT_256 = 0, CZF_NFFT_512, CZF_NFFT_1024, CZF_NFFT_2048, CZF_NFFT_4096 };
 enum czf_ng { CZF_NG_1 = 0, CZF_NG_2, CZF_NG_4, CZF_NG_8, CZF_NG_16 };
@@ -110,6 +118,9 @@ enum czf_ng { CZF_NG_1 = 0, CZF_NG_2, CZF_NG_4, CZF_NG_8, CZF_NG_16 };
 #define CZF_RESULT_VALID            (1u << 13)
 #define CZF_RESULT_OVERFLOW         (1u << 14)
 #define CZF_RESULT_SINGULAR(v)      (((v) >> 16) & 0x7ffu)
+
+/* RESULT_LIMITED field: words written for groups that the power limits scaled */
+#define CZF_RESULT_LIMITED_COUNT(v) ((v) & 0x7ffu)
 
 enum czf_job_status {
   CZF_JOB_OK = 0,
