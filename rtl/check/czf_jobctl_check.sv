@@ -11,25 +11,26 @@ module czf_jobctl_check
     input logic rst_n,
 
     // Queue and results
-    input logic                      head_valid,
-    input logic                      head_flushed,
-    input logic                      pop,
-    input logic                      abort_job,
-    input logic                      result_space,
-    input logic                      result_push,
-    input job_status_e               result_status,
-    input logic        [       31:0] result_cycles_dispatch,
-    input logic                      busy,
-    input logic        [NLAYOUT-1:0] run_layouts,
-    input logic        [  NSLOT-1:0] run_slots,
-    input logic        [NLAYOUT-1:0] layout_overlong,
-    input layout_cfg_t [NLAYOUT-1:0] layout_cfg,
-    input logic                      slot_skipped,
-    input logic                      result_bank,
-    input logic                      check_done,
-    input logic                      mode_bad,
-    input job_status_e               check_status,
-    input logic                      ending,                  // result waiting for the push
+    input logic                        head_valid,
+    input logic                        head_flushed,
+    input logic                        pop,
+    input logic                        abort_job,
+    input logic                        result_space,
+    input logic                        result_push,
+    input job_status_e                 result_status,
+    input logic        [         31:0] result_cycles_dispatch,
+    input logic                        busy,
+    input logic        [  NLAYOUT-1:0] run_layouts,
+    input logic        [    NSLOT-1:0] run_slots,
+    input logic        [  NLAYOUT-1:0] layout_overlong,
+    input layout_cfg_t [  NLAYOUT-1:0] layout_cfg,
+    input logic                        slot_skipped,
+    input logic                        result_bank,
+    input logic                        check_done,
+    input logic                        mode_bad,
+    input job_status_e                 check_status,
+    input logic                        ending,                  // result waiting for the push
+    input logic        [NGROUPS_W-1:0] result_limited,
 
     // Sounding units
     input job_t               job,
@@ -42,6 +43,8 @@ module czf_jobctl_check
     input logic               grp_data_ready,
     input logic               hdr_valid,
     input logic               hdr_done,
+    input logic               weight_valid,
+    input logic               weight_limited,
 
     // Reader, bank table and weight writes
     input logic               rd_error,
@@ -245,6 +248,26 @@ module czf_jobctl_check
   a_check_snr_codes :
   assert property (check_done && !mode_bad && snr_bad |-> check_status == JOB_BAD_LAYOUT);
 
+  // A limited job fails BAD_MODE, and is never granted, when an antenna of its mask has a limit
+  // with the sign set or a zero exponent. Limits outside the mask do not count.
+  logic limit_bad;
+
+  always_comb begin
+    limit_bad = 1'b0;
+    for (int p = 0; p < NANT; p++) begin
+      if (job.limit && job.ant_mask[p] &&
+          (job.ant_limit[p][FP_W-1] || (job.ant_limit[p][FP_W-2-:FP_EXP_W] == '0))) begin
+        limit_bad = 1'b1;
+      end
+    end
+  end
+
+  a_check_limit :
+  assert property (check_done && limit_bad |-> check_status == JOB_BAD_MODE);
+
+  a_limit_no_grant :
+  assert property (in_engine && limit_bad |-> !disp_req && !start && !own_bank);
+
   // GRANT AND START
   a_grant_needs_request :
   assert property (disp_grant |-> disp_req);
@@ -312,6 +335,24 @@ module czf_jobctl_check
 
   a_token_only_running :
   assert property (grp_valid |-> tokens_open);
+
+  // LIMITED WORDS
+  // Every word written for a limited group between the job's start and its end counts once.
+  logic                 limited_word;
+  logic [NGROUPS_W-1:0] limited_words;
+
+  assign limited_word = weight_valid && weight_limited;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pop) limited_words <= '0;
+    else if (own_bank && !job_end && limited_word) limited_words <= limited_words + 1'b1;
+  end
+
+  a_limited_count :
+  assert property (result_push |-> result_limited == limited_words);
+
+  a_limited_only_limit_job :
+  assert property (own_bank && !job_end && limited_word |-> job.limit);
 
   // JOB END
   a_end_once :
@@ -381,6 +422,7 @@ bind czf_jobctl czf_jobctl_check #(
     .mode_bad              (mode_bad),
     .check_status          (check_status),
     .ending                (state == ST_END),
+    .result_limited        (jobq.result_limited),
     .job                   (cfg.job),
     .start                 (cfg.start),
     .flush                 (cfg.flush),
@@ -391,6 +433,8 @@ bind czf_jobctl czf_jobctl_check #(
     .grp_data_ready        (cfg.grp_data_ready),
     .hdr_valid             (cfg.hdr_valid),
     .hdr_done              (cfg.hdr_done),
+    .weight_valid          (cfg.weight_sat_valid),
+    .weight_limited        (cfg.weight_limited),
     .rd_error              (rd.error),
     .rd_idle               (rd.idle),
     .disp_req              (bank.disp_req),

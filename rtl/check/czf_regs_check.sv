@@ -33,10 +33,11 @@ module czf_regs_check
     input logic                        head_valid,
 
     // Result FIFO
-    input logic [2:0] result_count,
-    input logic       result_space,
-    input logic       result_push,
-    input logic       result_pop,
+    input logic [          2:0] result_count,
+    input logic                 result_space,
+    input logic                 result_push,
+    input logic [NGROUPS_W-1:0] result_limited,
+    input logic                 result_pop,
 
     // Tables
     input logic        [ NLAYOUT-1:0]             layout_lock,
@@ -317,12 +318,12 @@ module czf_regs_check
   // The checker keeps the stored bits of JOB_MODE and of every layout register from the accepted
   // writes, with the field masks of the register map. Reads, the layout fields given to the units
   // and the mode bits of a queued job must all match that copy.
-  localparam logic [APB_DATA_W-1:0] JOB_MODE_BITS = 32'h0773_77ff;
+  localparam logic [APB_DATA_W-1:0] JOB_MODE_BITS = 32'h0773_f7ff;
   localparam logic [APB_DATA_W-1:0] LAYOUT_CFG_BITS = 32'h07ff_007f;  // fields, header bits
   localparam logic [APB_DATA_W-1:0] GROUP_BITS_BITS = 32'h33ff_07ff;  // group bits, SNR fields
-  localparam logic [APB_DATA_W-1:0] VERSION_RELEASE = 32'h0001_0200;  // release 1.2.0
-  localparam int MODE_SU = 12;  // then Frobenius and MMSE
-  localparam int MODE_MMSE = 14;
+  localparam logic [APB_DATA_W-1:0] VERSION_RELEASE = 32'h0001_0300;  // release 1.3.0
+  localparam int MODE_SU = 12;  // then Frobenius, MMSE and limit
+  localparam int MODE_LIMIT = 15;
 
   logic                  bus_done;
   logic                  mode_word;
@@ -375,17 +376,88 @@ module czf_regs_check
     });
   end
 
-  logic [2:0] queued_mode;
-  logic [2:0] mode_flags_before;
+  logic [3:0] queued_mode;
+  logic [3:0] mode_flags_before;
 
   assign queued_mode = {
-    queue_job[pushed_slot].mmse, queue_job[pushed_slot].frobenius, queue_job[pushed_slot].su
+    queue_job[pushed_slot].limit,
+    queue_job[pushed_slot].mmse,
+    queue_job[pushed_slot].frobenius,
+    queue_job[pushed_slot].su
   };
 
-  always_ff @(posedge clk) mode_flags_before <= mode_shadow[MODE_MMSE:MODE_SU];
+  always_ff @(posedge clk) mode_flags_before <= mode_shadow[MODE_LIMIT:MODE_SU];
 
   a_doorbell_mode :
   assert property (doorbell && !pslverr |=> queued_mode == mode_flags_before);
+
+  // POWER LIMITS
+  // Eight staging words that reset to 1.0, read back and go with every job the doorbell queues.
+  localparam logic [APB_DATA_W-1:0] LIMIT_BITS = 32'h01ff_ffff;
+  localparam logic [APB_DATA_W-1:0] LIMIT_RESET = 32'h007f_0000;  // 1.0
+
+  logic                                  limit_word;
+  logic [     ANT_W-1:0]                 bus_antenna;
+  logic [      NANT-1:0][APB_DATA_W-1:0] limit_shadow;
+  logic [      NANT-1:0][APB_DATA_W-1:0] limit_shadow_before;
+  logic [APB_ADDR_W-1:0]                 limit_offset;
+
+  assign limit_offset = paddr - REG_JOB_ANT_LIMIT;
+  assign limit_word   = (paddr >= REG_JOB_ANT_LIMIT) && (limit_offset < APB_ADDR_W'(4 * NANT));
+  assign bus_antenna  = limit_offset[ANT_W+1:2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limit_shadow <= {NANT{LIMIT_RESET}};
+    end else if (bus_done && pwrite && limit_word) begin
+      limit_shadow[bus_antenna] <= pwdata & LIMIT_BITS;
+    end
+  end
+
+  always_ff @(posedge clk) limit_shadow_before <= limit_shadow;
+
+  a_limit_read_back :
+  assert property (bus_done && !pwrite && limit_word |-> prdata == limit_shadow[bus_antenna]);
+
+  for (genvar p = 0; p < NANT; p++) begin : g_limit
+    a_doorbell_limit :
+    assert property (doorbell && !pslverr |=>
+                     APB_DATA_W'(queue_job[pushed_slot].ant_limit[p]) == limit_shadow_before[p]);
+  end
+
+  // RESULT_LIMITED
+  // The checker keeps the count of every pushed result in push order. A read returns the count at
+  // the head in its first access cycle, or zero with no result held.
+  logic [RESQ_DEPTH-1:0][NGROUPS_W-1:0] limited_fifo;
+  logic [   QUEUE_W-1:0]                limited_held;
+  logic [   QUEUE_W-1:0]                limited_kept;
+  logic [ NGROUPS_W-1:0]                start_limited;
+  logic                                 limited_word;
+
+  assign limited_kept = limited_held - QUEUE_W'(result_pop && (limited_held != '0));
+  assign limited_word = (paddr[APB_ADDR_W-1:2] == REG_RESULT_LIMITED[APB_ADDR_W-1:2]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limited_held <= '0;
+    end else begin
+      limited_held <= limited_kept + QUEUE_W'(result_push);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_pop && (limited_held != '0)) begin
+      for (int i = 0; i + 1 < RESQ_DEPTH; i++) limited_fifo[i] <= limited_fifo[i+1];
+    end
+    if (result_push) limited_fifo[limited_kept[1:0]] <= result_limited;
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) start_limited <= (limited_held != '0) ? limited_fifo[0] : '0;
+  end
+
+  a_limited_read :
+  assert property (bus_done && !pwrite && limited_word |-> prdata == APB_DATA_W'(start_limited));
 
   // FIELD BITS
   // The reference sum is taken straight from the register copy of the widths, in 32-bit
@@ -543,6 +615,7 @@ bind czf_regs czf_regs_check u_regs_check (
     .result_count      (u_jobs.result_count),
     .result_space      (jobq.result_space),
     .result_push       (jobq.result_push),
+    .result_limited    (jobq.result_limited),
     .result_pop        (u_jobs.result_pop),
     .layout_lock       (u_tables.layout_lock),
     .slot_lock         (u_tables.slot_lock),
