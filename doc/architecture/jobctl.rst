@@ -56,7 +56,8 @@ a fixed count.
    * - t
      - take, job registers and TSF sampled
    * - t + 1
-     - layout lookup for every user, mode checks, low half of ``tsf - job TSF``
+     - layout lookup for every user, mode checks with the limits of a limited job, low half of
+       ``tsf - job TSF``
    * - t + 2
      - ``Ngroups * GROUP_BITS`` for every user (11 x 11 bits), field pairs, layout limits, the
        field-bit flag of czf_regs and the SNR fields, high half of the age
@@ -77,6 +78,12 @@ In a job with the MMSE bit set and SU clear, each user's layout also fails when 
 or 3 or when ``SNR_POS + 8 * codes`` is above its header bits, with one code in mode 1 and
 ``Nc(u)`` in mode 2. The sum is 12 bits wide, so it never wraps. It is taken in the same stage as
 the other layout limits, so ``CHECK_LAT`` stays 6.
+
+In a job with the limit bit set, an antenna of the mask whose ``JOB_ANT_LIMIT`` has the sign set
+or a zero exponent fails ``BAD_MODE``. The eight tests read the sign and exponent bits of the held
+job and are ORed into the mode flag of the first stage, so ``BAD_MODE`` keeps its priority and
+``CHECK_LAT`` stays 6. Limits of antennas outside the mask are not looked at, and a job with the
+bit clear is never refused for its limits.
 
 Where the specification is silent we chose the following.
 
@@ -136,8 +143,11 @@ gives ``ABORTED`` with the bank ``EMPTY``. A push comes later than this only whe
 full, and ``job_end`` is never delayed by it.
 
 The result carries the tag, the status, the granted bank (0 without a grant), the number of
-``cfg.singular`` pulses, the sum of ``cfg.weight_sat`` over the written words, the skipped slots and
-the OR of the four overflow flags sampled from the cycle after ``cfg.start`` to the end. The two
+``cfg.singular`` pulses, the sum of ``cfg.weight_sat`` over the written words, the number of
+written words with ``cfg.weight_limited`` high, the skipped slots and the OR of the four overflow
+flags sampled from the cycle after ``cfg.start`` to the end. The counts are cleared while the
+engine is idle and run only in RUN, so a job that ends on an error or an abort reports the words
+written up to and including the cycle of the error pulse or the abort write. The two
 cycle counts run so that at any cycle they hold the value for a push in that cycle, counted to the
 cycle in which ``irq`` first rises (push plus 2). The dispatch count is zero for a job that was
 never granted.
@@ -193,6 +203,11 @@ czf_jobctl_check is bound into czf_jobctl. It asserts:
   while the bank is owned;
 * an SNR layout that an MMSE job which is not SU cannot use gives ``BAD_LAYOUT`` unless the job
   fails ``BAD_MODE``;
+* a limited job with a limit in its mask whose sign is set or whose exponent is zero ends
+  ``BAD_MODE`` and never requests the bank, starts or owns it;
+* ``RESULT_LIMITED`` equals the number of words written with ``cfg.weight_limited`` high while the
+  job owns its bank, up to the cycle before ``job_end``, and no such word comes in a job with the
+  limit bit clear;
 * the header token once for each grant, never in the start cycle or after the job's end, only with
   group 0 ready, in the first such cycle, and before group 0's token, and a job ending well has had
   it;

@@ -72,14 +72,16 @@ clears the pipeline and ``read_ready``, so a transfer held through reset starts 
 cycle out of reset and no stale ``pready`` follows it. Reads have no side effects (``RESULT_POP``
 is a write), so an abandoned read leaves only the fault bit it may have raised.
 
-The decode follows the ``REG_*`` constants of the package. The user window covers ``NUSER`` blocks
-of 16 bytes from ``USER_BASE``, and where one of its words has the address of a ``RESULT_*``
-register, the result register is decoded.
+The decode follows the ``REG_*`` constants of the package. The limit window covers ``NANT`` words
+from ``JOB_ANT_LIMIT``, the user window covers ``NUSER`` blocks of 16 bytes from ``USER_BASE``, and
+where a word of the user window has the address of a ``RESULT_*`` register, the result register is
+decoded.
 
 Staging and doorbell
 --------------------
 
-The staging registers are reset to zero, except ``JOB_GAIN`` (1.0). czf_regs_jobs derives the
+The staging registers are reset to zero, except ``JOB_GAIN`` and the eight ``JOB_ANT_LIMIT`` words,
+which reset to 1.0. czf_regs_jobs derives the
 fields of ``job_t`` from them one cycle later: ``users``, ``nc`` of every user, ``nt`` as the
 popcount of the mask, ``k`` as the sum of ``nc`` over the job's users, ``period = 8k`` and
 ``first_stream`` as the running sum of ``nc``. A sum above 15 is held at 15 so that the dispatch
@@ -195,6 +197,25 @@ units on ``czf_desc_if``. czf_regs stores them as written and leaves their check
 czf_jobctl. A ``LAYOUT_GROUP_BITS`` write still starts no field-bit sum, and the APB timing is that
 of release 1.1.1.
 
+Power limits
+------------
+
+Release 1.3.0 adds the limit bit (15) to ``JOB_MODE``, eight ``JOB_ANT_LIMIT`` words and
+``RESULT_LIMITED``.
+
+* The limit bit is staged and queued like the MMSE bit and reaches czf_jobctl as ``job_t.limit``.
+* ``JOB_ANT_LIMIT(p)`` at 0x120 + 4p holds the 25-bit float of physical antenna ``p`` in bits 24:0
+  and reads back with zeros above. The doorbell copies the eight words into ``job_t.ant_limit``.
+  czf_regs stores any value, and the dispatch check in czf_jobctl refuses a limit that is not
+  positive.
+* The two limit fields lead ``job_t``, so every older field keeps its bit position. The staged job
+  and each of the four queue entries grow by 201 bits, to 950 bits of job each.
+* ``RESULT_LIMITED`` at 0x1D8 is read-only and shows the count of the head result in bits 10:0,
+  zero with the FIFO empty. Each result entry grows by the 11 bits of that count.
+
+The new words are ordinary registers with one wait state, and a write to ``RESULT_LIMITED`` is
+ignored like a write to any other ``RESULT_*`` register. The word at 0x11C stays unmapped.
+
 Tone-map slots
 --------------
 
@@ -283,9 +304,12 @@ czf_regs_check is bound into czf_regs. It asserts:
   reserved bits cleared. Every APB read and every czf_seq read of an entry written since power-up
   must match it, except a czf_seq read in a cycle in which APB takes the slot, and a tone-map read
   returns zero in the reserved bits;
-* register values: the checker keeps ``JOB_MODE`` and every layout register from the accepted
-  writes, masked to the fields of the register map. Reads of them return that copy,
-  ``layout_cfg`` holds its fields, a queued job carries its SU, Frobenius and MMSE bits, and
-  ``VERSION`` reads 0x00010200;
+* register values: the checker keeps ``JOB_MODE``, the ``JOB_ANT_LIMIT`` words and every layout
+  register from the accepted writes, masked to the fields of the register map. Reads of them
+  return that copy, ``layout_cfg`` holds its fields, a queued job carries its SU, Frobenius, MMSE
+  and limit bits and the eight limits of its doorbell cycle, and ``VERSION`` reads 0x00010300;
+* limited counts: the checker keeps the count of every pushed result in push order, and a read of
+  ``RESULT_LIMITED`` returns the count at the head in its first access cycle, or zero with the FIFO
+  empty;
 * faults and interrupt: each event sets its sticky bit and ``IRQ_STATUS.FAULT``, a push sets
   ``JOB_DONE``, and ``irq`` follows ``IRQ_STATUS & IRQ_ENABLE`` by one cycle.
