@@ -30,6 +30,7 @@ module czf_regs_fv
     input logic        [         31:0] result_cycles_doorbell,
     input logic        [         31:0] result_cycles_dispatch,
     input logic        [         31:0] result_slot_delay,
+    input logic        [NGROUPS_W-1:0] result_limited,
     input logic                        busy,
     input logic                        reads_owed,
     input logic        [  NLAYOUT-1:0] run_layouts,
@@ -60,6 +61,7 @@ module czf_regs_fv
 
   localparam int QUEUE_W = $clog2(JOBQ_DEPTH + 1);
   localparam int TAG_W = 8;
+  localparam int RESULT_W = NGROUPS_W + TAG_W;  // limited count, then the tag
 
   localparam bit CHECK_ALL = PROOF == "all";
   localparam bit CHECK_JOB_ORDER = CHECK_ALL || PROOF == "job_order";
@@ -95,6 +97,7 @@ module czf_regs_fv
   assign jobq.result_cycles_doorbell = result_cycles_doorbell;
   assign jobq.result_cycles_dispatch = result_cycles_dispatch;
   assign jobq.result_slot_delay      = result_slot_delay;
+  assign jobq.result_limited         = result_limited;
   assign jobq.busy                   = busy;
   assign jobq.reads_owed             = reads_owed;
   assign jobq.run_layouts            = run_layouts;
@@ -204,6 +207,7 @@ module czf_regs_fv
   logic                  result_pop;
   logic                  read_status;
   logic                  read_result;
+  logic                  read_limited;
 
   assign done         = psel && penable && pready;
   assign word         = paddr[APB_ADDR_W-1:2];
@@ -213,6 +217,7 @@ module czf_regs_fv
   assign result_pop   = done && pwrite && word == REG_RESULT_POP[APB_ADDR_W-1:2];
   assign read_status  = done && !pwrite && word == REG_STATUS[APB_ADDR_W-1:2];
   assign read_result  = done && !pwrite && word == REG_RESULT_INFO[APB_ADDR_W-1:2];
+  assign read_limited = done && !pwrite && word == REG_RESULT_LIMITED[APB_ADDR_W-1:2];
 
   // Tag of the next doorbell, as firmware last wrote JOB_ID.
   logic [TAG_W-1:0] job_tag;
@@ -223,16 +228,16 @@ module czf_regs_fv
   end
 
   // REFERENCE QUEUES
-  logic [QUEUE_W-1:0] job_count;
-  logic [  TAG_W-1:0] job_head;
-  logic               job_head_flushed;
-  logic               job_full;
-  logic [QUEUE_W-1:0] result_count;
-  logic [  TAG_W-1:0] result_head;
-  logic               result_full;
+  logic [ QUEUE_W-1:0] job_count;
+  logic [   TAG_W-1:0] job_head;
+  logic                job_head_flushed;
+  logic                job_full;
+  logic [ QUEUE_W-1:0] result_count;
+  logic [RESULT_W-1:0] result_head;
+  logic                result_full;
   // Results are never marked.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic               result_head_marked;
+  logic                result_head_marked;
   /* verilator lint_on UNUSEDSIGNAL */
 
   czf_fifo_ref #(
@@ -253,12 +258,12 @@ module czf_regs_fv
 
   czf_fifo_ref #(
       .DEPTH(RESQ_DEPTH),
-      .WIDTH(TAG_W)
+      .WIDTH(RESULT_W)
   ) u_result_ref (
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (result_push),
-      .push_tag   (result_id),
+      .push_tag   ({result_limited, result_id}),
       .pop        (result_pop),
       .mark       (1'b0),
       .count      (result_count),
@@ -270,11 +275,11 @@ module czf_regs_fv
   // FIRST ACCESS CYCLE
   // A read returns what its register held in its first access cycle, so the reference is kept
   // from that cycle. A transfer held through reset starts again in the first cycle out of reset.
-  logic               waiting;
-  logic               access_start;
-  logic [QUEUE_W-1:0] start_job_count;
-  logic [QUEUE_W-1:0] start_result_count;
-  logic [  TAG_W-1:0] start_result_head;
+  logic                waiting;
+  logic                access_start;
+  logic [ QUEUE_W-1:0] start_job_count;
+  logic [ QUEUE_W-1:0] start_result_count;
+  logic [RESULT_W-1:0] start_result_head;
 
   always_ff @(posedge clk) waiting <= rst_n && psel && penable && !pready;
 
@@ -329,18 +334,27 @@ module czf_regs_fv
     end
   end
 
-  // Results leave in push order, none lost or repeated, and RESULT_INFO shows the head.
+  // Results leave in push order, none lost or repeated, and RESULT_INFO and RESULT_LIMITED show
+  // the head.
   if (CHECK_RESULT_ORDER) begin : g_result_order
     always @(posedge clk) begin
       if (check && result_count != '0) begin
-        result_head_tag : assert (dut.u_jobs.result_entry[0].id == result_head);
+        result_head_tag : assert (dut.u_jobs.result_entry[0].id == result_head[TAG_W-1:0]);
+        result_head_limited :
+        assert (dut.u_jobs.result_entry[0].limited == result_head[RESULT_W-1:TAG_W]);
       end
       if (check && read_result) begin
         result_info_valid : assert (prdata[13] == (start_result_count != '0) && !pslverr);
         if (start_result_count != '0)
           result_info_tag :
-          assert (prdata[7:0] == start_result_head);
+          assert (prdata[7:0] == start_result_head[TAG_W-1:0]);
           else result_info_empty : assert (prdata == '0);
+      end
+      if (check && read_limited) begin
+        if (start_result_count != '0)
+          result_limited_read :
+          assert (prdata == APB_DATA_W'(start_result_head[RESULT_W-1:TAG_W]) && !pslverr);
+          else result_limited_empty : assert (prdata == '0 && !pslverr);
       end
     end
   end

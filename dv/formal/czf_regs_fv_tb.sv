@@ -13,6 +13,7 @@ module czf_regs_fv_tb;
   logic                  pop;
   logic                  result_push;
   logic [           7:0] result_id;
+  logic [ NGROUPS_W-1:0] result_limited;
 
   czf_regs_fv u_fv (
       .clk                   (clk),
@@ -36,6 +37,7 @@ module czf_regs_fv_tb;
       .result_cycles_doorbell('0),
       .result_cycles_dispatch('0),
       .result_slot_delay     ('0),
+      .result_limited        (result_limited),
       .busy                  (1'b0),
       .reads_owed            (1'b0),
       .run_layouts           ('0),
@@ -65,8 +67,8 @@ module czf_regs_fv_tb;
   always #5 clk = ~clk;
 
   // APB REQUESTER
-  // One transfer at a time, with an idle gap of zero to three cycles, mostly to the queue
-  // registers.
+  // One transfer at a time, with an idle gap of zero to three cycles, mostly to the queue and
+  // result registers.
   typedef enum logic [1:0] {
     BUS_IDLE,
     BUS_SETUP,
@@ -93,9 +95,15 @@ module czf_regs_fv_tb;
     end else if (choice < 75) begin
       paddr  <= REG_STATUS;
       pwrite <= 1'b0;
-    end else if (choice < 90) begin
+    end else if (choice < 82) begin
       paddr  <= REG_RESULT_INFO;
       pwrite <= 1'b0;
+    end else if (choice < 87) begin
+      paddr  <= REG_RESULT_LIMITED;
+      pwrite <= 1'b0;
+    end else if (choice < 90) begin
+      paddr  <= REG_JOB_ANT_LIMIT + APB_ADDR_W'(4 * $urandom_range(0, NANT - 1));
+      pwrite <= 1'($urandom_range(0, 1));
     end else begin
       paddr  <= APB_ADDR_W'($urandom_range(0, 32'h3ffff));
       pwrite <= 1'($urandom_range(0, 1));
@@ -143,9 +151,10 @@ module czf_regs_fv_tb;
       rst_n <= 1'b1;
       if ($urandom_range(0, 1999) == 0) reset_left <= $urandom_range(1, 3);
     end
-    pop         <= u_fv.jobq.head_valid && $urandom_range(0, 5) == 0;
-    result_push <= u_fv.jobq.result_space && $urandom_range(0, 4) == 0;
-    result_id   <= 8'($urandom());
+    pop            <= u_fv.jobq.head_valid && $urandom_range(0, 5) == 0;
+    result_push    <= u_fv.jobq.result_space && $urandom_range(0, 4) == 0;
+    result_id      <= 8'($urandom());
+    result_limited <= NGROUPS_W'($urandom());
   end
 
   // EVENTS SEEN
@@ -153,6 +162,7 @@ module czf_regs_fv_tb;
   int refused;
   int pops;
   int result_reads;
+  int limited_reads;
   int table_reads;
   int refused_reads;
 
@@ -162,6 +172,7 @@ module czf_regs_fv_tb;
       if (u_fv.doorbell && u_fv.pslverr) refused <= refused + 1;
       if (pop) pops <= pops + 1;
       if (u_fv.read_result && u_fv.start_result_count != '0) result_reads <= result_reads + 1;
+      if (u_fv.read_limited && u_fv.start_result_count != '0) limited_reads <= limited_reads + 1;
       if (u_fv.pready && !pwrite && u_fv.table_due[u_fv.TABLE_WAITS]) begin
         table_reads <= table_reads + 1;
       end
@@ -170,34 +181,37 @@ module czf_regs_fv_tb;
   end
 
   initial begin
-    clk           = 1'b0;
-    rst_n         = 1'b0;
-    paddr         = '0;
-    psel          = 1'b0;
-    penable       = 1'b0;
-    pwrite        = 1'b0;
-    pwdata        = '0;
-    tsf           = '0;
-    pop           = 1'b0;
-    result_push   = 1'b0;
-    result_id     = '0;
-    bus           = BUS_IDLE;
-    gap           = 2;
-    cycle         = 0;
-    reset_left    = 3;
-    doorbells     = 0;
-    refused       = 0;
-    pops          = 0;
-    result_reads  = 0;
-    table_reads   = 0;
-    refused_reads = 0;
+    clk            = 1'b0;
+    rst_n          = 1'b0;
+    paddr          = '0;
+    psel           = 1'b0;
+    penable        = 1'b0;
+    pwrite         = 1'b0;
+    pwdata         = '0;
+    tsf            = '0;
+    pop            = 1'b0;
+    result_push    = 1'b0;
+    result_id      = '0;
+    result_limited = '0;
+    bus            = BUS_IDLE;
+    gap            = 2;
+    cycle          = 0;
+    reset_left     = 3;
+    doorbells      = 0;
+    refused        = 0;
+    pops           = 0;
+    result_reads   = 0;
+    limited_reads  = 0;
+    table_reads    = 0;
+    refused_reads  = 0;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
     wait (cycle == cycles);
     $display("czf_regs_fv_tb: %0d cycles, %0d doorbells, %0d refused, %0d pops, %0d result reads",
              cycles, doorbells, refused, pops, result_reads);
-    $display("czf_regs_fv_tb: %0d table reads, %0d refused reads", table_reads, refused_reads);
+    $display("czf_regs_fv_tb: %0d table reads, %0d refused reads, %0d RESULT_LIMITED reads",
+             table_reads, refused_reads, limited_reads);
     if (doorbells == 0 || refused == 0 || pops == 0 || result_reads == 0 || table_reads == 0 ||
-        refused_reads == 0) begin
+        refused_reads == 0 || limited_reads == 0) begin
       $error("stimulus left an event unexercised");
     end
     $finish;

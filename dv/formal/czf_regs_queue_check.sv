@@ -16,23 +16,26 @@ module czf_regs_queue_check
     input logic                  pslverr,
 
     // Job queue and result FIFO at czf_jobctl
-    input logic       head_valid,
-    input logic       head_flushed,
-    input logic [7:0] head_id,
-    input logic       pop,
-    input logic       result_space,
-    input logic       result_push,
-    input logic [7:0] result_id,
+    input logic                 head_valid,
+    input logic                 head_flushed,
+    input logic [          7:0] head_id,
+    input logic                 pop,
+    input logic                 result_space,
+    input logic                 result_push,
+    input logic [          7:0] result_id,
+    input logic [NGROUPS_W-1:0] result_limited,
 
     // Queue state
     input logic [           2:0] queue_count,
     input logic [JOBQ_DEPTH-1:0] queue_valid,
     input logic [           2:0] result_count,
-    input logic [           7:0] result_head_id
+    input logic [           7:0] result_head_id,
+    input logic [ NGROUPS_W-1:0] result_head_limited
 );
 
   localparam int QUEUE_W = $clog2(JOBQ_DEPTH + 1);
   localparam int TAG_W = 8;
+  localparam int RESULT_W = NGROUPS_W + TAG_W;  // limited count, then the tag
 
   // START
   // Not every checker uses every flag.
@@ -63,6 +66,7 @@ module czf_regs_queue_check
   logic                  result_pop;
   logic                  read_status;
   logic                  read_result;
+  logic                  read_limited;
 
   assign done         = psel && penable && pready;
   assign word         = paddr_word;
@@ -72,6 +76,7 @@ module czf_regs_queue_check
   assign result_pop   = done && pwrite && word == REG_RESULT_POP[APB_ADDR_W-1:2];
   assign read_status  = done && !pwrite && word == REG_STATUS[APB_ADDR_W-1:2];
   assign read_result  = done && !pwrite && word == REG_RESULT_INFO[APB_ADDR_W-1:2];
+  assign read_limited = done && !pwrite && word == REG_RESULT_LIMITED[APB_ADDR_W-1:2];
 
   logic [TAG_W-1:0] job_tag;
 
@@ -81,16 +86,16 @@ module czf_regs_queue_check
   end
 
   // REFERENCE QUEUES
-  logic [QUEUE_W-1:0] job_count;
-  logic [  TAG_W-1:0] job_head;
-  logic               job_head_flushed;
-  logic               job_full;
-  logic [QUEUE_W-1:0] result_ref_count;
-  logic [  TAG_W-1:0] result_head;
-  logic               result_full;
+  logic [ QUEUE_W-1:0] job_count;
+  logic [   TAG_W-1:0] job_head;
+  logic                job_head_flushed;
+  logic                job_full;
+  logic [ QUEUE_W-1:0] result_ref_count;
+  logic [RESULT_W-1:0] result_head;
+  logic                result_full;
   // Results are never marked.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic               result_head_marked;
+  logic                result_head_marked;
   /* verilator lint_on UNUSEDSIGNAL */
 
   czf_fifo_ref #(
@@ -111,12 +116,12 @@ module czf_regs_queue_check
 
   czf_fifo_ref #(
       .DEPTH(RESQ_DEPTH),
-      .WIDTH(TAG_W)
+      .WIDTH(RESULT_W)
   ) u_result_ref (
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (result_push),
-      .push_tag   (result_id),
+      .push_tag   ({result_limited, result_id}),
       .pop        (result_pop),
       .mark       (1'b0),
       .count      (result_ref_count),
@@ -126,11 +131,11 @@ module czf_regs_queue_check
   );
 
   // FIRST ACCESS CYCLE
-  logic               waiting;
-  logic               access_start;
-  logic [QUEUE_W-1:0] start_job_count;
-  logic [QUEUE_W-1:0] start_result_count;
-  logic [  TAG_W-1:0] start_result_head;
+  logic                waiting;
+  logic                access_start;
+  logic [ QUEUE_W-1:0] start_job_count;
+  logic [ QUEUE_W-1:0] start_result_count;
+  logic [RESULT_W-1:0] start_result_head;
 
   always_ff @(posedge clk) waiting <= rst_n && psel && penable && !pready;
 
@@ -189,20 +194,39 @@ module czf_regs_queue_check
 
   // RESULT FIFO
   a_result_head_tag :
-  assert property (result_ref_count != '0 |-> result_head_id == result_head)
-  else $error("result head tag %0h, reference %0h", result_head_id, result_head);
+  assert property (result_ref_count != '0 |-> result_head_id == result_head[TAG_W-1:0])
+  else $error("result head tag %0h, reference %0h", result_head_id, result_head[TAG_W-1:0]);
+
+  a_result_head_limited :
+  assert property (result_ref_count != '0 |-> result_head_limited == result_head[RESULT_W-1:TAG_W])
+  else
+    $error(
+        "result head limited count %0d, reference %0d",
+        result_head_limited,
+        result_head[RESULT_W-1:TAG_W]
+    );
 
   a_result_info_valid :
   assert property (read_result |-> prdata[13] == (start_result_count != '0) && !pslverr)
   else $error("RESULT_INFO valid bit disagrees with the reference");
 
   a_result_info_tag :
-  assert property (read_result && start_result_count != '0 |-> prdata[7:0] == start_result_head)
-  else $error("RESULT_INFO tag %0h, reference %0h", prdata[7:0], start_result_head);
+  assert property (read_result && start_result_count != '0 |->
+                   prdata[7:0] == start_result_head[TAG_W-1:0])
+  else $error("RESULT_INFO tag %0h, reference %0h", prdata[7:0], start_result_head[TAG_W-1:0]);
 
   a_result_info_empty :
   assert property (read_result && start_result_count == '0 |-> prdata == '0)
   else $error("RESULT_INFO not zero with the FIFO empty");
+
+  a_result_limited_read :
+  assert property (read_limited && start_result_count != '0 |->
+                   prdata == APB_DATA_W'(start_result_head[RESULT_W-1:TAG_W]) && !pslverr)
+  else $error("RESULT_LIMITED %0d, reference %0d", prdata, start_result_head[RESULT_W-1:TAG_W]);
+
+  a_result_limited_empty :
+  assert property (read_limited && start_result_count == '0 |-> prdata == '0 && !pslverr)
+  else $error("RESULT_LIMITED not zero with the FIFO empty");
 
   a_result_count_bound :
   assert property (result_count <= QUEUE_W'(RESQ_DEPTH))
@@ -223,25 +247,27 @@ module czf_regs_queue_check
 endmodule
 
 bind czf_regs czf_regs_queue_check u_regs_queue_check (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .paddr_word    (paddr[APB_ADDR_W-1:2]),
-    .psel          (psel),
-    .penable       (penable),
-    .pwrite        (pwrite),
-    .pwdata        (pwdata),
-    .pready        (pready),
-    .prdata        (prdata),
-    .pslverr       (pslverr),
-    .head_valid    (jobq.head_valid),
-    .head_flushed  (jobq.head_flushed),
-    .head_id       (jobq.head.id),
-    .pop           (jobq.pop),
-    .result_space  (jobq.result_space),
-    .result_push   (jobq.result_push),
-    .result_id     (jobq.result_id),
-    .queue_count   (u_jobs.queue_count),
-    .queue_valid   (u_jobs.queue_valid),
-    .result_count  (u_jobs.result_count),
-    .result_head_id(u_jobs.result_entry[0].id)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .paddr_word         (paddr[APB_ADDR_W-1:2]),
+    .psel               (psel),
+    .penable            (penable),
+    .pwrite             (pwrite),
+    .pwdata             (pwdata),
+    .pready             (pready),
+    .prdata             (prdata),
+    .pslverr            (pslverr),
+    .head_valid         (jobq.head_valid),
+    .head_flushed       (jobq.head_flushed),
+    .head_id            (jobq.head.id),
+    .pop                (jobq.pop),
+    .result_space       (jobq.result_space),
+    .result_push        (jobq.result_push),
+    .result_id          (jobq.result_id),
+    .result_limited     (jobq.result_limited),
+    .queue_count        (u_jobs.queue_count),
+    .queue_valid        (u_jobs.queue_valid),
+    .result_count       (u_jobs.result_count),
+    .result_head_id     (u_jobs.result_entry[0].id),
+    .result_head_limited(u_jobs.result_entry[0].limited)
 );
