@@ -26,6 +26,7 @@ module czf_jobctl_eq
     output logic        [         31:0] jobq_result_cycles_doorbell,
     output logic        [         31:0] jobq_result_cycles_dispatch,
     output logic        [         31:0] jobq_result_slot_delay,
+    output logic        [NGROUPS_W-1:0] jobq_result_limited,
     output logic                        jobq_busy,
     output logic                        jobq_reads_owed,
     output logic        [  NLAYOUT-1:0] jobq_run_layouts,
@@ -50,6 +51,7 @@ module czf_jobctl_eq
     input  logic                 cfg_singular,
     input  logic                 cfg_weight_sat_valid,
     input  logic [          7:0] cfg_weight_sat,
+    input  logic                 cfg_weight_limited,
     input  logic                 cfg_givens_overflow,
     input  logic                 cfg_gram_overflow,
     input  logic                 cfg_gj_overflow,
@@ -98,6 +100,7 @@ module czf_jobctl_eq
   assign cfg.singular             = cfg_singular;
   assign cfg.weight_sat_valid     = cfg_weight_sat_valid;
   assign cfg.weight_sat           = cfg_weight_sat;
+  assign cfg.weight_limited       = cfg_weight_limited;
   assign cfg.givens_overflow      = cfg_givens_overflow;
   assign cfg.gram_overflow        = cfg_gram_overflow;
   assign cfg.gj_overflow          = cfg_gj_overflow;
@@ -123,6 +126,7 @@ module czf_jobctl_eq
   assign jobq_result_cycles_doorbell = jobq.result_cycles_doorbell;
   assign jobq_result_cycles_dispatch = jobq.result_cycles_dispatch;
   assign jobq_result_slot_delay      = jobq.result_slot_delay;
+  assign jobq_result_limited         = jobq.result_limited;
   assign jobq_busy                   = jobq.busy;
   assign jobq_reads_owed             = jobq.reads_owed;
   assign jobq_run_layouts            = jobq.run_layouts;

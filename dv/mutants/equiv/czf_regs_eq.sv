@@ -42,6 +42,7 @@ module czf_regs_eq
     input  logic        [         31:0] jobq_result_cycles_doorbell,
     input  logic        [         31:0] jobq_result_cycles_dispatch,
     input  logic        [         31:0] jobq_result_slot_delay,
+    input  logic        [NGROUPS_W-1:0] jobq_result_limited,
     input  logic                        jobq_busy,
     input  logic                        jobq_reads_owed,
     input  logic        [  NLAYOUT-1:0] jobq_run_layouts,
@@ -99,6 +100,7 @@ module czf_regs_eq
   assign jobq.result_cycles_doorbell = jobq_result_cycles_doorbell;
   assign jobq.result_cycles_dispatch = jobq_result_cycles_dispatch;
   assign jobq.result_slot_delay      = jobq_result_slot_delay;
+  assign jobq.result_limited         = jobq_result_limited;
   assign jobq.busy                   = jobq_busy;
   assign jobq.reads_owed             = jobq_reads_owed;
   assign jobq.run_layouts            = jobq_run_layouts;
