@@ -49,7 +49,7 @@ UNITS = {
 RESULT_FIELDS = ["jobq_result_id", "jobq_result_status", "jobq_result_bank",
                  "jobq_result_overflow", "jobq_result_singular", "jobq_result_weight_sat",
                  "jobq_result_cycles_doorbell", "jobq_result_cycles_dispatch",
-                 "jobq_result_slot_delay"]
+                 "jobq_result_slot_delay", "jobq_result_limited"]
 QUALIFIERS = {
     "jobctl": ([], {field: "\\gold.jobq_result_push " for field in RESULT_FIELDS}),
     "regs": ([
