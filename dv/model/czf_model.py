@@ -29,7 +29,7 @@ RESET_LAG = 2  # rst_n is registered twice before it reaches the units
 # From the specification's job-time table.
 T_GRANT = 7
 T0 = 640
-T_PIPE_A = 305
+T_PIPE_A = 353
 T_PIPE_B = 10
 T_DONE = 3
 
@@ -399,14 +399,23 @@ class WeightResult:
     flagged: np.ndarray
     overflow: np.ndarray
     saturated: np.ndarray  # saturated parts per group
-    sources: dict = None  # overflow of steps 3 to 6 per group, by source
-    operations: dict = None  # overflow of each operation of steps 3 to 6 that counts, by entry
+    sources: dict = None  # overflow of steps 3 to 7 per group, by source
+    operations: dict = None  # overflow of each operation of steps 3 to 7 that counts, by entry
+    scale_limited: np.ndarray = None  # s'_c per group and column
+    m: np.ndarray = None  # largest r(a) of each group
+    limited: np.ndarray = None  # limit bit set and m above 1.0
+    limit_overflow: np.ndarray = None  # overflow of the limit step that counts, per group
+    ratio: np.ndarray = None  # r(a) of each active row, +0 past Nt
+    limit_row: np.ndarray = None  # active row whose r(a) is m, the first of equal ones
+    limit_underflow: np.ndarray = None  # a power, product or sum of the row's step fell below the range
 
 
-def weights(h, k, nt, lam=0, threshold=0, gain=fp.FP_ONE, su=False, frobenius=False):
-    """Steps 1 to 6 of the weight computation for H of shape (groups, 8, 8).
+def weights(h, k, nt, lam=0, threshold=0, gain=fp.FP_ONE, su=False, frobenius=False, limit=False,
+            row_limits=None):
+    """Steps 1 to 7 of the weight computation for H of shape (groups, 8, 8).
 
-    lam is one lambda for every row or one per row (see row_lambdas).
+    lam is one lambda for every row or one per row (see row_lambdas). row_limits gives the
+    JOB_ANT_LIMIT of each active row's physical antenna, in active-row order (see limit_step).
     """
     groups = h[0].shape[0]
 
@@ -423,14 +432,14 @@ def weights(h, k, nt, lam=0, threshold=0, gain=fp.FP_ONE, su=False, frobenius=Fa
     x = (np.where(use_identity[:, None, None], eye[0], x[0]),
          np.where(use_identity[:, None, None], eye[1], x[1]))
 
-    result = weight_product(h, x, use_identity, k, nt, lam, gain, frobenius)
+    result = weight_product(h, x, use_identity, k, nt, lam, gain, frobenius, limit, row_limits)
     result.flagged = flagged
     result.overflow = result.overflow | overflow
     return result
 
 
-# Overflow sources of steps 3 to 6, in the order of the stages that raise them.
-OVERFLOW_SOURCES = ("product", "residual", "correction", "norm", "output")
+# Overflow sources of steps 3 to 7, in the order of the stages that raise them.
+OVERFLOW_SOURCES = ("product", "residual", "correction", "norm", "limit", "output")
 OPERATION_SOURCES = {
     "product": "product",
     "residual_product": "residual",
@@ -443,18 +452,27 @@ OPERATION_SOURCES = {
     "total": "norm",
     "root": "norm",
     "gain": "norm",
+    "limit_recip": "limit",
+    "limit_square": "limit",
+    "limit_product": "limit",
+    "limit_sum": "limit",
+    "limit_ratio": "limit",
+    "limit_root": "limit",
+    "limit_scale": "limit",
     "output": "output",
 }
 
 
-def weight_product(h, x, use_identity, k, nt, lam=0, gain=fp.FP_ONE, frobenius=False):
-    """Steps 3 to 6 for H (groups, 8, 8) and X (groups, k, k) with use_identity per group.
+def weight_product(h, x, use_identity, k, nt, lam=0, gain=fp.FP_ONE, frobenius=False, limit=False,
+                   row_limits=None):
+    """Steps 3 to 7 for H (groups, 8, 8) and X (groups, k, k) with use_identity per group.
 
     The overflow of each group is also split by source: the W products, the residual, the
-    correction, the powers, norms, roots and gain multiplies, and the scaling of the entries.
-    The flags of each counted operation are kept by entry: [a][k] for the W products, [k][c] for
-    the residual, [a][c] for the correction, the powers and the scaling, [c] for the column norms,
-    roots and gain multiplies, and one flag a group for the Frobenius sum.
+    correction, the powers, norms, roots and gain multiplies, the limit step, and the scaling of
+    the entries. The flags of each counted operation are kept by entry: [a][k] for the W products,
+    [k][c] for the residual, [a][c] for the correction, the powers, the limit products and the
+    scaling, [c] for the column norms, roots and gain multiplies, q(c) and s'_c, [a] for R, p(a)
+    and r(a), and one flag a group for the Frobenius sum and rsqrt(m).
     """
     groups = h[0].shape[0]
     x8 = pad_square(x)
@@ -515,15 +533,12 @@ def weight_product(h, x, use_identity, k, nt, lam=0, gain=fp.FP_ONE, frobenius=F
         scale, o = fp.mul(root, np.int64(gain))
         operations["gain"] = o & used
 
+    # power limits
+    step = limit_step(w, scale, k, nt, row_limits, limit)
+    operations.update(step.operations)
+
     # Q1.11
-    scaled, o = fp.cscale(w, scale[:, None, :])
-    operations["output"] = o & active
-    qi, sat_i = fp.to_q11(scaled[0])
-    qq, sat_q = fp.to_q11(scaled[1])
-    qi = np.where(active, qi, 0)
-    qq = np.where(active, qq, 0)
-    saturated = ((sat_i & active).sum(axis=(1, 2)) + (sat_q & active).sum(axis=(1, 2)))
-    q11 = np.stack([qi, qq], axis=-1)
+    q11, saturated, operations["output"] = output_q11(w, step.scale, k, nt)
     for name, flags in operations.items():
         source = OPERATION_SOURCES[name]
         sources[source] |= flags.reshape(groups, -1).any(axis=-1)
@@ -531,7 +546,146 @@ def weight_product(h, x, use_identity, k, nt, lam=0, gain=fp.FP_ONE, frobenius=F
     for name in OVERFLOW_SOURCES:
         overflow |= sources[name]
     return WeightResult(q11, w, scale, x, np.zeros(groups, dtype=bool), overflow, saturated,
-                        sources, operations)
+                        sources, operations, step.scale, step.m, step.limited, sources["limit"],
+                        step.ratio, step.row, step.underflow)
+
+
+def output_q11(w, scale, k, nt):
+    """Step 7: each part of W[a][c] s_c in Q1.11 on the active entries.
+
+    Returns the words (groups, 8, 8, 2), the saturated parts of each group and the overflow of each
+    entry's multiply.
+    """
+    active = np.zeros((8, 8), dtype=bool)
+    active[:nt, :k] = True
+    scaled, o = fp.cscale(w, scale[:, None, :])
+    qi, sat_i = fp.to_q11(scaled[0])
+    qq, sat_q = fp.to_q11(scaled[1])
+    qi = np.where(active, qi, 0)
+    qq = np.where(active, qq, 0)
+    saturated = ((sat_i & active).sum(axis=(1, 2)) + (sat_q & active).sum(axis=(1, 2)))
+    return np.stack([qi, qq], axis=-1), saturated, o & active
+
+
+# POWER LIMITS
+# Bounds on the row norm of stored words and of interpolated weights.
+LIMIT_EPSILON = 2.0 ** -12
+STORED_ROUNDING = 2.0 ** -12
+INTERPOLATED_ROUNDING = 2.0 ** -11
+
+
+@dataclass
+class LimitStep:
+    scale: np.ndarray  # s'_c
+    m: np.ndarray
+    limited: np.ndarray
+    ratio: np.ndarray  # r(a)
+    row: np.ndarray  # active row that gives m
+    underflow: np.ndarray  # per active row
+    operations: dict  # counted overflow flags by operation
+
+
+def limit_row_values(row_limits, nt):
+    """JOB_ANT_LIMIT of each active row padded to eight rows with 1.0, the reset value.
+
+    row_limits holds Nt encodings, or Nt a group as (groups, Nt). None gives 1.0 on every row.
+    """
+    if row_limits is None:
+        return np.full(NANT, fp.FP_ONE, dtype=np.int64)
+    values = np.asarray(row_limits, dtype=np.int64) & fp.FP_MASK
+    assert values.shape[-1] == nt, "a limit for every active row"
+    pad = [(0, 0)] * (values.ndim - 1) + [(0, NANT - nt)]
+    return np.pad(values, pad, constant_values=fp.FP_ONE)
+
+
+def limit_step(w, scale, k, nt, row_limits=None, limit=True):
+    """s'_c of every group from W after step 4 (re, im of shape (groups, 8, 8)) and s_c (groups, 8).
+
+    Every value of the step is formed whatever the limit bit, so m and r(a) can be read for any
+    job. Only a job with the bit set is limited or counts the step's overflow.
+    """
+    groups = scale.shape[0]
+    rows = np.arange(NANT) < nt
+    columns = np.arange(NSTREAM) < k
+    active = rows[:, None] & columns[None, :]
+    counted = bool(limit)
+
+    # e(a, c), the powers that n_c sums
+    real_square, _ = fp.mul(w[0], w[0])
+    imag_square, _ = fp.mul(w[1], w[1])
+    power, _ = fp.add(real_square, imag_square)
+
+    # q(c) and the row sums
+    square, o_square = fp.mul(scale, scale)
+    terms, o_terms = fp.mul(power, square[:, None, :])
+    terms = np.where(active, terms, 0)
+    row_sum, o_sum = fp.sum8(terms)
+    row_sum = np.where(rows, row_sum, 0)
+
+    # r(a) against each row's limit
+    recips, o_recip = fp.recip(limit_row_values(row_limits, nt))
+    recips = np.broadcast_to(np.where(rows, recips, 0), (groups, NANT))
+    ratio, o_ratio = fp.mul(row_sum, recips)
+    ratio = np.where(rows, ratio, 0)
+
+    # m and the compare with 1.0
+    values = np.where(rows, fp.to_float(ratio), -np.inf)
+    row = np.argmax(values, axis=1)
+    m = ratio[np.arange(groups), row]
+    limited = counted & (fp.to_float(m) > 1.0)
+
+    # s'_c
+    root, o_root = fp.rsqrt(m)
+    reduced, o_reduced = fp.mul(scale, root[:, None])
+    scale_limited = np.where(limited[:, None], reduced, scale)
+
+    # underflow of the row's products
+    # A sum of terms that are +0 or positive never falls below the range, so only products are watched.
+    zero = fp.is_zero
+    underflow = ((zero(real_square) & ~zero(w[0])) | (zero(imag_square) & ~zero(w[1]))) & active
+    underflow = underflow.any(axis=2)
+    underflow |= ((zero(square) & ~zero(scale)) & columns).any(axis=1)[:, None]
+    underflow |= ((zero(terms) & ~zero(power) & ~zero(square)[:, None, :]) & active).any(axis=2)
+    underflow |= zero(ratio) & ~zero(row_sum) & ~zero(recips)
+    underflow &= rows
+
+    operations = {
+        "limit_recip": np.broadcast_to(o_recip & rows, (groups, NANT)) & counted,
+        "limit_square": o_square & columns & counted,
+        "limit_product": o_terms & active & counted,
+        "limit_sum": o_sum & rows & counted,
+        "limit_ratio": o_ratio & rows & counted,
+        "limit_root": o_root & limited,
+        "limit_scale": o_reduced & columns & limited[:, None],
+    }
+    return LimitStep(scale_limited, m, limited, ratio, row, underflow, operations)
+
+
+def row_power_bound(limit, k, interpolated=False):
+    """Bound on sqrt(P(a)) of a row whose antenna has this JOB_ANT_LIMIT encoding.
+
+    The bound on stored words, or with interpolated set the looser one on interpolated weights.
+    limit may be an array of encodings.
+    """
+    rounding = INTERPOLATED_ROUNDING if interpolated else STORED_ROUNDING
+    value = fp.to_float(limit)
+    return np.sqrt(value * (1 + LIMIT_EPSILON)) + np.sqrt(2 * k) * rounding
+
+
+def row_power_floor(limit, k):
+    """Lower bound on sqrt(P(a)) that the row giving m keeps in a limited group."""
+    value = fp.to_float(limit)
+    return np.sqrt(value * (1 - LIMIT_EPSILON)) - np.sqrt(2 * k) * STORED_ROUNDING
+
+
+def row_powers(words, k=NSTREAM):
+    """P(a) of every row: the sum of (I^2 + Q^2) / 2^22 over columns c < k.
+
+    words is (..., 8 rows, 8 columns, 2) in Q1.11, stored words by physical antenna or the weights
+    of tones. The sums are exact in float64.
+    """
+    words = np.asarray(words, dtype=np.int64)[..., :k, :]
+    return (words ** 2).sum(axis=(-1, -2)) / float(1 << 22)
 
 
 def stack_h(vs):
@@ -674,6 +828,8 @@ class Job:
     gain: int = fp.FP_ONE
     tsf: int = 0
     mmse: bool = False
+    limit: bool = False
+    ant_limit: tuple = (fp.FP_ONE,) * NANT  # JOB_ANT_LIMIT by physical antenna
 
     @property
     def nt(self):
@@ -688,6 +844,11 @@ class Job:
         return group_period(self.k)
 
     @property
+    def row_limits(self):
+        """JOB_ANT_LIMIT of each active antenna, in active-row order."""
+        return [int(self.ant_limit[p]) & fp.FP_MASK for p in active_antennas(self.ant_mask)]
+
+    @property
     def per_row_lambda(self):
         """lambda_k comes from the users' SNR codes: the MMSE bit is set and SU is not."""
         return self.mmse and not self.su
@@ -696,7 +857,7 @@ class Job:
     def mode_word(self):
         """JOB_MODE as staged."""
         return (self.ant_mask | ((len(self.users) - 1) << 8) | (int(self.su) << 12)
-                | (int(self.frobenius) << 13) | (int(self.mmse) << 14) | (self.slot << 16)
+                | (int(self.frobenius) << 13) | (int(self.mmse) << 14) | (int(self.limit) << 15) | (self.slot << 16)
                 | (self.nfft_code << 20) | (self.ng_code << 24))
 
 
@@ -715,6 +876,7 @@ class JobResult:
     codes: list = None  # SNR code of each row k < K, for a job with per-row lambda
     lambdas: np.ndarray = None  # lambda_k of each row k < K
     lambda_overflow: bool = False  # a conversion of a code overflowed
+    limited: int = 0  # RESULT_LIMITED, words written for limited groups
 
 
 def layout_bits(layout):
@@ -728,12 +890,19 @@ def snr_codes_fit(layout, nc):
     return codes is not None and layout.snr_pos + SNR_CODE_BITS * codes <= layout.header_bits
 
 
+def positive_limit(value):
+    """A limit that a job with the limit bit accepts: sign clear and exponent not 0."""
+    sign, exponent, _ = fp.fields(int(value) & fp.FP_MASK)
+    return sign == 0 and exponent != 0
+
+
 def check_job(job, layouts, tsf=0, csi_max_age=0xFFFFFFFF):
     """Dispatch checks in order of priority. Returns a status code."""
     nt = job.nt
     if (job.ant_mask == 0 or any(u.nc > nt for u in job.users) or job.k > 8 or job.k > nt
             or not 1 <= job.ngroups <= MAX_GROUPS or job.nfft_code > 4 or job.ng_code > 4
-            or (job.su and len(job.users) > 1)):
+            or (job.su and len(job.users) > 1)
+            or (job.limit and not all(positive_limit(value) for value in job.row_limits))):
         return JOB_BAD_MODE
     fields = 0
     for u in job.users:
@@ -828,7 +997,8 @@ def run_job(job, layouts, memory, tsf=0, csi_max_age=0xFFFFFFFF):
         codes = None
         lambdas = np.full(job.k, job.lam, dtype=np.int64)
 
-    detail = weights(h, job.k, job.nt, lambdas, job.threshold, job.gain, job.su, job.frobenius)
+    detail = weights(h, job.k, job.nt, lambdas, job.threshold, job.gain, job.su, job.frobenius, job.limit,
+                     job.row_limits)
     return JobResult(
         status=JOB_OK,
         overflow=bool((overflow | detail.overflow).any()) or lambda_overflow,
@@ -842,6 +1012,7 @@ def run_job(job, layouts, memory, tsf=0, csi_max_age=0xFFFFFFFF):
         codes=codes,
         lambdas=lambdas,
         lambda_overflow=lambda_overflow,
+        limited=int(detail.limited.sum()),
     )
 
 
@@ -1049,7 +1220,7 @@ TMAP_ALPHA_LSB = 16
 ALPHA_W = 8
 ALPHA_MASK = (1 << ALPHA_W) - 1
 TMAP_STORED_MASK = (ALPHA_MASK << TMAP_ALPHA_LSB) | (1 << TMAP_OCCUPIED_BIT) | TMAP_GROUP_MASK
-VERSION_VALUE = 0x00010200
+VERSION_VALUE = 0x00010300
 
 
 def tmap_value(occupied, group, alpha=0):
