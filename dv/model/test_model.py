@@ -452,7 +452,7 @@ def test_tmap_fields_and_stored_bits():
     assert model.tmap_value(0, 5, 0x80) == 0x00800005
     occupied, group, alpha = model.tmap_fields([0xFFFFFFFF, 0x00010805])
     assert list(occupied) == [True, True] and list(group) == [1023, 5] and list(alpha) == [255, 1]
-    assert model.VERSION_VALUE == 0x00010200
+    assert model.VERSION_VALUE == 0x00010300
 
 
 def random_bank(rng, ngroups, size=None):
@@ -926,6 +926,434 @@ def test_mmse_conversion_in_a_job():
     job, regs, memory = report_job(rng, 4, layouts[1:], [2], 3, fp.FP_MAX, [[-128, -128]], su=True)
     result = model.run_job(job, regs, memory)
     assert result.codes is None and not result.lambda_overflow and list(result.lambdas) == [fp.FP_MAX] * 2
+
+
+# POWER LIMITS
+# (streams of each user, Nt, options of weights) of the release 1.2 comparison
+RELEASE_1_2_MODES = (
+    ([1] * 8, 8, dict()),
+    ([1] * 8, 8, dict(gain=0x7F4000)),
+    ([2, 2, 2, 2], 8, dict(frobenius=True, lam=0x7A0000)),
+    ([4, 4], 8, dict(gain=0x810000)),
+    ([1, 2, 1], 6, dict(threshold=0x770000, lam=0x780000)),
+    ([1], 8, dict(su=True)),
+    ([3], 5, dict(su=True, gain=0x850000)),
+    ([2, 1, 1], 4, dict(lam=[0x7A0000, 0x7B0000, 0x7C0000, 0x790000])),
+    ([1, 1], 2, dict(gain=0x820000)),
+    ([1], 1, dict()),
+)
+
+# SHA-256 of the words, scales and flags of RELEASE_1_2_MODES, written by the release 1.2 model
+# (the model as of the commit that specified the power limits) with release_digest below.
+RELEASE_1_2_DIGEST = "204b97b1671d44e083903baa88802a0b231e87c63a7df4b01848c55e76312af1"
+
+# limits that a job with the limit bit refuses, and some it takes
+BAD_LIMITS = (0, 0x0001234, fp.SIGN_BIT, fp.SIGN_BIT | fp.FP_ONE, fp.SIGN_BIT | fp.FP_MAX)
+GOOD_LIMITS = (0x0010000, 0x0010001, fp.FP_ONE, fp.FP_MAX)
+
+
+def release_groups(rng, groups, ncs, nt):
+    """H from random angle indices, so every value is an integer from the first step."""
+    vs = []
+    for nc in ncs:
+        phi = rng.integers(0, 1024, (groups, 8, 8))
+        psi = rng.integers(0, 256, (groups, 8, 8))
+        vs.append(model.rebuild_v(phi, psi, nt, nc)[0])
+    h = model.stack_h(vs)
+    # identical users in the first group of a multi-user mode
+    if len(ncs) > 1 and ncs[0] == ncs[1]:
+        h[0][0, ncs[0]:2 * ncs[0]] = h[0][0, :ncs[0]]
+        h[1][0, ncs[0]:2 * ncs[0]] = h[1][0, :ncs[0]]
+    return h
+
+
+def release_digest(groups=40, limits=None):
+    """Digest of the weights of RELEASE_1_2_MODES. limits(nt) gives extra arguments of weights."""
+    import hashlib
+    rng = np.random.default_rng(1200)
+    digest = hashlib.sha256()
+    results = []
+    for ncs, nt, options in RELEASE_1_2_MODES:
+        h = release_groups(rng, groups, ncs, nt)
+        extra = limits(nt) if limits else {}
+        result = model.weights(h, sum(ncs), nt, **options, **extra)
+        for array in (result.q11, result.scale, result.flagged, result.overflow, result.saturated):
+            digest.update(np.ascontiguousarray(array, dtype="<i8").tobytes())
+        results.append(result)
+    return digest.hexdigest(), results
+
+
+def test_limit_bit_clear_is_release_1_2():
+    digest, results = release_digest()
+    assert digest == RELEASE_1_2_DIGEST
+    # limits that dispatch would refuse change nothing while the bit is clear
+    junk = (BAD_LIMITS + (0x7E0000, 0x0010000, fp.FP_MAX))[:8]
+    digest, clear = release_digest(limits=lambda nt: dict(limit=False, row_limits=junk[:nt]))
+    assert digest == RELEASE_1_2_DIGEST
+    for plain, result in zip(results, clear):
+        assert not result.limited.any() and not result.limit_overflow.any()
+        assert not result.sources["limit"].any()
+        assert np.array_equal(result.scale_limited, result.scale)
+        for name in model.OVERFLOW_SOURCES:
+            assert np.array_equal(plain.sources[name], result.sources[name]), name
+
+
+def test_limit_bit_clear_in_a_job():
+    rng = np.random.default_rng(50)
+    nt, ncs = 6, [2, 1, 2]
+    layouts = [ch.make_layout(nt, nc, (7, 9), header_bits=8) for nc in ncs]
+    job, regs, memory = report_job(rng, nt, layouts, ncs, 30, 0, [None] * 3, mmse=False)
+    job.ant_mask = 0b11011011
+    plain = model.run_job(job, regs, memory)
+    job.ant_limit = BAD_LIMITS + (0x7E0000, 0x7A0000, 0x010000)
+    clear = model.run_job(job, regs, memory)
+    assert clear.status == model.JOB_OK and clear.limited == 0
+    assert np.array_equal(clear.words, plain.words)
+    assert (clear.overflow, clear.singular, clear.weight_sat) == (plain.overflow, plain.singular, plain.weight_sat)
+    assert job.mode_word & (1 << 15) == 0
+    job.limit = True
+    assert job.mode_word & (1 << 15)
+    assert model.check_job(job, regs) == model.JOB_BAD_MODE
+
+
+def limit_job(rng, nt, ncs, ngroups, mask=None, **options):
+    layouts = [ch.make_layout(nt, nc, (7, 9), header_bits=8) for nc in ncs]
+    job, regs, memory = report_job(rng, nt, layouts, ncs, ngroups, 0, [None] * len(ncs), mmse=False)
+    if mask is not None:
+        job.ant_mask = mask
+    for name, value in options.items():
+        setattr(job, name, value)
+    return job, regs, memory
+
+
+def test_limits_that_never_bind():
+    rng = np.random.default_rng(51)
+    for ncs, nt, mask, options in (([1] * 8, 8, 0xFF, dict(gain=fp.from_float(1.25))),
+                                   ([2, 2], 5, 0b10110110, dict(frobenius=True)),
+                                   ([3], 4, 0b00111100, dict(su=True, gain=fp.from_float(2.0)))):
+        job, regs, memory = limit_job(rng, nt, ncs, 25, mask, **options)
+        plain = model.run_job(job, regs, memory)
+        k = sum(ncs)
+        # p(a) of a row is at most K gain^2, so a limit of twice that never binds
+        top = 2 * k * fp.to_float(job.gain) ** 2
+        for limits in ((int(fp.from_float(top)),) * 8, (fp.FP_MAX,) * 8):
+            job.limit = True
+            job.ant_limit = limits
+            limited = model.run_job(job, regs, memory)
+            assert limited.status == model.JOB_OK and limited.limited == 0
+            assert not limited.detail.limited.any() and not limited.detail.limit_overflow.any()
+            assert np.array_equal(limited.words, plain.words)
+            assert (limited.overflow, limited.singular, limited.weight_sat) == (
+                plain.overflow, plain.singular, plain.weight_sat)
+            job.limit = False
+
+
+def test_one_row_by_hand():
+    # One active row and one stream. X = I, so W = conj(H) = (0.5, -0.5), with a gain of 2.0 and a
+    # limit of 0.5 on the row. The exact values of 1/sqrt(0.5) and 1/sqrt(8) are 0.1 ulp from
+    # 0x07F6A0A and 0x07D6A0A, well inside the 0.517 ulp of rsqrt, so both results are forced.
+    h = np.zeros((1, 8, 8), dtype=np.int64), np.zeros((1, 8, 8), dtype=np.int64)
+    h[0][0, 0, 0] = 0x07E0000  # 0.5
+    h[1][0, 0, 0] = 0x07E0000
+    eye = model.identity(1, 1)
+    steps = {
+        "e": 0x07E0000,  # 0.25 + 0.25
+        "s": 0x0806A0A,  # mul(rsqrt(0.5), 2.0) = 2 * 1.4142151
+        "q": 0x0820000,  # 2.8284302^2 = 8.0000177, rounded to 8.0
+        "R": 0x0800000,  # recip(0.5)
+        "m": 0x0820000,  # p = 0.5 * 8.0 = 4.0, r = 4.0 * 2.0
+        "s'": 0x07F0000,  # mul(2.8284302, rsqrt(8.0) = 0.35355377) = 1.0000000
+    }
+    assert exact_round(exact_value(steps["s"]) ** 2) == (steps["q"], False)
+    assert exact_round(exact_value(steps["s"]) * exact_value(0x07D6A0A)) == (steps["s'"], False)
+    result = model.weight_product(h, eye, np.ones(1, dtype=bool), 1, 1, gain=0x0800000, limit=True,
+                                  row_limits=[0x07E0000])
+    assert int(result.scale[0, 0]) == steps["s"]
+    assert int(result.m[0]) == steps["m"] and int(result.ratio[0, 0]) == steps["m"]
+    assert result.limited[0] and int(result.scale_limited[0, 0]) == steps["s'"]
+    # 0.5 * 1.0 = 1,024 / 2^11 on each part, a row power of exactly the limit
+    assert result.q11[0, 0, 0].tolist() == [1024, -1024] and result.saturated[0] == 0
+    assert model.row_powers(result.q11, 1)[0, 0] == 0.5
+    assert not result.overflow[0] and not result.limit_underflow.any()
+    # without the limit 0.5 * 2.8284302 saturates both parts
+    plain = model.weight_product(h, eye, np.ones(1, dtype=bool), 1, 1, gain=0x0800000)
+    assert plain.q11[0, 0, 0].tolist() == [2047, -2048] and plain.saturated[0] == 2
+
+
+def one_row_job(limit, gain, antenna=5, others=0, limit_bit=True):
+    """An SU job of one stream on one antenna, whose V is 1.0, so W = 1.0 in every group."""
+    rng = np.random.default_rng(52)
+    layout = ch.make_layout(1, 1, (7, 9), header_bits=8, skip_before=[8])
+    zero = np.zeros((3, 8, 8), dtype=np.int64)
+    memory = model.Memory()
+    data = ch.pack_report(rng, layout, zero, zero)
+    memory.write(0x2000, data)
+    regs = [model.LayoutRegs(layout.entries(), layout.header_bits, layout.group_bits)]
+    limits = [others] * 8
+    limits[antenna] = limit
+    job = model.Job(1, 1 << antenna, [model.UserCfg(0x2000, len(data), 0, 1)], 3, su=True, gain=gain,
+                    limit=limit_bit, ant_limit=tuple(limits))
+    return model.run_job(job, regs, memory)
+
+
+def test_one_row_job_by_hand():
+    # W = 1.0, n = 1.0, s = gain = 2.0, q = 4.0, p = 4.0, R = recip(0.5) = 2.0, m = 8.0,
+    # s' = mul(2.0, 0x07D6A0A) = 0x07E6A0A = 0.70709229, and 0.70709229 * 2^11 = 1,448.125.
+    result = one_row_job(0x07E0000, 0x0800000)
+    assert result.status == model.JOB_OK and result.limited == 3 and not result.overflow
+    assert (result.detail.m == 0x0820000).all() and (result.detail.scale_limited[:, 0] == 0x07E6A0A).all()
+    # the word sits at physical antenna 5, and the zero limits of the other antennas are not looked at
+    assert (result.words[:, 5, 0] == [1448, 0]).all()
+    assert not result.words[:, [0, 1, 2, 3, 4, 6, 7]].any() and not result.words[:, :, 1:].any()
+
+
+def test_m_at_one_and_the_next_float():
+    # W = 0.5 on one row: n = 0.25, rsqrt(0.25) = 2.0 exactly, and a gain of 0.5 gives s = 1.0,
+    # q = 1.0 and p = 0.25. A limit of 0.25 gives R = 4.0 and m = 1.0 exactly. A limit of
+    # 0x07CFFFE = 0.25 (1 - 2^-16) gives R = 4 (1 + 2^-16) (the exact value is 2^-16 ulp away) and
+    # m = 1 + 2^-16, the next float. rsqrt of it is 1 - 2^-17 + 3 2^-35, forced to 0x07EFFFF.
+    h = np.zeros((2, 8, 8), dtype=np.int64), np.zeros((2, 8, 8), dtype=np.int64)
+    h[0][:, 0, 0] = 0x07E0000
+    eye = model.identity(2, 1)
+    limits = [[0x07D0000], [0x07CFFFE]]
+    result = model.weight_product(h, eye, np.ones(2, dtype=bool), 1, 1, gain=0x07E0000, limit=True,
+                                  row_limits=limits)
+    assert (result.scale[:, 0] == fp.FP_ONE).all()
+    assert result.m.tolist() == [fp.FP_ONE, fp.FP_ONE + 1]
+    assert result.limited.tolist() == [False, True]
+    assert result.scale_limited[:, 0].tolist() == [fp.FP_ONE, 0x07EFFFF]
+    # 0.5 (1 - 2^-17) 2^11 = 1,024 - 2^-7 still rounds to 1,024
+    assert result.q11[:, 0, 0].tolist() == [[1024, 0], [1024, 0]]
+    assert not result.overflow.any()
+
+
+def exact_limit_step(w, scale, k, nt, row_limits, limit):
+    """The limit step of one group on rationals: adds and multiplies rounded by exact_round, and
+    recip and rsqrt taken from the float model, whose own tests check them against the note.
+    Returns m, limited, s'_c of c < K and the step's overflow under the rule."""
+    overflow = False
+    recips = []
+    for value in row_limits:
+        r, o = fp.recip(int(value))
+        recips.append(int(r))
+        overflow |= bool(o)
+    squares = []
+    for c in range(k):
+        q, o = exact_round(exact_value(scale[c]) ** 2)
+        squares.append(q)
+        overflow |= o
+    ratios = []
+    for a in range(nt):
+        terms = []
+        for c in range(8):
+            if c >= k:
+                terms.append(0)
+                continue
+            re = exact_round(exact_value(w[0][a, c]) ** 2)[0]
+            im = exact_round(exact_value(w[1][a, c]) ** 2)[0]
+            e = exact_round(exact_value(re) + exact_value(im))[0]
+            t, o = exact_round(exact_value(e) * exact_value(squares[c]))
+            terms.append(t)
+            overflow |= o
+        while len(terms) > 1:
+            pairs = [exact_round(exact_value(x) + exact_value(y)) for x, y in zip(terms[0::2], terms[1::2])]
+            overflow |= any(o for _, o in pairs)
+            terms = [t for t, _ in pairs]
+        r, o = exact_round(exact_value(terms[0]) * exact_value(recips[a]))
+        ratios.append(r)
+        overflow |= o
+    m = max(ratios, key=exact_value)
+    limited = limit and exact_value(m) > 1
+    scales = [int(s) for s in scale[:k]]
+    if limited:
+        root, o = fp.rsqrt(m)
+        overflow |= bool(o)
+        products = [exact_round(exact_value(s) * exact_value(int(root))) for s in scales]
+        scales = [s for s, _ in products]
+        overflow |= any(o for _, o in products)
+    return m, limited, scales, overflow and limit
+
+
+def test_limit_step_against_fractions():
+    rng = np.random.default_rng(53)
+    checked = 0
+    for ncs, nt, frobenius, gain in (([1] * 8, 8, False, 1.25), ([2, 2], 6, True, 1.0), ([3], 3, False, 4.0)):
+        k = sum(ncs)
+        h = random_h(rng, 12, nt, ncs)
+        limits = fp.from_float(2.0 ** rng.uniform(-3, 2, size=(12, nt)))
+        limits[0] = 0x0010000  # the smallest limit overflows r at the largest gain
+        for limit in (True, False):
+            result = model.weights(h, k, nt, gain=fp.from_float(gain), frobenius=frobenius, limit=limit,
+                                   row_limits=limits)
+            if limit and gain == 4.0:
+                assert result.limit_overflow[0]
+            for group in range(12):
+                w = (result.w[0][group], result.w[1][group])
+                m, limited, scales, overflow = exact_limit_step(w, result.scale[group], k, nt, limits[group], limit)
+                assert int(result.m[group]) == m
+                assert bool(result.limited[group]) == limited
+                assert result.scale_limited[group, :k].tolist() == scales
+                assert bool(result.limit_overflow[group]) == overflow
+                checked += 1
+    assert checked == 72
+
+
+def test_accuracy_path_is_the_limited_weights():
+    rng = np.random.default_rng(54)
+    h = random_h(rng, 40, 8, [1] * 8)
+    limits = fp.from_float([8.0, 8.0, 6.0, 6.0, 4.0, 4.0, 3.0, 3.0])
+    limited = model.weights(h, 8, 8, gain=fp.from_float(1.25), limit=True, row_limits=limits)
+    plain = model.weights(h, 8, 8, gain=fp.from_float(1.25))
+    step = model.limit_step(plain.w, plain.scale, 8, 8, limits)
+    words, saturated, _ = model.output_q11(plain.w, step.scale, 8, 8)
+    assert np.array_equal(words, limited.q11) and np.array_equal(saturated, limited.saturated)
+    assert np.array_equal(step.limited, limited.limited) and 0 < limited.limited.sum() < 40
+
+
+def bound_jobs(rng):
+    """Random limited groups: (result, k, nt, limits by active row) over several modes.
+
+    Each block of 30 groups is a job of its own limits.
+    """
+    jobs = []
+    for ncs, nt, options in (([1] * 8, 8, dict(gain=1.25)), ([2, 2, 2, 2], 8, dict(frobenius=True)),
+                             ([1, 1, 2], 6, dict(gain=2.0)), ([1], 8, dict(su=True)),
+                             ([4], 4, dict(su=True, gain=0.75)), ([2, 1], 3, dict(gain=1.0))):
+        k = sum(ncs)
+        gain = fp.from_float(options.pop("gain", 1.0))
+        h = random_h(rng, 150, nt, ncs, correlated=bool(rng.integers(0, 2)))
+        # limits around the average row power, down to 1/64 of it, so most groups bind
+        average = k * fp.to_float(gain) ** 2 / nt
+        limits = fp.from_float(average * 2.0 ** rng.uniform(-6, 1.5, size=(5, nt)))
+        limits = np.repeat(limits, 30, axis=0)
+        result = model.weights(h, k, nt, gain=gain, limit=True, row_limits=limits, **options)
+        jobs.append((result, k, nt, limits))
+    return jobs
+
+
+def test_row_power_bound():
+    rng = np.random.default_rng(55)
+    rows = lower = limited = 0
+    for result, k, nt, limits in bound_jobs(rng):
+        powers = model.row_powers(result.q11, k)[:, :nt]
+        # float64 from the parts one by one
+        parts = result.q11[:, :nt, :k].astype(np.float64) / 2048
+        assert np.array_equal(powers, (parts ** 2).sum(axis=(-1, -2)))
+        values = fp.to_float(limits)
+        bound = np.sqrt(values * (1 + 2.0 ** -12)) + math.sqrt(2 * k) * 2.0 ** -12
+        assert np.array_equal(model.row_power_bound(limits, k), bound)
+        kept = ~result.overflow[:, None] & ~result.limit_underflow[:, :nt]
+        assert (np.sqrt(powers) <= bound)[kept].all()
+        rows += int(kept.sum())
+
+        # before the rounding of step 7 each row is within L (1 + 2^-12)
+        w = fp.to_complex(result.w)[:, :nt, :k] * fp.to_float(result.scale_limited)[:, None, :k]
+        exact = (np.abs(w) ** 2).sum(axis=-1)
+        assert (exact <= values * (1 + 2.0 ** -12))[kept].all()
+
+        # the row that gives m keeps its limit to within the lower bound
+        floor = np.sqrt(values * (1 - 2.0 ** -12)) - math.sqrt(2 * k) * 2.0 ** -12
+        groups = np.flatnonzero(result.limited & ~result.overflow & (result.saturated == 0))
+        row = result.limit_row[groups]
+        assert np.array_equal(model.row_power_floor(limits[groups, row], k), floor[groups, row])
+        good = ~result.limit_underflow[groups, row]
+        assert (np.sqrt(powers[groups, row]) >= floor[groups, row])[good].all()
+        lower += int(good.sum())
+        limited += int(result.limited.sum())
+    assert rows > 4000 and lower > 400 and limited > 500
+
+
+def test_interpolated_row_power_bound():
+    rng = np.random.default_rng(56)
+    pairs = 0
+    for result, k, nt, limits in bound_jobs(rng):
+        kept = ~result.overflow & ~result.limit_underflow[:, :nt].any(axis=1)
+        # neighbouring groups of one job
+        first = np.flatnonzero(kept[:-1] & kept[1:] & (np.arange(1, 150) % 30 != 0))
+        w0 = result.q11[first]
+        w1 = result.q11[first + 1]
+        row_limits = limits[first]
+        for alpha in (1, 64, 128, 200, 255):
+            tone = model.interpolate(w0, w1, alpha)
+            norms = np.sqrt(model.row_powers(tone, k)[:, :nt])
+            assert (norms <= model.row_power_bound(row_limits, k, interpolated=True)).all()
+            pairs += len(first)
+    assert pairs > 2000
+    # the example of the specification: the tone is above both words
+    tone = model.interpolate([100, 99], [99, 100], 128)
+    assert tone.tolist() == [100, 100] and 100 ** 2 * 2 > 100 ** 2 + 99 ** 2
+
+
+def test_limit_refusals():
+    user = model.UserCfg(0, 1000, 0, 2)
+    layouts = [model.LayoutRegs([0] * 14, 16, 120)] * 8
+    for bad in BAD_LIMITS:
+        for antenna in (0, 3, 7):
+            limits = [fp.FP_ONE] * 8
+            limits[antenna] = bad
+            job = model.Job(1, 0b10001001, [user], 20, limit=True, ant_limit=tuple(limits))
+            assert model.check_job(job, layouts) == model.JOB_BAD_MODE
+            # outside the mask, or with the bit clear, the limit is not looked at
+            job.ant_mask = 0xFF ^ (1 << antenna)
+            assert model.check_job(job, layouts) == model.JOB_OK
+            job.ant_mask = 0b10001001
+            job.limit = False
+            assert model.check_job(job, layouts) == model.JOB_OK
+    for good in GOOD_LIMITS:
+        job = model.Job(1, 0xFF, [user], 20, limit=True, ant_limit=(good,) * 8)
+        assert model.check_job(job, layouts) == model.JOB_OK
+    # BAD_MODE comes before BAD_LAYOUT and SHORT_REPORT
+    job = model.Job(1, 0xFF, [model.UserCfg(0, 1, 0, 2)], 20, limit=True, ant_limit=(0,) * 8)
+    assert model.check_job(job, [model.LayoutRegs([], 16, 0)] * 8) == model.JOB_BAD_MODE
+    assert model.run_job(job, layouts, model.Memory()).status == model.JOB_BAD_MODE
+
+
+def test_limit_overflow_rule():
+    rng = np.random.default_rng(57)
+    # zero and negative limits outside the mask raise nothing
+    job, regs, memory = limit_job(rng, 4, [1, 1, 2], 20, 0b01101010, limit=True,
+                                  ant_limit=(0, fp.FP_ONE, fp.FP_ONE | fp.SIGN_BIT, 0x7F8000, 0, fp.FP_ONE,
+                                             fp.FP_ONE, fp.SIGN_BIT))
+    result = model.run_job(job, regs, memory)
+    assert result.status == model.JOB_OK and not result.overflow and 0 < result.limited <= 20
+
+    # huge limits give R = +0 and m = +0, and a zero gain q = +0 and m = +0
+    for limits, gain in (((fp.FP_MAX,) * 8, fp.FP_ONE), ((0x0FE0000,) * 8, fp.FP_ONE), ((fp.FP_ONE,) * 8, 0)):
+        job.ant_limit = limits
+        job.gain = gain
+        result = model.run_job(job, regs, memory)
+        assert result.status == model.JOB_OK and not result.overflow and result.limited == 0
+        assert (result.detail.m == 0).all() and not result.detail.limit_overflow.any()
+
+    # The smallest limit gives R = 2^126. With W = 1.0 on one row p(a) = gain^2, and r overflows once
+    # p(a) 2^126 passes FP_MAX, just under 2^129, so from a gain of about 2.83.
+    for gain, overflow in ((2.0, False), (2.75, False), (3.0, True), (4.0, True)):
+        result = one_row_job(0x0010000, int(fp.from_float(gain)))
+        assert result.status == model.JOB_OK and result.overflow == overflow
+        assert result.detail.operations["limit_ratio"].any() == overflow
+        assert result.detail.sources["limit"].all() == overflow and result.limited == 3
+        # r saturates at FP_MAX, so the group is still limited and scaled
+        assert (result.detail.m == fp.FP_MAX).all() == overflow
+    assert not one_row_job(0x0010000, int(fp.from_float(4.0)), limit_bit=False).overflow
+
+    job, regs, memory = limit_job(rng, 8, [1] * 8, 10, None, gain=int(fp.from_float(4.0)), limit=True,
+                                  ant_limit=(0x0010000,) * 8)
+    result = model.run_job(job, regs, memory)
+    assert result.overflow and result.detail.sources["limit"].all()
+    assert not result.detail.sources["output"].any()
+
+
+def test_limited_count_and_job_time():
+    rng = np.random.default_rng(58)
+    job, regs, memory = limit_job(rng, 8, [2, 2, 2, 2], 40, None, frobenius=True, limit=True,
+                                  ant_limit=(fp.FP_ONE,) * 6 + (int(fp.from_float(0.06)),) * 2)
+    result = model.run_job(job, regs, memory)
+    assert result.limited == int(result.detail.limited.sum()) and 0 < result.limited < 40
+    assert result.limited == int((fp.to_float(result.detail.m) > 1.0).sum())
+    # the limited rows are those of the two tight antennas
+    assert set(result.detail.limit_row[result.detail.limited].tolist()) <= {6, 7}
+    assert model.T_PIPE_A == 353
+    assert model.job_time(8, 1024) == 7 + 640 + 1023 * 64 + 353 + 10 * 64 + 3 == 67115
 
 
 # TOP-LEVEL CASES
