@@ -17,6 +17,10 @@ CHUNK = 2000
 MMSE_SNR_DB = (0.0, 40.0)
 MMSE_SEED_OFFSET = 1000
 
+# Power limits by physical antenna. At the default gain of 1.25 the average row power of eight
+# one-stream users is 1.56, so the limits bind on antennas 4 to 7 in about a fifth of the groups.
+DEFAULT_LIMITS = "8,8,6,6,4,4,3,3"
+
 
 def draw_groups(rng, count, nt, ncs, correlated, codebook):
     """Bit-true H of groups whose reconstructed H has a condition number up to 100.
@@ -81,22 +85,59 @@ def leakage_db(h, w):
     return 10 * np.log10(np.maximum(total - desired, 1e-30) / desired)
 
 
-def measure(h, nt, k, gain, frobenius):
+def measure(h, nt, k, gain, frobenius, row_limits):
+    """Leakage of the λ = 0 weights, and the words of the same groups in a job with the limit bit.
+
+    The limited words take the limit step and the Q1.11 conversion of the model on the W and s_c of
+    the unlimited run, which is what a limited job computes from them.
+    """
     hc = channel_matrix(h, nt, k)
     hardware = []
     unrounded = []
     saturated = 0
+    limited = {"plain": [], "words": [], "limited": [], "row": [], "checked": []}
     for start in range(0, h[0].shape[0], CHUNK):
         part = (h[0][start:start + CHUNK], h[1][start:start + CHUNK])
         result = model.weights(part, k, nt, lam=0, threshold=0, gain=gain, frobenius=frobenius)
         hardware.append(q11_matrix(result.q11, nt, k))
         unrounded.append(fp.to_complex(result.w)[:, :nt, :k])
         saturated += int(result.saturated.sum())
+
+        step = model.limit_step(result.w, result.scale, k, nt, row_limits)
+        words, _, output_overflow = model.output_q11(result.w, step.scale, k, nt)
+        overflow = result.overflow | step.overflow | output_overflow.any(axis=(1, 2))
+        limited["plain"].append(result.q11)
+        limited["words"].append(words)
+        limited["limited"].append(step.limited)
+        limited["row"].append(step.row)
+        limited["checked"].append(~overflow[:, None] & ~step.underflow[:, :nt])
     w_hw = np.concatenate(hardware)
     w_float = np.concatenate(unrounded)
     hh = np.conj(hc).transpose(0, 2, 1)
     w_ref = hh @ np.linalg.inv(hc @ hh)
-    return leakage_db(hc, w_hw), leakage_db(hc, w_float), leakage_db(hc, w_ref), saturated
+    limited = {name: np.concatenate(parts) for name, parts in limited.items()}
+    return leakage_db(hc, w_hw), leakage_db(hc, w_float), leakage_db(hc, w_ref), saturated, limited
+
+
+def limit_figures(h, nt, k, row_limits, limited):
+    """Leakage of limited words, power given up, which antenna gave m, and rows above the bound."""
+    hc = channel_matrix(h, nt, k)
+    leakage = leakage_db(hc, q11_matrix(limited["words"], nt, k))
+    scaled = limited["limited"]
+    plain_power = model.row_powers(limited["plain"], k)[:, :nt]
+    power = model.row_powers(limited["words"], k)[:, :nt]
+    bound = model.row_power_bound(np.asarray(row_limits), k)
+    above = (np.sqrt(power) > bound) & limited["checked"]
+    return dict(
+        leakage=leakage,
+        leakage_limited=leakage[scaled],
+        given_up=10 * np.log10(power.sum() / plain_power.sum()),
+        given_up_limited=(10 * np.log10(power[scaled].sum() / plain_power[scaled].sum())
+                          if scaled.any() else 0.0),
+        binding=np.bincount(limited["row"][scaled], minlength=nt),
+        above=int(above.sum()),
+        checked=int(limited["checked"].sum()),
+    )
 
 
 def draw_codes(rng, groups, k, snr_db=MMSE_SNR_DB):
@@ -178,6 +219,8 @@ def main():
     parser.add_argument("--codebook", default="7,9", help="b_psi,b_phi")
     parser.add_argument("--mmse-scale", type=float, help="JOB_LAMBDA of the MMSE run, the stream count if "
                         "not given")
+    parser.add_argument("--limits", default=DEFAULT_LIMITS, help="JOB_ANT_LIMIT of antennas 0 to 7 in the "
+                        "limited run, the first Nt of them active")
     args = parser.parse_args()
 
     ncs = [int(n) for n in args.streams.split(",")]
@@ -188,12 +231,15 @@ def main():
           % (args.nt, ncs, fp.to_float(gain), gain, "Frobenius" if args.frobenius else "per-stream",
              codebook))
 
+    row_limits = [int(fp.from_float(float(value))) for value in args.limits.split(",")][:args.nt]
     missed = False
     met_sets = 0
+    limit_runs = []
     sets = channel_sets(args.seed, args.groups, args.nt, ncs, codebook)
     for name, h, cond, _ in sets:
         count = len(cond)
-        hw, unrounded, reference, saturated = measure(h, args.nt, k, gain, args.frobenius)
+        hw, unrounded, reference, saturated, limited = measure(h, args.nt, k, gain, args.frobenius, row_limits)
+        limit_runs.append(limit_figures(h, args.nt, k, row_limits, limited))
         above, worst = misses(hw)
         for group in above:
             print("  %s group %5d: condition %6.1f, worst stream %6.1f dB"
@@ -225,9 +271,29 @@ def main():
               "%d flagged groups, %d saturated parts, %d lambda overflows"
               % ("mmse " + name, len(cond), "%.2e" % figure if ok else "missing", np.percentile(unrounded, 99),
                  hw.max(), flagged, saturated, overflows))
-    passed = met_sets + measured
-    print("%d passed, %d failed" % (passed, 2 * len(sets) - passed))
-    return 1 if missed or measured < len(sets) else 0
+    # power limits: the same groups in a job with the limit bit, no target
+    print("Power limits: JOB_ANT_LIMIT %s on antennas 0 to %d, the same groups and gain in a job with the "
+          "limit bit, leakage of the limited words and the power they give up against the same words "
+          "without limits, measured only"
+          % (", ".join("%.6g" % fp.to_float(value) for value in row_limits), args.nt - 1))
+    bounded = 0
+    for (name, _, cond, _), figures in zip(sets, limit_runs):
+        count = len(cond)
+        scaled = len(figures["leakage_limited"])
+        limited_figure = ("%.1f dB" % percentile_99(figures["leakage_limited"])) if scaled else "none"
+        print("%-18s %5d groups, %d limited (%.1f%%), binding antenna counts %s: 99th percentile leakage %.1f dB "
+              "(limited groups %s), power given up %.2f dB (limited groups %.2f dB), %d of %d rows above "
+              "the stored-word bound"
+              % ("limited " + name, count, scaled, 100.0 * scaled / count,
+                 " ".join(str(int(n)) for n in figures["binding"]), percentile_99(figures["leakage"]),
+                 limited_figure, figures["given_up"], figures["given_up_limited"],
+                 figures["above"], figures["checked"]))
+        bounded += int(figures["above"] == 0 and figures["checked"] > 0
+                       and bool(np.isfinite(figures["leakage"]).all()))
+
+    passed = met_sets + measured + bounded
+    print("%d passed, %d failed" % (passed, 3 * len(sets) - passed))
+    return 1 if missed or measured < len(sets) or bounded < len(sets) else 0
 
 
 if __name__ == "__main__":

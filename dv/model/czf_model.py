@@ -584,6 +584,13 @@ class LimitStep:
     underflow: np.ndarray  # per active row
     operations: dict  # counted overflow flags by operation
 
+    @property
+    def overflow(self):
+        """The step's counted overflow of each group."""
+        groups = self.m.shape[0]
+        flags = [flags.reshape(groups, -1).any(axis=1) for flags in self.operations.values()]
+        return np.any(flags, axis=0)
+
 
 def limit_row_values(row_limits, nt):
     """JOB_ANT_LIMIT of each active row padded to eight rows with 1.0, the reset value.
