@@ -928,8 +928,9 @@ limit bit set: ``R`` of the antennas in the mask, ``q(c)`` for ``c < K``, the pr
 ``rsqrt(m)`` and ``s'_c`` only in a limited group. A job whose limits never bind therefore raises
 nothing from the step, also with ``m = +0`` from huge limits or a zero gain. ``R`` never overflows
 in a job that passed its checks, because its limits are positive, and ``rsqrt(m)`` and ``s'_c``
-cannot overflow when ``m > 1.0``. ``r(a)`` overflows when ``p(a) R`` passes ``FP_MAX``, which for
-the smallest limit, 2^-126, takes ``p(a)`` of about 4 or more, so a gain above 1.
+cannot overflow when ``m > 1.0``. ``r(a)`` overflows when ``p(a) R`` passes ``FP_MAX``, just below 2^129, which
+for the smallest limit, 2^-126, takes ``p(a)`` of about 8 or more. A row that holds a whole
+unit-norm column reaches that only with a gain of about 2.83 or more.
 
 ``RESULT_LIMITED`` counts the weight words of the job written for limited groups, at most 1,024.
 It is zero in a job with the limit bit clear. A job that ends other than ``OK`` counts the limited
