@@ -68,6 +68,7 @@ rtl/czf_wprod_w.sv
 rtl/czf_wprod_resid.sv
 rtl/czf_wprod_fix.sv
 rtl/czf_wprod_norm.sv
+rtl/czf_wprod_limit.sv
 rtl/czf_wprod_out.sv
 rtl/czf_wprod_ctl.sv
 rtl/czf_wprod.sv

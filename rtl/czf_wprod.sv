@@ -1,4 +1,4 @@
-// Weight product W = H^H X with one residual correction, normalization and word assembly.
+// Weight product W = H^H X with a residual correction, normalization, power limits and the word.
 module czf_wprod
   import czf_pkg::*;
 (
@@ -17,16 +17,18 @@ module czf_wprod
   localparam int COLUMN_ADDR = $clog2(COLUMN_SLOTS) + STREAM_W;
   localparam int W_ROW_SLOTS = 8;  // groups in the W row store
   localparam int W_ROW_ADDR = $clog2(W_ROW_SLOTS) + ANT_W;
-  localparam int DELAY_DEPTH = 128;
+  localparam int DELAY_DEPTH = 256;
   localparam int RECORDS = 32;
+  localparam int POWER_DEPTH = 128;  // limit step, powers by entry
+  localparam int SCALE_DEPTH = 16;  // limit step, s and q by entry
 
   // Events of a group, in cycles after its row 0 is in the stores, as A + B * P.
   localparam int W_START = 8;
   localparam int RESID_START = 24;  // + P
   localparam int FIX_START = 46;  // + 2P
   localparam int NORM_TAKE = 80;  // + 3P
-  localparam int WORD_WRITE = 112;  // + 4P
-  localparam int SCALE_DELAY = 44;  // + P, corrected weight to its scaling
+  localparam int WORD_WRITE = 112 + LIMIT_LAT;  // + 4P
+  localparam int SCALE_DELAY = 44 + LIMIT_LAT;  // + P, corrected weight to its scaling
 
   // CONTROL
   logic                                        clear;
@@ -38,6 +40,9 @@ module czf_wprod
   logic                                        frobenius;
   logic [               NANT-1:0][  ANT_W-1:0] antenna;
   logic [               NANT-1:0][NSTREAM-1:0] entry_used;
+  logic [               NANT-1:0]              ant_used;
+  logic                                        limit;
+  fp_t  [               NANT-1:0]              ant_limit;
   logic [$clog2(DELAY_DEPTH)-1:0]              scale_delay;
   logic                                        row_valid;
   logic [           STREAM_W-1:0]              row_index;
@@ -54,7 +59,9 @@ module czf_wprod
   logic                                        resid_overflow;
   logic                                        fix_overflow;
   logic                                        norm_overflow;
+  logic                                        limit_overflow;
   logic                                        out_overflow;
+  logic                                        word_limited;
 
   czf_wprod_ctl #(
       .STORE_DEPTH(STORE_DEPTH),
@@ -78,6 +85,8 @@ module czf_wprod
       .job_frobenius (cfg.job.frobenius),
       .job_gain      (cfg.job.gain),
       .job_bank      (cfg.job.bank),
+      .job_limit     (cfg.job.limit),
+      .job_ant_limit (cfg.job.ant_limit),
       .clear         (clear),
       .k             (k),
       .nt            (nt),
@@ -87,6 +96,9 @@ module czf_wprod
       .frobenius     (frobenius),
       .antenna       (antenna),
       .entry_used    (entry_used),
+      .ant_used      (ant_used),
+      .limit         (limit),
+      .ant_limit     (ant_limit),
       .scale_delay   (scale_delay),
       .ginv_valid    (ginv.valid),
       .ginv_grp      (ginv.grp),
@@ -114,10 +126,13 @@ module czf_wprod
       .word_addr     (wwrite.addr),
       .word_last     (wwrite.last),
       .sat_valid     (cfg.weight_sat_valid),
+      .limited       (word_limited),
+      .word_limited  (cfg.weight_limited),
       .w_overflow    (w_overflow),
       .resid_overflow(resid_overflow),
       .fix_overflow  (fix_overflow),
       .norm_overflow (norm_overflow),
+      .limit_overflow(limit_overflow),
       .out_overflow  (out_overflow),
       .overflow      (cfg.wprod_overflow)
   );
@@ -370,46 +385,83 @@ module czf_wprod
       .overflow (fix_overflow)
   );
 
-  fp_t  [NSTREAM-1:0] scales;
-  logic               scale_load;
+  logic e_valid_norm;
+  fp_t  e_data_norm;
+  logic s_valid_norm;
+  fp_t  s_data_norm;
 
   czf_wprod_norm u_norm (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .k        (k),
+      .row_used (row_used),
+      .frobenius(frobenius),
+      .gain     (gain),
+      .w_valid  (v_valid),
+      .w_row    (v_row),
+      .w_col    (v_col),
+      .w_col_end(v_col_end),
+      .w_data   (v_data),
+      .norm_take(norm_take),
+      .e_valid  (e_valid_norm),
+      .e_data   (e_data_norm),
+      .s_valid  (s_valid_norm),
+      .s_data   (s_data_norm),
+      .overflow (norm_overflow)
+  );
+
+  fp_t  [NSTREAM-1:0] scales;
+  logic               scale_load;
+  logic               scale_limited;
+
+  czf_wprod_limit #(
+      .E_DEPTH    (POWER_DEPTH),
+      .SCALE_DEPTH(SCALE_DEPTH)
+  ) u_limit (
       .clk       (clk),
       .rst_n     (rst_n),
+      .start     (cfg.start),
       .clear     (clear),
       .k         (k),
-      .row_used  (row_used),
+      .nt        (nt),
+      .lane_used (lane_used),
       .frobenius (frobenius),
-      .gain      (gain),
-      .w_valid   (v_valid),
-      .w_row     (v_row),
-      .w_col     (v_col),
-      .w_col_end (v_col_end),
-      .w_data    (v_data),
+      .limit     (limit),
+      .ant_used  (ant_used),
+      .ant_limit (ant_limit),
+      .antenna   (antenna),
+      .e_valid   (e_valid_norm),
+      .e_data    (e_data_norm),
       .norm_take (norm_take),
+      .s_valid   (s_valid_norm),
+      .s_data    (s_data_norm),
       .scales    (scales),
       .scale_load(scale_load),
-      .overflow  (norm_overflow)
+      .limited   (scale_limited),
+      .overflow  (limit_overflow)
   );
 
   czf_wprod_out #(
       .DELAY_DEPTH(DELAY_DEPTH)
   ) u_out (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (clear),
-      .delay     (scale_delay),
-      .antenna   (antenna),
-      .entry_used(entry_used),
-      .w_valid   (v_valid),
-      .w_row     (v_row),
-      .w_col     (v_col),
-      .w_data    (v_data),
-      .scales    (scales),
-      .scale_load(scale_load),
-      .word      (wwrite.data),
-      .saturated (cfg.weight_sat),
-      .overflow  (out_overflow)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .delay       (scale_delay),
+      .antenna     (antenna),
+      .entry_used  (entry_used),
+      .w_valid     (v_valid),
+      .w_row       (v_row),
+      .w_col       (v_col),
+      .w_data      (v_data),
+      .scales      (scales),
+      .scale_load  (scale_load),
+      .limited     (scale_limited),
+      .word        (wwrite.data),
+      .saturated   (cfg.weight_sat),
+      .word_limited(word_limited),
+      .overflow    (out_overflow)
   );
 
 endmodule

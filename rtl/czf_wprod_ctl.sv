@@ -3,15 +3,15 @@ module czf_wprod_ctl
   import czf_pkg::*;
 #(
     parameter  int STORE_DEPTH  = 32,
-    parameter  int DELAY_DEPTH  = 128,
+    parameter  int DELAY_DEPTH  = 256,
     parameter  int RECORDS      = 32,
     // Events of a group, in cycles after its row 0 is in the stores, as A + B * P
     parameter  int W_START      = 8,
     parameter  int RESID_START  = 24,                   // + P
     parameter  int FIX_START    = 46,                   // + 2P
     parameter  int NORM_TAKE    = 80,                   // + 3P
-    parameter  int WORD_WRITE   = 112,                  // + 4P
-    parameter  int SCALE_DELAY  = 44,                   // + P, corrected weight to its scaling
+    parameter  int WORD_WRITE   = 160,                  // + 4P
+    parameter  int SCALE_DELAY  = 92,                   // + P, corrected weight to its scaling
     localparam int STORE_ADDR_W = $clog2(STORE_DEPTH),
     localparam int DELAY_ADDR_W = $clog2(DELAY_DEPTH)
 ) (
@@ -27,6 +27,8 @@ module czf_wprod_ctl
     input  logic                                 job_frobenius,
     input  fp_t                                  job_gain,
     input  logic                                 job_bank,
+    input  logic                                 job_limit,
+    input  fp_t  [        NANT-1:0]              job_ant_limit,
     // Job fields for the stages
     output logic                                 clear,
     output logic [    COUNT8_W-1:0]              k,
@@ -37,6 +39,9 @@ module czf_wprod_ctl
     output logic                                 frobenius,
     output logic [        NANT-1:0][  ANT_W-1:0] antenna,
     output logic [        NANT-1:0][NSTREAM-1:0] entry_used,
+    output logic [        NANT-1:0]              ant_used,
+    output logic                                 limit,
+    output fp_t  [        NANT-1:0]              ant_limit,
     output logic [DELAY_ADDR_W-1:0]              scale_delay,
     // X rows in, and the H reads that go with them
     input  logic                                 ginv_valid,
@@ -68,12 +73,15 @@ module czf_wprod_ctl
     output logic [     GROUP_W-1:0]              word_addr,
     output logic                                 word_last,
     output logic                                 sat_valid,
+    input  logic                                 limited,
+    output logic                                 word_limited,
     // Overflow of the stages
     input  logic                                 w_overflow,
     input  logic                                 resid_overflow,
     input  logic                                 fix_overflow,
     input  logic                                 norm_overflow,
     input  logic                                 out_overflow,
+    input  logic                                 limit_overflow,
     output logic                                 overflow
 );
 
@@ -90,19 +98,24 @@ module czf_wprod_ctl
       k         <= '0;
       nt        <= '0;
       frobenius <= 1'b0;
+      limit     <= 1'b0;
       lane_used <= '0;
       row_used  <= '0;
+      ant_used  <= '0;
     end else begin
       k         <= job_k;
       nt        <= job_nt;
       frobenius <= job_frobenius;
+      limit     <= job_limit;
+      ant_used  <= ant_mask;
       for (int j = 0; j < NSTREAM; j++) lane_used[j] <= COUNT8_W'(j) < job_k;
       for (int a = 0; a < NANT; a++) row_used[a] <= COUNT8_W'(a) < job_nt;
     end
   end
 
   always_ff @(posedge clk) begin
-    gain <= job_gain;
+    gain      <= job_gain;
+    ant_limit <= job_ant_limit;
   end
 
   // Active antenna a drives the a-th set bit of the mask.
@@ -206,7 +219,7 @@ module czf_wprod_ctl
 
   // GROUP RECORDS
   // Each group's events are timed from the cycle its row 0 enters the stores. A record lives
-  // until the group's word is written, up to 18 groups at K = 1.
+  // until the group's word is written, up to 25 groups at K = 1.
   typedef struct packed {
     logic [TIME_W-1:0]  origin;
     logic [GROUP_W-1:0] grp;
@@ -319,14 +332,16 @@ module czf_wprod_ctl
     end
   end
 
-  assign word_valid = event_fire[EVENT_WORD];
-  assign sat_valid  = event_fire[EVENT_WORD];
+  assign word_valid   = event_fire[EVENT_WORD];
+  assign sat_valid    = event_fire[EVENT_WORD];
+  assign word_limited = event_fire[EVENT_WORD] && limited;
 
   // OVERFLOW
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       overflow <= 1'b0;
-    end else if (w_overflow || resid_overflow || fix_overflow || norm_overflow || out_overflow) begin
+    end else if (w_overflow || resid_overflow || fix_overflow || norm_overflow || limit_overflow
+        || out_overflow) begin
       overflow <= 1'b1;
     end
   end

@@ -16,17 +16,19 @@ module czf_wprod_norm
     input  logic [STREAM_W-1:0] w_col,
     input  logic                w_col_end,
     input  cfp_t                w_data,
-    // Every column norm of a group is in; its scales are loaded SCALE_LAT cycles later
+    // Every column norm of a group is in
     input  logic                norm_take,
-    output fp_t  [ NSTREAM-1:0] scales,
-    output logic                scale_load,
+    // Entry powers, and the scales as they leave the gain multiply
+    output logic                e_valid,
+    output fp_t                 e_data,
+    output logic                s_valid,
+    output fp_t                 s_data,
     output logic                overflow
 );
 
   localparam int POWER_LAT = FMUL_LAT + FADD_LAT;
   localparam int SUM_LAT = 3 * FADD_LAT;
   localparam int ROOT_LAT = SUM_LAT + FRSQRT_LAT + FMUL_LAT;  // issue to scale
-  localparam int SCALE_LAT = 1 + ROOT_LAT + NSTREAM;  // take to scale register
 
   logic frobenius_held;
 
@@ -255,7 +257,6 @@ module czf_wprod_norm
   );
 
   logic [ROOT_LAT-1:0] root_valid;
-  logic [STREAM_W-1:0] root_col[ROOT_LAT];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -265,36 +266,11 @@ module czf_wprod_norm
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      root_col <= '{default: '0};
-    end else begin
-      root_col[0] <= STREAM_W'(issue_count);
-      for (int s = 1; s < ROOT_LAT; s++) root_col[s] <= root_col[s-1];
-    end
-  end
-
-  // SCALE SNAPSHOT
-  // Scales of a group are collected here, and loaded for its scaling window, one period long.
-  logic [SCALE_LAT-1:0] take_delay;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      take_delay <= '0;
-    end else begin
-      take_delay <= {take_delay[SCALE_LAT-2:0], norm_take};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (root_valid[ROOT_LAT-1]) begin
-      for (int c = 0; c < NSTREAM; c++) begin
-        if (frobenius_held || STREAM_W'(c) == root_col[ROOT_LAT-1]) scales[c] <= gained;
-      end
-    end
-  end
-
-  assign scale_load = take_delay[SCALE_LAT-1];
+  // TO THE LIMIT STEP
+  assign e_valid = power_valid[POWER_LAT-1];
+  assign e_data  = power;
+  assign s_valid = root_valid[ROOT_LAT-1];
+  assign s_data  = gained;
 
   // OVERFLOW
   localparam int TOTAL_DONE = SUM_LAT - 1;

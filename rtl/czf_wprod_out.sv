@@ -3,7 +3,7 @@ module czf_wprod_out
   import czf_pkg::*;
   import czf_fp_pkg::*;
 #(
-    parameter  int DELAY_DEPTH  = 128,
+    parameter  int DELAY_DEPTH  = 256,
     localparam int DELAY_ADDR_W = $clog2(DELAY_DEPTH)
 ) (
     input logic clk,
@@ -20,9 +20,11 @@ module czf_wprod_out
     // Scales of the next group, loaded for its scaling window
     input fp_t [NSTREAM-1:0] scales,
     input logic scale_load,
-    // Word of the group, and its saturated parts
+    input logic limited,  // the limits scaled that group
+    // Word of the group, its saturated parts and whether it was limited
     output wword_t word,
     output logic [7:0] saturated,
+    output logic word_limited,
     output logic overflow
 );
 
@@ -34,8 +36,10 @@ module czf_wprod_out
   } delayed_t;
 
   // DELAY LINE
-  // Every cycle is written, idle ones as not valid, so the ring needs no occupancy control. Slots
-  // that have not been written since reset or a clear are ignored until the ring has wrapped.
+  // Every cycle is written, idle ones as not valid, so the ring needs no occupancy control. A slot
+  // is read delay - 2 cycles after its write, so reads are ignored for that long after reset or a
+  // clear. Waiting for the whole ring to wrap would drop a group that starts soon after a start. A
+  // delay below 3, as after reset, would read ahead of the writes and never warms the ring.
   logic     [DELAY_ADDR_W-1:0] write_ptr;
   logic     [DELAY_ADDR_W-1:0] read_ptr;
   logic     [  DELAY_ADDR_W:0] warm_count;
@@ -47,7 +51,8 @@ module czf_wprod_out
   // read pointer is formed a cycle ahead for the RAM pins, and the one read after a clear, with
   // the delay of the previous job, falls before the ring is warm.
   assign delay_in = '{valid: w_valid, row: w_row, col: w_col, data: w_data};
-  assign warm     = warm_count[DELAY_ADDR_W];
+  assign warm = delay > DELAY_ADDR_W'(2)
+      && warm_count + (DELAY_ADDR_W + 1)'(2) >= (DELAY_ADDR_W + 1)'(delay);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -96,6 +101,7 @@ module czf_wprod_out
   // in the scaling cycle, so the multipliers start from flops.
   fp_t  [ NSTREAM-1:0] scale;
   fp_t  [ NSTREAM-1:0] scale_next;
+  logic                scale_limited;
   logic                operand_valid;
   logic [   ANT_W-1:0] operand_row;
   logic [STREAM_W-1:0] operand_col;
@@ -103,6 +109,14 @@ module czf_wprod_out
   fp_t                 operand_scale;
 
   assign scale_next = scale_load ? scales : scale;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      scale_limited <= 1'b0;
+    end else if (scale_load) begin
+      scale_limited <= limited;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (scale_load) scale <= scales;
@@ -215,6 +229,16 @@ module czf_wprod_out
       saturated <= '0;
     end else if (round_valid) begin
       saturated <= (round_first ? 8'd0 : saturated) + 8'(round_saturated);
+    end
+  end
+
+  // The group's first entry is rounded inside its scaling window, so the flag held with the scales
+  // is still the group's own.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      word_limited <= 1'b0;
+    end else if (round_valid && round_first) begin
+      word_limited <= scale_limited;
     end
   end
 
