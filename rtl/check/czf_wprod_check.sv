@@ -1,20 +1,23 @@
-// Assertions on the czf_wprod handshakes, group records and stores.
+// Assertions on the czf_wprod handshakes, group records, stores and limit step.
 module czf_wprod_check
   import czf_pkg::*;
 #(
     parameter int STORE_DEPTH  = 32,
     parameter int COLUMN_SLOTS = 4,
     parameter int W_ROW_SLOTS  = 8,
-    parameter int DELAY_DEPTH  = 128,
+    parameter int DELAY_DEPTH  = 256,
     parameter int RECORDS      = 32,
-    parameter int WORD_WRITE   = 112,
-    parameter int X_READ_LAG   = 12
+    parameter int WORD_WRITE   = 160,
+    parameter int X_READ_LAG   = 12,
+    parameter int E_DEPTH      = 128,
+    parameter int SCALE_DEPTH  = 16
 ) (
     input logic                           clk,
     input logic                           rst_n,
     input logic                           clear,
     input logic                           start,
     input logic [           COUNT8_W-1:0] k,
+    input logic [           COUNT8_W-1:0] nt,
     input logic [           PERIOD_W-1:0] period,
     input logic                           bank,
     // X rows and H reads
@@ -43,12 +46,33 @@ module czf_wprod_check
     // Row lambda, taken by the residual
     input logic                           lambda_use,
     input logic                           lambda_valid,
+    // Limit step
+    input logic                           limit,
+    input fp_t  [               NANT-1:0] reciprocals,
+    input logic                           recip_valid,
+    input logic                           recip_use,
+    input logic                           power_write,
+    input logic [              ANT_W-1:0] power_row,
+    input logic [           STREAM_W-1:0] power_col,
+    input logic [    $clog2(E_DEPTH)-1:0] power_pointer,
+    input logic                           row_load,
+    input logic                           row_active,
+    input logic [              ANT_W-1:0] row_count,
+    input logic                           issue_active,
+    input logic [           STREAM_W-1:0] issue_count,
+    input logic [    $clog2(E_DEPTH)-1:0] power_base,
+    input logic [    $clog2(E_DEPTH)-1:0] group_entries,
+    input logic                           s_write,
+    input logic                           q_write,
+    input logic [$clog2(SCALE_DEPTH)-1:0] group_scales,
     // Words
     input logic                           wwrite_valid,
+    input logic                           wwrite_last,
     input logic                           wwrite_bank,
     input logic [            GROUP_W-1:0] wwrite_addr,
     input logic                           weight_sat_valid,
     input logic [                    7:0] weight_sat,
+    input logic                           weight_limited,
     input logic                           overflow
 );
 
@@ -204,6 +228,96 @@ module czf_wprod_check
   a_sat_range :
   assert property (weight_sat_valid |-> weight_sat <= 8'd128);
 
+  a_limited_with_word :
+  assert property (weight_limited |-> weight_sat_valid && limit);
+
+  // LIMIT STEP
+  // The reciprocals are read live at every row, so they must be complete and unchanged from their
+  // load to the job's last word.
+  logic recip_live;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      recip_live <= 1'b0;
+    end else if (wwrite_valid && wwrite_last) begin
+      recip_live <= 1'b0;
+    end else if (recip_valid) begin
+      recip_live <= 1'b1;
+    end
+  end
+
+  a_recip_held :
+  assert property (recip_live |-> recip_valid && $stable(reciprocals));
+  a_recip_valid_at_use :
+  assert property (recip_use |-> recip_valid);
+
+  // A ring entry is released at the last read of its group. More live entries than the ring holds
+  // would mean that one was overwritten before that read.
+  localparam int E_COUNT_W = $clog2(E_DEPTH) + 2;
+  localparam int SCALE_COUNT_W = $clog2(SCALE_DEPTH) + 2;
+  localparam int BASES = 16;
+
+  logic [    E_COUNT_W-1:0] power_live;
+  logic [SCALE_COUNT_W-1:0] s_live;
+  logic [SCALE_COUNT_W-1:0] q_live;
+  logic [    E_COUNT_W-1:0] power_free;
+  logic [SCALE_COUNT_W-1:0] s_free;
+  logic [SCALE_COUNT_W-1:0] q_free;
+
+  // The last row read frees the powers, the first row the squares, the last issue the scales.
+  always_comb begin
+    power_free = '0;
+    s_free     = '0;
+    q_free     = '0;
+    if (row_active && COUNT8_W'(row_count) == nt - 1'b1) power_free = E_COUNT_W'(group_entries);
+    if (row_active && row_count == '0) q_free = SCALE_COUNT_W'(group_scales);
+    if (issue_active && COUNT8_W'(issue_count) == k - 1'b1) s_free = SCALE_COUNT_W'(group_scales);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      power_live <= '0;
+      s_live <= '0;
+      q_live <= '0;
+    end else begin
+      power_live <= power_live + E_COUNT_W'(power_write) - power_free;
+      s_live     <= s_live + SCALE_COUNT_W'(s_write) - s_free;
+      q_live     <= q_live + SCALE_COUNT_W'(q_write) - q_free;
+    end
+  end
+
+  a_power_ring_capacity :
+  assert property (power_live <= E_COUNT_W'(E_DEPTH));
+  a_s_ring_capacity :
+  assert property (s_live <= SCALE_COUNT_W'(SCALE_DEPTH));
+  a_q_ring_capacity :
+  assert property (q_live <= SCALE_COUNT_W'(SCALE_DEPTH));
+
+  // Each group's rows are read from where its first power was written.
+  logic [$clog2(E_DEPTH)-1:0] base_fifo   [BASES];
+  logic [  $clog2(BASES)-1:0] base_write;
+  logic [  $clog2(BASES)-1:0] base_read;
+  logic                       power_first;
+
+  assign power_first = power_write && power_row == '0 && power_col == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      base_write <= '0;
+      base_read  <= '0;
+    end else begin
+      if (power_first) base_write <= base_write + 1'b1;
+      if (row_load) base_read <= base_read + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (power_first) base_fifo[base_write] <= power_pointer;
+  end
+
+  a_power_base :
+  assert property (row_load |-> base_read != base_write && power_base == base_fifo[base_read]);
+
   a_overflow_cleared :
   assert property (@(posedge clk) disable iff (!judge) start |=> !overflow);
 
@@ -215,13 +329,16 @@ bind czf_wprod czf_wprod_check #(
     .W_ROW_SLOTS (W_ROW_SLOTS),
     .DELAY_DEPTH (DELAY_DEPTH),
     .RECORDS     (RECORDS),
-    .WORD_WRITE  (WORD_WRITE)
+    .WORD_WRITE  (WORD_WRITE),
+    .E_DEPTH     (POWER_DEPTH),
+    .SCALE_DEPTH (SCALE_DEPTH)
 ) u_czf_wprod_check (
     .clk             (clk),
     .rst_n           (rst_n),
     .clear           (clear),
     .start           (cfg.start),
     .k               (k),
+    .nt              (nt),
     .period          (cfg.job.period),
     .bank            (cfg.job.bank),
     .ginv_valid      (ginv.valid),
@@ -247,10 +364,30 @@ bind czf_wprod czf_wprod_check #(
     .scale_delay     (scale_delay),
     .lambda_use      (u_resid.stage_valid[u_resid.X_READ_DELAY]),
     .lambda_valid    (lambda.valid),
+    .limit           (limit),
+    .reciprocals     (u_limit.reciprocals),
+    .recip_valid     (u_limit.reciprocals_valid),
+    .recip_use       (u_limit.stage_valid[u_limit.DOT_LAT-2]),
+    .power_write     (e_valid_norm),
+    .power_row       (u_norm.power_row[u_norm.POWER_LAT-1]),
+    .power_col       (u_norm.power_col[u_norm.POWER_LAT-1]),
+    .power_pointer   (u_limit.e_write),
+    .row_load        (u_limit.row_load),
+    .row_active      (u_limit.row_active),
+    .row_count       (u_limit.row_count),
+    .issue_active    (u_limit.issue_active),
+    .issue_count     (u_limit.issue_count),
+    .power_base      (u_limit.e_base),
+    .group_entries   (u_limit.group_entries),
+    .s_write         (s_valid_norm),
+    .q_write         (u_limit.square_valid[FMUL_LAT-1]),
+    .group_scales    (u_limit.group_scales),
     .wwrite_valid    (wwrite.valid),
+    .wwrite_last     (wwrite.last),
     .wwrite_bank     (wwrite.bank),
     .wwrite_addr     (wwrite.addr),
     .weight_sat_valid(cfg.weight_sat_valid),
     .weight_sat      (cfg.weight_sat),
+    .weight_limited  (cfg.weight_limited),
     .overflow        (cfg.wprod_overflow)
 );
