@@ -119,10 +119,10 @@ same unit routes clean on them.
      - czf_gj
      - czf_ram_1r1w
      - 32 fakeram7_64x25 (16 columns, two copies)
-   * - output delay, 128 x 57
+   * - output delay, 256 x 57
      - czf_wprod
      - czf_ram_1r1w
-     - 2 fakeram7_128x64 (two copies)
+     - 4 fakeram7_128x64 (2 rows, two copies)
 
 A weight half takes fakeram7_256x256, whose 12 tiles cover 39,336 um2 with their halos, ahead of
 fakeram7_128x64 (96 tiles, 50,921 um2). A tone-map slot of 19 bits still takes two

@@ -5,9 +5,10 @@ czf_wprod turns X from czf_gj and H from czf_gram into the weight word of each g
 the specification's section "Weights", steps 3 to 6: ``W = H^H X``, one residual correction
 ``E[k][c] = δ(k,c) - (T[k][c] + X[k][c] λ_k)`` with ``T = HW``, ``W <- W + WE`` (skipped when
 X = I), column norms, reciprocal square root,
-per-stream or Frobenius normalization with the output gain, rounding to Q1.11 and the word in
-physical-antenna rows. Three stages of eight complex MACs (czf_cdot8) and a norm and scaling stage
-each take one group per P cycles and work on consecutive groups at the same time.
+per-stream or Frobenius normalization with the output gain, the limit step of section "Power
+limits", rounding to Q1.11 and the word in physical-antenna rows. Three stages of eight complex MACs
+(czf_cdot8), a norm stage, the limit step and the scaling each take one group per P cycles and work
+on consecutive groups at the same time.
 
 Parts
 -----
@@ -24,7 +25,7 @@ of the unit is laid out with one of the parts (see Synthesis and layout, section
    * - czf_wprod_ctl
      - 1
      - job registers, the H reads and the two-cycle delay of X rows, the write counter of the input
-       rings, group records and stage starts, word write, overflow flag
+       rings, group records and stage starts, word write and its limited flag, overflow flag
    * - czf_wprod_transpose
      - 2
      - column stores of X and H
@@ -44,6 +45,9 @@ of the unit is laid out with one of the parts (see Synthesis and layout, section
    * - czf_wprod_norm
      - 1
      - powers, column norms, reciprocal square root and gain
+   * - czf_wprod_limit
+     - 1
+     - limit reciprocals R, rings of e, s and q, row dots, maximum, root and the scales s'
    * - czf_wprod_out
      - 1
      - W' delay line, scaling, rounding and the word register
@@ -81,11 +85,19 @@ is read from czf_gram in that cycle, so both are written together two cycles lat
    * - scales
      - K roots, or one for Frobenius
      - ``u + 81 + 3P``
-     - held from ``u + 109 + 3P`` for one period
+     - ``s_c`` leaves the gain multiply at ``u + 100 + 3P + j``
+   * - row dots
+     - Nt rows
+     - ``u + 112 + 3P``
+     - ``r(a)`` at ``u + 125 + 3P + a``, ``m`` held from ``u + 134 + 3P``
+   * - limit root and ``s'``
+     - one root, K scales
+     - ``u + 137 + 3P``
+     - held from ``u + 157 + 3P`` for one period
    * - scaling and rounding
      - ``Nt x K``
-     - ``u + 109 + 3P``
-     - word written at ``u + 112 + 4P``
+     - ``u + 157 + 3P``
+     - word written at ``u + 160 + 4P``
 
 Each stage starts only when its inputs of the whole group are stored, and it issues at most
 ``8K = P`` entries, so one start every P cycles never overlaps the previous group. The start times
@@ -104,12 +116,52 @@ are ``A + B P``, so a slot skipped by czf_jobctl shifts a group's events and kee
   cycle after the column's last entry. When all norms are in, a second czf_fsum8 either sums them
   (Frobenius, one issue) or passes each through with seven +0 terms (per stream, K issues). Both
   modes then take czf_frsqrt and the gain multiply and share one timing.
-* W' waits for its scale in a RAM delay line of ``44 + P`` cycles, read two cycles early. The entry
+* The limit step is described below. It runs in every job and adds ``LIMIT_LAT`` = 48 cycles
+  whether or not the limit bit is set.
+* W' waits for its scale in a RAM delay line of ``92 + P`` cycles, read two cycles early. The entry
   and its scale are registered in between, and the scale is picked from the set that is loaded at
   the start of the group's window when the two meet. Each part is scaled, converted
   with ``fp_to_q11`` and placed at bits ``24(8p + c)`` of the word register, ``p`` being the
   physical antenna of active antenna ``a``. The word is masked to the job's antennas and K columns
   and written in the last cycle before the next group's first entry replaces a coefficient.
+
+Limit step
+----------
+
+czf_wprod_limit takes the power ``e(a, c)`` of every W' entry as czf_wprod_norm forms it for the
+column norm, and each scale ``s_c`` as it leaves the gain multiply. Its events are timed from the
+group's norm take at ``u + 80 + 3P`` by a shift register, so every group of every mode has the same
+timing.
+
+* ``q = mul(s, s)`` follows each scale two cycles later, K issues or one for Frobenius. Both ``s``
+  and ``q`` are written into 16-entry rings in the order they come. A Frobenius group writes one
+  entry, which every lane reads.
+* The powers go into a ring of 128 entries in flops, written at a counter. Lane c of row a reads
+  entry ``c Nt + a`` after the group's base, through eight 128-to-1 selects whose entry numbers are
+  registers that count up by one a row. The base moves on by ``Nt K`` a group, in step with the
+  writes.
+* The selected powers, and the q of the group taken once with row 0, are registered, then masked to
+  +0 at and above K into the operand registers. Eight multipliers and one czf_fsum8 give ``p(a)``,
+  one row a cycle for Nt cycles from ``u + 112 + 3P``.
+* ``r(a) = mul(p(a), R(ant(a)))`` takes R from the reciprocal register, read for each row. The
+  running maximum is taken over the rows as they come and held for one period, and the root is
+  issued from the held ``m`` three cycles later. Whether the group is limited (limit bit set and
+  ``m > 1.0``) travels with the root.
+* ``s'_c = mul(s_c, rsqrt(m))`` is issued K times from ``u + 146 + 3P``, with ``s_c`` read again
+  from its ring. The set register takes ``s'_c`` for a limited group and ``s_c`` otherwise, and
+  czf_wprod_out loads it, with the limited flag, at ``u + 156 + 3P``. The next group first writes
+  the set at the end of that cycle when K = 1.
+* The reciprocals ``R(p) = recip(JOB_ANT_LIMIT(p))`` are formed on one czf_frecip, one a cycle from
+  the cycle after ``cfg.start``, and the register is valid 16 cycles after the start. It is written
+  only then, so it holds the job's values until its last word. The sounding path runs one job at a
+  time, so the next job's load never meets a group of the previous job.
+
+The step takes 45 cycles from the cycle in which czf_wprod_norm's scales used to be complete to
+the cycle in which its set is: 2 for q, one each for the ring, the select and operand registers, 13
+for the row dot and ``r``, 8 for the rows, one to hold ``m``, 8 for the root, one to hold it, 2 for
+``s'`` and 8 for its issues. Two of these, the select register and the held ``m``, are there for
+timing. The remaining three of ``LIMIT_LAT`` are spent between the held ``m`` and the root, where
+``m`` is held for a period anyway, so they cost no register and do not lengthen the e and q rings.
 
 Stores
 ------
@@ -174,21 +226,45 @@ groups.
      - the correction
      - ``2P``
      - 16 rows (K = 8)
+   * - powers ``e``
+     - 128 entries, ring (flops)
+     - the row dots, by row
+     - ``47 + P``
+     - 112 entries (K = 8)
+   * - scales ``s``
+     - 16 entries, ring (flops)
+     - the ``s'`` issues
+     - ``44 + K``
+     - 12 entries (K = 6)
+   * - squares ``q``
+     - 16 entries, ring (flops)
+     - row 0 of the row dots
+     - 8
+     - 8 entries (K = 8)
    * - W' delay line
-     - 128 x 57 bits
+     - 256 x 57 bits
      - the scaling
-     - ``42 + P``
-     - 106 entries
+     - ``90 + P``
+     - 154 entries
    * - group records
      - 32 entries (registers)
      - the stage starts and the word write
-     - ``112 + 4P``
-     - 18 groups (K = 1)
+     - ``160 + 4P``
+     - 25 groups (K = 1)
 
 The wrapper keeps every two-port array in two one-port copies (see the RAM notes). A store of up
 to 64 words is 16 columns of fakeram7_64x25 in each copy, so a 32-word store costs no more than a
 16-word one, and the column stores keep 4 slots where 2 would do. The seven stores take 224
-fakeram7_64x25 and the delay line 2 fakeram7_128x64, 226 macros in all (``make synth-czf_wprod``).
+fakeram7_64x25 and the delay line 4 fakeram7_128x64 (two rows a copy), 228 macros in all.
+
+The rings of the limit step count entries. A power is written at most once a cycle, so an entry
+lives at least 128 cycles before the ring comes back to it. A group's first power is written at
+``u + 70 + 2P`` and its last row is read at ``u + 117 + 3P`` at the latest, 111 cycles later at
+K = 8 and 55 at K = 1, so every read falls inside the entry's life. The powers cannot go to a RAM,
+because they are written one entry a cycle in column order, read a row of eight at a time, and the
+macros have no write mask. The s entries of a group are written from ``u + 100 + 3P`` and read
+until ``u + 145 + 3P + K - 1``, and the q entries are read once, 8 cycles after the first is
+written. The needed entries follow the formula above, in groups times K.
 
 Timing
 ------
@@ -208,11 +284,11 @@ Latency
      - value
      - derivation
    * - first X row to word write
-     - ``114 + 4P``
+     - ``162 + 4P``
      - 2 to the stores, then the stage starts above
    * - last G entry to word write (czf_gj and czf_wprod)
-     - ``146 + 8P``
-     - ``32 + 4P`` in czf_gj plus ``114 + 4P``
+     - ``194 + 8P``
+     - ``32 + 4P`` in czf_gj plus ``162 + 4P``
    * - H kept by czf_gram after the last G entry
      - ``32 + 4P + K - 1``
      - the H rows are read once, with the X rows
@@ -236,23 +312,28 @@ Ports
      - one word a group, to ``cfg.job.bank`` at the group's address, ``last`` on the job's last
        group
    * - cfg
-     - ``weight_sat_valid`` with every word and ``weight_sat`` its saturated parts (at most 128);
-       ``wprod_overflow`` sticky, cleared by ``cfg.start``
+     - ``weight_sat_valid`` with every word, ``weight_sat`` its saturated parts (at most 128) and
+       ``weight_limited`` high when the limits scaled its group. ``wprod_overflow`` sticky, cleared
+       by ``cfg.start``. ``job.limit`` and ``job.ant_limit`` are read by the limit step.
 
 Overflow counts exactly the operations of the specification: the W products for ``a < Nt``,
 ``k < K``; the residual and correction only when X is not I; the powers and norms of the used
-columns; one root and gain multiply per column (once for Frobenius); and the scaling of every used
+columns; one root and gain multiply per column (once for Frobenius); the limit step's operations
+listed in section Power limits, only in a job with the limit bit set; and the scaling of every used
 entry.
 
-The word is written, and ``weight_sat_valid`` pulses, at ``u + 112 + 4P``. Both come from the same
+The word is written, and ``weight_sat_valid`` pulses, at ``u + 160 + 4P``. Both come from the same
 flop, so ``cfg.weight_sat_valid`` and ``wwrite.valid`` are high in the same single cycle, and
-``weight_sat`` in that cycle counts the saturated parts of that word.
+``weight_sat`` in that cycle counts the saturated parts of that word. ``weight_limited`` is high in
+that cycle only, for a word whose group was limited.
 
 Each operation raises its overflow in the cycle its result leaves its unit, and the sticky
 ``wprod_overflow`` is registered from it, so the flag is first high in the cycle after. The table
 gives that cycle for entry ``i`` of a group, numbered in the order of the stage (``i = k Nt + a``
 for the first stage, ``i = c K + k`` for the residual, ``i = c Nt + a`` for the correction, the
-powers and the scaling), and for root issue ``j`` (``j < K``, or ``j = 0`` for Frobenius).
+powers and the scaling), for root issue ``j`` (``j < K``, or ``j = 0`` for Frobenius) and for
+row ``a < Nt`` of the limit step. ``S`` is the cycle of ``cfg.start``. The limit step's sources
+count only in a job with the limit bit set.
 
 .. list-table::
    :header-rows: 1
@@ -293,9 +374,30 @@ powers and the scaling), and for root issue ``j`` (``j < K``, or ``j = 0`` for F
    * - gain multiply
      - issued at ``u + 81 + 3P + j``
      - ``u + 101 + 3P + j``
+   * - limit reciprocal of antenna p (in the mask)
+     - issued at ``S + 2 + p``
+     - ``S + 9 + p``
+   * - ``q`` of issue j
+     - issued at ``u + 100 + 3P + j``
+     - ``u + 103 + 3P + j``
+   * - row dot products of row a (``c < K``)
+     - operands at ``u + 112 + 3P + a``
+     - ``u + 115 + 3P + a``
+   * - row sum ``p(a)``
+     - operands at ``u + 112 + 3P + a``
+     - ``u + 124 + 3P + a``
+   * - ``r(a)``
+     - operands at ``u + 112 + 3P + a``
+     - ``u + 126 + 3P + a``
+   * - limit root (limited group)
+     - issued at ``u + 137 + 3P``
+     - ``u + 146 + 3P``
+   * - ``s'`` of issue j (limited group)
+     - issued at ``u + 146 + 3P + j``
+     - ``u + 149 + 3P + j``
    * - scaling of entry i
-     - operands at ``u + 109 + 3P + i``
-     - ``u + 112 + 3P + i``
+     - operands at ``u + 157 + 3P + i``
+     - ``u + 160 + 3P + i``
 
 For a group with X = I the residual and the ``W E`` product never set the flag. The ``W + W E``
 add is not masked, but its operand is +0 and the sum is exact, so it cannot overflow either.
@@ -311,7 +413,13 @@ Checker
 czf_wprod_check asserts that X rows are in range and consecutive, that H is read only with an X
 row, that no group record is overwritten and no stage restarts while busy, that the input, W and E
 rings never hold more than 32 rows, that the column stores never hold more than 4 groups and the
-W row store more than 8, that every word is written exactly ``114 + 4P`` cycles after
+W row store more than 8, that every word is written exactly ``162 + 4P`` cycles after
 its group's first X row at that group's address and to the job's bank, that the saturation pulse
 comes with the word and counts at most 128, that the overflow flag is clear after a start, and
 that czf_gram's λ register is valid at every residual entry.
+
+For the limit step it asserts that the reciprocal register is valid at every row and valid and
+unchanged from its load to the job's last word, that the power ring never holds more than 128 live
+entries and the s and q rings more than 16, an entry being live from its write to its group's last
+read, that every group's rows are read from the entry of its first power, and that
+``weight_limited`` is high only with a word of a job with the limit bit set.
