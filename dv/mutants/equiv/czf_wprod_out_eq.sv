@@ -2,7 +2,7 @@
 module czf_wprod_out_eq
   import czf_pkg::*;
 #(
-    localparam int DELAY_DEPTH  = 128,
+    localparam int DELAY_DEPTH  = 256,
     localparam int DELAY_ADDR_W = $clog2(DELAY_DEPTH)
 ) (
     input logic clk,
@@ -21,31 +21,35 @@ module czf_wprod_out_eq
     // Scales
     input fp_t [NSTREAM-1:0] scales,
     input logic scale_load,
+    input logic limited,
 
-    // Word and saturation
+    // Word, saturation and limited flag
     output wword_t word,
     output logic [7:0] saturated,
+    output logic word_limited,
     output logic overflow
 );
 
   czf_wprod_out #(
       .DELAY_DEPTH(DELAY_DEPTH)
   ) dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (clear),
-      .delay     (delay),
-      .antenna   (antenna),
-      .entry_used(entry_used),
-      .w_valid   (w_valid),
-      .w_row     (w_row),
-      .w_col     (w_col),
-      .w_data    (w_data),
-      .scales    (scales),
-      .scale_load(scale_load),
-      .word      (word),
-      .saturated (saturated),
-      .overflow  (overflow)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .delay       (delay),
+      .antenna     (antenna),
+      .entry_used  (entry_used),
+      .w_valid     (w_valid),
+      .w_row       (w_row),
+      .w_col       (w_col),
+      .w_data      (w_data),
+      .scales      (scales),
+      .scale_load  (scale_load),
+      .limited     (limited),
+      .word        (word),
+      .saturated   (saturated),
+      .word_limited(word_limited),
+      .overflow    (overflow)
   );
 
 endmodule
