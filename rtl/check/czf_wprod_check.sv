@@ -380,7 +380,7 @@ bind czf_wprod czf_wprod_check #(
     .power_base      (u_limit.e_base),
     .group_entries   (u_limit.group_entries),
     .s_write         (s_valid_norm),
-    .q_write         (u_limit.square_valid[FMUL_LAT-1]),
+    .q_write         (u_limit.square_valid[czf_pkg::FMUL_LAT-1]),
     .group_scales    (u_limit.group_scales),
     .wwrite_valid    (wwrite.valid),
     .wwrite_last     (wwrite.last),
