@@ -157,9 +157,9 @@ timing.
   time, so the next job's load never meets a group of the previous job.
 
 The step takes 45 cycles from the cycle in which czf_wprod_norm's scales used to be complete to
-the cycle in which its set is: 2 for q, one each for the ring, the select and operand registers, 13
-for the row dot and ``r``, 8 for the rows, one to hold ``m``, 8 for the root, one to hold it, 2 for
-``s'`` and 8 for its issues. Two of these, the select register and the held ``m``, are there for
+the cycle in which its set is: 2 for q and its ring, one each for the select and operand
+registers, 13 for the row dot and ``r``, 8 for the rows, one to hold ``m``, 8 for the root, one to
+hold it, 2 for ``s'`` and 8 for its issues. Two of these, the select register and the held ``m``, are there for
 timing. The remaining three of ``LIMIT_LAT`` are spent between the held ``m`` and the root, where
 ``m`` is held for a period anyway, so they cost no register and do not lengthen the e and q rings.
 
