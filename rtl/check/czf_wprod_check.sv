@@ -234,15 +234,17 @@ module czf_wprod_check
   // LIMIT STEP
   // The reciprocals are read live at every row, so they must be complete and unchanged from their
   // load to the job's last word.
+  logic recip_loaded;
   logic recip_live;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      recip_live <= 1'b0;
-    end else if (wwrite_valid && wwrite_last) begin
-      recip_live <= 1'b0;
-    end else if (recip_valid) begin
-      recip_live <= 1'b1;
+      recip_loaded <= 1'b0;
+      recip_live   <= 1'b0;
+    end else begin
+      recip_loaded <= recip_valid;
+      if (wwrite_valid && wwrite_last) recip_live <= 1'b0;
+      else if (recip_valid && !recip_loaded) recip_live <= 1'b1;
     end
   end
 
