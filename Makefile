@@ -64,6 +64,10 @@ lint-format:
 # committed file. A missing script, a script that fails and any difference all fail the check.
 TABLE_GENERATORS := rtl/gen/gen_sincos_rom.py:rtl/czf_sincos_rom.sv \
   rtl/gen/gen_snr_rom.py:rtl/czf_snr_rom.sv
+# Scripts that write a folder, each with the committed tables it writes there. A listed table that
+# the script no longer writes, and a file that it writes beyond the list, also fail.
+TABLE_FOLDER_GENERATORS := \
+  rtl/arith/gen/czf_seed_tables.py:rtl/arith/czf_frecip_seed.sv,rtl/arith/czf_frsqrt_seed.sv
 TABLE_BUILD := $(BUILD)/tables
 
 check-tables:
@@ -76,6 +80,24 @@ check-tables:
 	  elif ! cmp -s $$out $$table; then \
 	    echo "not as generated: $$table"; diff $$table $$out | head -n 10 || true; bad=1; \
 	  else echo "as generated: $$table"; fi; \
+	done; \
+	for entry in $(TABLE_FOLDER_GENERATORS); do \
+	  script=$${entry%%:*}; tables=$${entry#*:}; tables=$${tables//,/ }; \
+	  out=$(TABLE_BUILD)/$$(basename $$script .py); \
+	  rm -rf $$out; mkdir -p $$out; \
+	  if [ ! -f $$script ]; then echo "missing generator: $$script"; bad=1; continue; fi; \
+	  if ! $(PYTHON) $$script --out $$out; then echo "generator failed: $$script"; bad=1; continue; fi; \
+	  for table in $$tables; do \
+	    written=$$out/$$(basename $$table); \
+	    if [ ! -f $$written ]; then echo "not written by $$script: $$table"; bad=1; \
+	    elif ! cmp -s $$written $$table; then \
+	      echo "not as generated: $$table"; diff $$table $$written | head -n 10 || true; bad=1; \
+	    else echo "as generated: $$table"; fi; \
+	  done; \
+	  for written in $$(find $$out -type f | sort); do \
+	    name=$$(basename $$written); \
+	    [[ " $$tables " == *"/$$name "* ]] || { echo "written by $$script but not listed: $$name"; bad=1; }; \
+	  done; \
 	done; \
 	test $$bad -eq 0
 
