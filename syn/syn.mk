@@ -62,7 +62,8 @@ synth-%: $(SYN_DIR)/lists/%.f
 # so its parts cover all of its logic.
 PNR_MAX_CELLS ?= 150000
 PNR_PARTS_czf_wprod := czf_wprod_ctl czf_wprod_w czf_wprod_resid czf_wprod_fix czf_wprod_norm \
-	czf_wprod_out czf_wprod_store czf_wprod_transpose czf_wprod_wrows czf_wprod_collect
+	czf_wprod_limit czf_wprod_out czf_wprod_store czf_wprod_transpose czf_wprod_wrows \
+	czf_wprod_collect
 # The weight memory at full depth is 48 macros, so layout takes czf_wmem_layout, whose 64-word
 # banks keep the full width, the macro shape and the tiling across the word.
 PNR_PARTS_czf_wmem := czf_wmem_layout
