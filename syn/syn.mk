@@ -62,7 +62,8 @@ synth-%: $(SYN_DIR)/lists/%.f
 # so its parts cover all of its logic.
 PNR_MAX_CELLS ?= 150000
 PNR_PARTS_czf_wprod := czf_wprod_ctl czf_wprod_w czf_wprod_resid czf_wprod_fix czf_wprod_norm \
-	czf_wprod_out czf_wprod_store czf_wprod_transpose czf_wprod_wrows czf_wprod_collect
+	czf_wprod_limit czf_wprod_out czf_wprod_store czf_wprod_transpose czf_wprod_wrows \
+	czf_wprod_collect
 # The weight memory at full depth is 48 macros, so layout takes czf_wmem_layout, whose 64-word
 # banks keep the full width, the macro shape and the tiling across the word.
 PNR_PARTS_czf_wmem := czf_wmem_layout
@@ -76,6 +77,8 @@ PNR_VARS_czf_wmem_layout := POST_CTS_TCL=$(abspath syn/hold_repair.tcl)
 PNR_VARS_czf_wprod_store := POST_CTS_TCL=$(abspath syn/hold_repair.tcl)
 # czf_winterp has three 1,536-bit word ports, more pins than the edge of a die at 40% takes.
 PNR_VARS_czf_winterp := CORE_UTILIZATION=30
+# czf_jobctl takes the job word in and gives it out, 2,796 pins with the power limits.
+PNR_VARS_czf_jobctl := CORE_UTILIZATION=30
 
 # The routed design's checks and the equivalence proof, each one line of pnr.rpt. The reader
 # judges the lines and fails on any that is missing, unparsed or not met.
