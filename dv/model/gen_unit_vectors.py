@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import copy
 import os
 
 import numpy as np
@@ -153,6 +154,8 @@ def gj_lines(rng, count):
 # in which wprod_overflow is first high for an overflow of each operation, from the unit note of
 # czf_wprod (section Ports, overflow timing). Entries are numbered in the order of their stage.
 
+LIMIT_LAT = 48  # LIMIT_LAT of czf_pkg, the limit step between the scales and the scaling
+
 
 def overflow_cycles(operations, group, k, nt, frobenius):
     """Every cycle at which an operation of the group raises wprod_overflow."""
@@ -170,7 +173,7 @@ def overflow_cycles(operations, group, k, nt, frobenius):
     entries("correction_product", 63 + 2 * p, lambda a, c: c * nt + a)
     entries("correction_sum", 66 + 2 * p, lambda a, c: c * nt + a)
     entries("power", 71 + 2 * p, lambda a, c: c * nt + a)
-    entries("output", 112 + 3 * p, lambda a, c: c * nt + a)
+    entries("output", 112 + LIMIT_LAT + 3 * p, lambda a, c: c * nt + a)
     for c in np.nonzero(operations["norm"][group])[0]:
         cycles.append(80 + 2 * p + (int(c) + 1) * nt)
     if operations["total"][group]:
@@ -179,6 +182,24 @@ def overflow_cycles(operations, group, k, nt, frobenius):
         cycles.append(99 + 3 * p + int(c))
     for c in np.nonzero(operations["gain"][group])[0]:
         cycles.append(101 + 3 * p + int(c))
+
+    # limit step
+    # R is formed from the start, not from the group, and never overflows in a job that passed
+    # its checks, so the vectors hold no such case.
+    if operations["limit_recip"][group].any():
+        raise ValueError("a limit reciprocal overflows")
+    for c in np.nonzero(operations["limit_square"][group])[0]:
+        cycles.append(103 + 3 * p + int(c))
+    for a in np.nonzero(operations["limit_product"][group].any(axis=1))[0]:
+        cycles.append(115 + 3 * p + int(a))
+    for a in np.nonzero(operations["limit_sum"][group])[0]:
+        cycles.append(124 + 3 * p + int(a))
+    for a in np.nonzero(operations["limit_ratio"][group])[0]:
+        cycles.append(126 + 3 * p + int(a))
+    if operations["limit_root"][group]:
+        cycles.append(146 + 3 * p)
+    for c in np.nonzero(operations["limit_scale"][group])[0]:
+        cycles.append(149 + 3 * p + int(c))
     return cycles
 
 
@@ -200,6 +221,14 @@ def x_matrix(values):
 
 def random_mask(rng, nt):
     return sum(1 << int(p) for p in rng.choice(8, size=nt, replace=False))
+
+
+def sparse_mask(rng, nt):
+    """A mask of Nt antennas with at least one gap below its top antenna."""
+    while True:
+        mask = random_mask(rng, nt)
+        if mask & (mask + 1) != 0:
+            return mask
 
 
 def channel_groups(rng, groups, k, nt):
@@ -238,9 +267,17 @@ def inverse_groups(h, k, nt, lam, use_identity, threshold):
     return x, use_identity
 
 
+def pick_groups(pair, keep):
+    return tuple(part[keep] for part in pair)
+
+
 class WprodJob:
+    """A job of czf_wprod. lambdas are the eight values of the λ register by row, given for a job
+    with the MMSE bit, where lam is the job's scale. Otherwise every row takes lam. limits are the
+    eight JOB_ANT_LIMIT values by physical antenna, driven also when the limit bit is clear."""
+
     def __init__(self, k, nt, mask, su=False, frobenius=False, lam=0, gain=fp.FP_ONE, bank=0,
-                 flush_group=-1, flush_row=-1):
+                 flush_group=-1, flush_row=-1, lambdas=None, limit=False, limits=None):
         self.k = k
         self.nt = nt
         self.mask = mask
@@ -251,35 +288,65 @@ class WprodJob:
         self.bank = bank
         self.flush_group = flush_group
         self.flush_row = flush_row
+        self.lambdas = None if lambdas is None else [int(value) for value in lambdas]
+        self.limit = limit
+        self.limits = [fp.FP_ONE] * 8 if limits is None else [int(value) for value in limits]
         self.groups = []
+        self.results = []  # m, limited and the step's overflow of each group
+
+    def row_lambdas(self):
+        if self.lambdas is None:
+            return self.lam
+        return np.array(self.lambdas[:self.k], dtype=np.int64)
+
+    def row_limits(self):
+        return [self.limits[p] for p in model.active_antennas(self.mask)]
+
+    def product(self, h, x, use_identity, limit=None):
+        limit = self.limit if limit is None else limit
+        return model.weight_product(h, x, use_identity, self.k, self.nt, self.row_lambdas(),
+                                    self.gain, self.frobenius, limit=limit,
+                                    row_limits=self.row_limits() if limit else None)
 
     def add(self, h, x, use_identity, sources=None):
         """Adds groups with the model's weights. sources names the one overflow source expected of
-        each group, and None expects none."""
+        each group ("limit" for the limit step), and None expects none."""
         groups = len(use_identity)
         use_identity = use_identity | self.su
         eye = model.identity(groups, self.k)
         x = (np.where(use_identity[:, None, None], eye[0], x[0]),
              np.where(use_identity[:, None, None], eye[1], x[1]))
-        result = model.weight_product(h, x, use_identity, self.k, self.nt, self.lam, self.gain,
-                                      self.frobenius)
+        result = self.product(h, x, use_identity)
+        limited = result.limited
+        limit_overflow = result.limit_overflow
+        if not self.limit and (limited.any() or limit_overflow.any()):
+            raise ValueError("a job without the limit bit has limited groups or step overflows")
         words = model.to_words(result.q11, self.mask)
         for n in range(groups):
             raised = [name for name in model.OVERFLOW_SOURCES if result.sources[name][n]]
             wanted = [sources[n]] if sources and sources[n] else []
             if raised != wanted:
                 raise ValueError("group raises %s, expected %s" % (raised, wanted))
+            if bool(result.overflow[n]) != bool(raised):
+                raise ValueError("group overflow %d with sources %s" % (result.overflow[n], raised))
             cycles = overflow_cycles(result.operations, n, self.k, self.nt, self.frobenius)
             self.groups.append(((h[0][n:n + 1], h[1][n:n + 1]), (x[0][n:n + 1], x[1][n:n + 1]),
                                 bool(use_identity[n]), min(cycles, default=-1),
-                                model.word_hex(words[n]), int(result.saturated[n])))
+                                model.word_hex(words[n]), int(result.saturated[n]),
+                                bool(limited[n])))
+            self.results.append((int(result.m[n]), bool(limited[n]), bool(limit_overflow[n])))
+        return result
 
     def lines(self):
-        out = ["job %d %d %02x %d %d %s %s %d %d %d" % (
+        lambdas = self.lambdas if self.lambdas is not None else [self.lam] * 8
+        out = ["job %d %d %02x %d %d %s %s %d %d %d %d %d" % (
             self.k, self.nt, self.mask, int(self.su), int(self.frobenius), hex_float(self.lam),
-            hex_float(self.gain), self.bank, self.flush_group, self.flush_row)]
-        for h, x, identity_group, rise, word, saturated in self.groups:
-            out.append("group %d %d %d" % (int(identity_group), rise, saturated))
+            hex_float(self.gain), self.bank, self.flush_group, self.flush_row,
+            int(self.lambdas is not None), int(self.limit))]
+        out.append("lambdas " + " ".join(hex_float(value) for value in lambdas))
+        out.append("limits " + " ".join(hex_float(value) for value in self.limits))
+        for h, x, identity_group, rise, word, saturated, limited in self.groups:
+            out.append("group %d %d %d %d" % (int(identity_group), rise, saturated, int(limited)))
             for r in range(self.k):
                 for a in range(self.nt):
                     out.append("h %d %d %s %s" % (r, a, hex_float(h[0][0, r, a]), hex_float(h[1][0, r, a])))
@@ -292,21 +359,164 @@ class WprodJob:
 
 
 GAINS = (1.0, 1.0, 1.25, 0.75, 4.0, 64.0)  # 4 and 64 saturate
+TINY = 2.0 ** -126  # smallest positive float
 
 
-def channel_job(rng, k, nt, groups, su=False, identity_share=0.2, flush=False):
+def row_lambdas(rng, k):
+    """The MMSE scale and eight row values λ_k = mul(scale, SNR_LIN[c_k]) from random codes. Rows
+    from K up hold values that no residual entry may read."""
+    scale = int(fp.from_float(2.0 ** -int(rng.integers(0, 6))))
+    codes = rng.integers(model.SNR_CODE_MIN, model.SNR_CODE_MAX + 1, size=8)
+    values, _ = model.snr_lambdas(scale, codes)
+    values = [int(value) for value in values]
+    for r in range(k, 8):
+        values[r] = int(rng.integers(1, fp.FP_MASK + 1))
+    return scale, values
+
+
+def refused_limit(rng):
+    """A limit that dispatch refuses in the mask: zero, negative or of zero exponent."""
+    kind = int(rng.integers(0, 3))
+    if kind == 0:
+        return 0
+    if kind == 1:
+        return fp.SIGN_BIT | int(rng.integers(0, fp.SIGN_BIT))
+    return int(rng.integers(0, 1 << fp.FRAC_BITS))
+
+
+def row_power(k, nt, gain, frobenius):
+    """Mean row power p(a) of a group: K columns of power gain^2 per stream, or gain^2 in all."""
+    power = fp.to_float(np.int64(gain)) ** 2
+    return power / nt if frobenius else power * k / nt
+
+
+def draw_limits(rng, job, kind):
+    """Limits by physical antenna. tight: one antenna well below the others. spread: every antenna
+    near the mean row power. loose: limits that no group reaches, some so large that R is +0.
+    huge: every R +0. Antennas outside the mask take limits that dispatch refuses inside it, and
+    refused gives those to every antenna, which only a job without the limit bit may have."""
+    mean = row_power(job.k, job.nt, job.gain or fp.FP_ONE, job.frobenius)
+    active = model.active_antennas(job.mask)
+    limits = [refused_limit(rng) for _ in range(8)]
+    tight = active[int(rng.integers(0, len(active)))]
+    if kind == "refused":
+        return limits
+    for p in active:
+        if kind == "tight":
+            factor = rng.uniform(0.05, 0.3) if p == tight else rng.uniform(1.5, 4.0)
+            limits[p] = int(fp.from_float(mean * factor))
+        elif kind == "spread":
+            limits[p] = int(fp.from_float(mean * rng.uniform(0.4, 3.0)))
+        elif kind == "huge" or rng.integers(0, 2):
+            limits[p] = int(fp.from_float(2.0 ** int(rng.integers(127, 129)) * rng.uniform(1, 2)))
+        else:
+            limits[p] = int(fp.from_float(2.0 ** int(rng.integers(30, 100))))
+    return limits
+
+
+def check_unbound(job, h, x, use_identity):
+    """A job whose limits no group reaches writes the words of the same job without the bit."""
+    with_limit = job.product(h, x, use_identity)
+    without = job.product(h, x, use_identity, limit=False)
+    if np.asarray(with_limit.limited).any():
+        raise ValueError("limits meant never to bind limit a group")
+    if not np.array_equal(with_limit.q11, without.q11):
+        raise ValueError("limits that never bind change a word")
+
+
+def channel_setup(rng, k, nt, groups, su=False, identity_share=0.2, per_row=False, limits=None,
+                  frobenius=None, mask=None, gain=None):
+    """A job and its groups of random channels, X = I where flagged, drawn or SU. limits is None for
+    a job without the limit bit, else the kind of draw_limits."""
     lam = 0 if rng.integers(0, 2) == 0 else int(fp.from_float(2.0 ** -int(rng.integers(3, 12))))
-    job = WprodJob(k, nt, random_mask(rng, nt), su=su, frobenius=bool(rng.integers(0, 2)),
-                   lam=lam, gain=int(fp.from_float(float(rng.choice(GAINS)))),
-                   bank=int(rng.integers(0, 2)))
+    lambdas = None
+    if per_row and not su:
+        lam, lambdas = row_lambdas(rng, k)
+    if frobenius is None:
+        frobenius = bool(rng.integers(0, 2))
+    if gain is None:
+        gain = float(rng.choice(GAINS))
+    job = WprodJob(k, nt, random_mask(rng, nt) if mask is None else mask, su=su,
+                   frobenius=frobenius, lam=lam, gain=int(fp.from_float(gain)),
+                   bank=int(rng.integers(0, 2)), lambdas=lambdas, limit=limits is not None)
+    if limits is None:
+        limits = "refused" if rng.integers(0, 2) else "spread"
+    job.limits = draw_limits(rng, job, limits)
+    h = channel_groups(rng, groups, k, nt)
+    x, use_identity = inverse_groups(h, k, nt, job.row_lambdas(),
+                                     (rng.random(groups) < identity_share) | su,
+                                     int(fp.from_float(2.0 ** -16)))
+    return job, h, x, use_identity
+
+
+def channel_job(rng, k, nt, groups, su=False, flush=False, per_row=False, limits=None, **options):
+    job, h, x, use_identity = channel_setup(rng, k, nt, groups, su=su, per_row=per_row,
+                                            limits=limits, **options)
     if flush:
         job.flush_group = int(rng.integers(1, groups))
         job.flush_row = int(rng.integers(1, k))
-    h = channel_groups(rng, groups, k, nt)
-    x, use_identity = inverse_groups(h, k, nt, lam, rng.random(groups) < identity_share,
-                                     int(fp.from_float(2.0 ** -16)))
+    if limits in ("loose", "huge") or options.get("gain") == 0.0:
+        check_unbound(job, h, x, use_identity)
     job.add(h, x, use_identity)
     return job
+
+
+def tight_job(rng, k, nt, groups, sparse, su=False, frobenius=False):
+    """Many groups at the shortest period under one tight antenna, so that each group's m comes
+    from its own rows. Most groups are limited, and no two limited groups share an m."""
+    mask = sparse_mask(rng, nt) if sparse else random_mask(rng, nt)
+    while True:
+        job = channel_job(rng, k, nt, groups, su=su, per_row=bool(rng.integers(0, 2)),
+                          limits="tight", frobenius=frobenius, mask=mask, gain=1.0)
+        m = [value for value, limited, _ in job.results if limited]
+        if 2 * len(m) >= groups and len(set(m)) == len(m):
+            return job
+
+
+def limit_value(job, value):
+    """The job's limits with every antenna in the mask at one value."""
+    limits = list(job.limits)
+    for p in model.active_antennas(job.mask):
+        limits[p] = int(value)
+    return limits
+
+
+def boundary_jobs(rng, k, nt, su=False, frobenius=False):
+    """Two jobs of the same four groups with every antenna in the mask at one limit. In the first,
+    group 1 has m exactly 1.0 and is not limited. In the second the limit is one unit lower, and
+    group 1 has the next float above 1.0 and is limited. The other groups fall on either side."""
+    mask = random_mask(rng, nt)
+    while True:
+        job, h, x, use_identity = channel_setup(rng, k, nt, 4, su=su, limits="spread",
+                                                frobenius=frobenius, mask=mask, gain=1.0)
+        target = (pick_groups(h, [1]), pick_groups(x, [1]), use_identity[1:2])
+        # At limits of 1.0, R is 1.0 and m is the largest p(a).
+        job.limits = limit_value(job, fp.FP_ONE)
+        peak = int(job.product(*target).m[0])
+        found = {}
+        for value in range(peak - 4, peak + 5):
+            job.limits = limit_value(job, value)
+            m = int(job.product(*target).m[0])
+            if m in (fp.FP_ONE, fp.FP_ONE + 1):
+                found.setdefault(m, value)
+        if len(found) == 2:
+            break
+    jobs = []
+    for m in (fp.FP_ONE, fp.FP_ONE + 1):
+        bound = copy.copy(job)
+        bound.groups = []
+        bound.results = []
+        bound.bank = int(rng.integers(0, 2))
+        bound.limits = limit_value(job, found[m])
+        bound.add(h, x, use_identity)
+        if bound.results[1][:2] != (m, m > fp.FP_ONE):
+            raise ValueError("group 1 has m %07x, expected %07x" % (bound.results[1][0], m))
+        if m == fp.FP_ONE:
+            unlimited = bound.product(*target, limit=False)
+            if model.word_hex(model.to_words(unlimited.q11, mask)[0]) != bound.groups[1][4]:
+                raise ValueError("a group at m = 1.0 changes its word")
+        jobs.append(bound)
+    return jobs
 
 
 # Groups of values that no job produces, each raising exactly one overflow source. The
@@ -345,6 +555,16 @@ OVERFLOW_CASES = (
 )
 
 
+def quiet_companions(rng, job, groups):
+    """Matched-filter groups that raise no overflow in the job, drawn again until none does."""
+    for _ in range(1000):
+        h = channel_groups(rng, groups, job.k, job.nt)
+        result = job.product(h, model.identity(groups, job.k), np.ones(groups, dtype=bool))
+        if not result.overflow.any():
+            return h
+    raise ValueError("no companion groups without an overflow")
+
+
 def overflow_job(rng, case):
     """Two matched-filter groups, the case and one more."""
     k = case["k"]
@@ -354,14 +574,10 @@ def overflow_job(rng, case):
     job = WprodJob(k, nt, random_mask(rng, nt), frobenius=case.get("frobenius", False),
                    lam=int(fp.from_float(case.get("lam", 0.0))), gain=gain,
                    bank=int(rng.integers(0, 2)))
+    job.limits = draw_limits(rng, job, "spread")
     # Matched-filter companions, two before the case and one after, which no λ of the case can
     # make overflow. A gain of the case that they would overflow with draws them again.
-    while True:
-        h = channel_groups(rng, 3, k, nt)
-        result = model.weight_product(h, model.identity(3, k), np.ones(3, dtype=bool), k, nt,
-                                      job.lam, job.gain, job.frobenius)
-        if not result.overflow.any():
-            break
+    h = quiet_companions(rng, job, 3)
     x = x_matrix(case["x"]) if "x" in case else model.identity(1, k)
     case_h = h_matrix(case["h"])
     h = tuple(np.concatenate([part[:2], case_part, part[2:]]) for part, case_part in zip(h, case_h))
@@ -372,29 +588,94 @@ def overflow_job(rng, case):
     return job
 
 
+# Matched-filter groups that overflow in the limit step, as K x Nt H. Active antenna `row` takes
+# the limit `value` and the others 1.0. The same group in a job without the limit bit raises
+# nothing. r(a) passes FP_MAX at the smallest limit once p(a) is above 8.
+LIMIT_OVERFLOW_CASES = (
+    # r(a), one stream strong on one antenna, with gain 4
+    dict(k=1, nt=2, gain=4.0, row=0, value=TINY, h=[[1, 0.25]]),
+    # r(a), one antenna strong in four streams, with gain 2
+    dict(k=4, nt=4, gain=2.0, row=0, value=TINY,
+         h=[[1, 0.125, 0, 0], [1, 0, 0.125, 0], [1, 0, 0, 0.125], [1, 0.125, 0.125, 0]]),
+    # r(a) under Frobenius normalization, with gain 4
+    dict(k=2, nt=3, gain=4.0, frobenius=True, row=1, value=TINY, h=[[0.125, 1, 0], [0, 1, 0.125]]),
+    # q(c) of a tiny column, with gain 4
+    dict(k=2, nt=2, gain=4.0, row=0, value=1.0, h=[[2.0 ** -63, 0], [0, 1]]),
+    # p(a), three terms near 2^128
+    dict(k=3, nt=3, gain=2.0 ** 64, row=0, value=1.0,
+         h=[[1, 2.0 ** -4, 0], [1, 0, 2.0 ** -4], [1, 2.0 ** -4, 2.0 ** -4]]),
+)
+
+
+def limit_overflow_job(rng, case, limit):
+    """Two matched-filter groups, the case and one more, with or without the limit bit."""
+    k = case["k"]
+    nt = case["nt"]
+    job = WprodJob(k, nt, random_mask(rng, nt), frobenius=case.get("frobenius", False),
+                   gain=int(fp.from_float(case["gain"])), bank=int(rng.integers(0, 2)),
+                   limit=limit)
+    limits = [refused_limit(rng) for _ in range(8)]
+    for a, p in enumerate(model.active_antennas(job.mask)):
+        limits[p] = int(fp.from_float(case["value"] if a == case["row"] else 1.0))
+    job.limits = limits
+    h = quiet_companions(rng, job, 3)
+    case_h = h_matrix(case["h"])
+    h = tuple(np.concatenate([part[:2], case_part, part[2:]]) for part, case_part in zip(h, case_h))
+    job.add(h, model.identity(4, k), np.ones(4, dtype=bool), [None, None, "limit" if limit else None, None])
+    return job
+
+
+def random_limits(rng):
+    """No limit bit in two jobs of three, else a random kind of limits."""
+    if rng.integers(0, 3):
+        return None
+    return ("tight", "spread", "loose")[int(rng.integers(0, 3))]
+
+
 def wprod_lines(rng, count):
     """Jobs of count groups or more, then the overflow cases."""
     jobs = []
     pairs = [(k, nt) for nt in range(1, 9) for k in range(1, nt + 1)]
-    total = 0
-    # every K and Nt, mixed modes
+    # every K and Nt, mixed modes, a third with λ by row and a third with limits
     for k, nt in pairs:
-        jobs.append(channel_job(rng, k, nt, int(rng.integers(2, 5))))
+        jobs.append(channel_job(rng, k, nt, int(rng.integers(2, 5)), per_row=rng.random() < 1 / 3,
+                                limits=random_limits(rng)))
     # long runs at the shortest period
     for k in (1, 2, 4, 8):
         jobs.append(channel_job(rng, k, int(rng.integers(max(k, 2), 9)), 24))
+    # long runs under one tight antenna, on eight antennas and on a sparse mask
+    for k in (1, 2, 4, 8):
+        jobs.append(tight_job(rng, k, 8, 24, False, frobenius=k in (2, 8)))
+        if k < 8:
+            jobs.append(tight_job(rng, k, int(rng.integers(max(k, 2), 8)), 24, True,
+                                  frobenius=k in (1, 4)))
+    # SU under a tight antenna
+    jobs.append(tight_job(rng, 1, 8, 16, False, su=True))
+    jobs.append(tight_job(rng, 4, 6, 12, True, su=True, frobenius=True))
     # SU, every group matched-filter
     for k in range(1, 5):
         jobs.append(channel_job(rng, k, int(rng.integers(max(k, 2), 9)), 4, su=True))
+    # m exactly 1.0 and the next float above it
+    for k, nt, su, frobenius in ((1, 4, False, False), (2, 8, False, True), (3, 5, True, False),
+                                 (8, 8, False, False)):
+        jobs += boundary_jobs(rng, k, nt, su=su, frobenius=frobenius)
+    # limits that never bind: huge ones with R = +0, and a zero gain
+    jobs.append(channel_job(rng, 4, 7, 4, limits="huge"))
+    jobs.append(channel_job(rng, 2, 5, 4, limits="tight", gain=0.0))
     # a flush in the middle of a group, then an exact group
     for k in (2, 5, 8):
         nt = int(rng.integers(k, 9))
         jobs.append(channel_job(rng, k, nt, 6, flush=True))
         jobs.append(channel_job(rng, k, nt, 1))
+    for k in (3, 8):
+        nt = int(rng.integers(k, 9))
+        jobs.append(channel_job(rng, k, nt, 6, flush=True, limits="tight"))
+        jobs.append(channel_job(rng, k, nt, 1, limits="tight"))
     total = sum(len(job.groups) for job in jobs)
     while total < count:
         k = int(rng.integers(1, 9))
-        job = channel_job(rng, k, int(rng.integers(k, 9)), int(rng.integers(4, 16)))
+        job = channel_job(rng, k, int(rng.integers(k, 9)), int(rng.integers(4, 16)),
+                          per_row=rng.random() < 1 / 3, limits=random_limits(rng))
         jobs.append(job)
         total += len(job.groups)
     for case in OVERFLOW_CASES:
@@ -406,6 +687,23 @@ def wprod_lines(rng, count):
             job.flush_group = 3
             job.flush_row = 1
             jobs.append(job)
+    for case in LIMIT_OVERFLOW_CASES:
+        jobs.append(limit_overflow_job(rng, case, True))
+        jobs.append(limit_overflow_job(rng, case, False))
+    for case in LIMIT_OVERFLOW_CASES:
+        if case["k"] >= 2:
+            job = limit_overflow_job(rng, case, True)
+            job.flush_group = 3
+            job.flush_row = 1
+            jobs.append(job)
+    limited_results = [result for job in jobs if job.limit for result in job.results]
+    print("wprod: %d jobs, %d groups, %d jobs with the limit bit, %d of their groups, %d limited, "
+          "%d at m = 1.0, %d at the next float, %d with an overflow of the limit step" % (
+              len(jobs), sum(len(job.groups) for job in jobs), sum(job.limit for job in jobs),
+              len(limited_results), sum(limited for _, limited, _ in limited_results),
+              sum(m == fp.FP_ONE for m, _, _ in limited_results),
+              sum(m == fp.FP_ONE + 1 for m, _, _ in limited_results),
+              sum(overflow for _, _, overflow in limited_results)))
     lines = []
     for job in jobs:
         lines += job.lines()

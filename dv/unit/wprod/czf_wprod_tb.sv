@@ -5,7 +5,7 @@ module czf_wprod_tb;
   localparam int MAX_CYCLES = 2_000_000;
   localparam int START_GAP = 16;  // cycles from a start to the first X row, at least
   localparam int STORE_LAG = 2;  // X row on the interface to its write into the stores
-  localparam int WORD_LAT_CYCLES = 112;  // store write to word write, plus 4P
+  localparam int WORD_LAT_CYCLES = 112 + LIMIT_LAT;  // store write to word write, plus 4P
   localparam int WORD_LAT_PERIODS = 4;
   localparam int H_READ_LAT = 2;
   localparam int LAMBDA_LOAD = 12;  // start to the lambda register's valid, below START_GAP
@@ -50,6 +50,7 @@ module czf_wprod_tb;
     bit                              identity;
     int                              rise;       // first cycle of the flag after the store write
     int                              saturated;
+    bit                              limited;
     cfp_t [NSTREAM-1:0][NANT-1:0]    h;
     cfp_t [NSTREAM-1:0][NSTREAM-1:0] x;
     wword_t                          word;
@@ -61,12 +62,16 @@ module czf_wprod_tb;
     logic [NANT-1:0] mask;
     bit              su;
     bit              frobenius;
-    fp_t             lambda;
+    bit              mmse;
+    bit              limit;
+    fp_t             lambda;            // the MMSE scale with the MMSE bit
     fp_t             gain;
     bit              bank;
     int              flush_group;
     int              flush_row;
-    int              first;        // index of its first group
+    fp_t             lambdas[NSTREAM];  // by row
+    fp_t             limits[NANT];      // by physical antenna
+    int              first;             // index of its first group
     int              count;
   } job_t;
 
@@ -84,6 +89,8 @@ module czf_wprod_tb;
     job_t   job;
     group_t group;
     bit     in_group;
+    int     mmse;
+    int     limit;
 
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
@@ -96,7 +103,7 @@ module czf_wprod_tb;
           job = '{default: 0};
           if ($fscanf(
                   fd,
-                  "%d %d %h %d %d %h %h %d %d %d",
+                  "%d %d %h %d %d %h %h %d %d %d %d %d",
                   job.k,
                   job.nt,
                   job.mask,
@@ -106,20 +113,35 @@ module czf_wprod_tb;
                   job.gain,
                   col,
                   job.flush_group,
-                  job.flush_row
-              ) != 10)
+                  job.flush_row,
+                  mmse,
+                  limit
+              ) != 12)
             $fatal(1, "malformed job line in %s", path);
           job.su = value != 0;
           job.frobenius = row != 0;
           job.bank = col != 0;
+          job.mmse = mmse != 0;
+          job.limit = limit != 0;
           job.first = groups.size();
+        end
+        "lambdas": begin
+          for (int r = 0; r < NSTREAM; r++) begin
+            if ($fscanf(fd, "%h", job.lambdas[r]) != 1) $fatal(1, "malformed lambdas in %s", path);
+          end
+        end
+        "limits": begin
+          for (int p = 0; p < NANT; p++) begin
+            if ($fscanf(fd, "%h", job.limits[p]) != 1) $fatal(1, "malformed limits in %s", path);
+          end
         end
         "group": begin
           if (in_group) groups.push_back(group);
           group = '{default: '0};
-          if ($fscanf(fd, "%d %d %d", value, group.rise, group.saturated) != 3)
+          if ($fscanf(fd, "%d %d %d %d", value, group.rise, group.saturated, limit) != 4)
             $fatal(1, "malformed group line in %s", path);
           group.identity = value != 0;
+          group.limited = limit != 0;
           in_group = 1'b1;
           job.count++;
         end
@@ -168,6 +190,7 @@ module czf_wprod_tb;
   int              words_checked;
   int              words_dropped;
   int              saturating_words;
+  int              limited_words;
 
   function automatic void fail(input string what);
     $display("FAIL cycle %0d: %s", cycle, what);
@@ -217,10 +240,20 @@ module czf_wprod_tb;
            g.saturated
            ));
     end
+    if (cfg.weight_limited !== g.limited) begin
+      fail($sformatf(
+           "job %0d group %0d: limited %0b, expected %0b",
+           expected.job_index,
+           expected.grp,
+           cfg.weight_limited,
+           g.limited
+           ));
+    end
     if (g.saturated != 0) saturating_words++;
+    if (g.limited) limited_words++;
   endfunction
 
-  // Words, saturation counts and the overflow flag, every cycle.
+  // Words, saturation counts, limited flags and the overflow flag, every cycle.
   initial begin
     write_t expected;
     int     failures_before;
@@ -248,6 +281,7 @@ module czf_wprod_tb;
           end
         end else begin
           if (cfg.weight_sat_valid) fail("saturation pulse without a word");
+          if (cfg.weight_limited !== 1'b0) fail("limited flag without a word");
           if (writes.size() > 0 && writes[0].due < cycle) begin
             expected = writes.pop_front();
             fail($sformatf(
@@ -310,10 +344,11 @@ module czf_wprod_tb;
   end
 
   // LAMBDA REGISTER
-  // czf_gram's register as czf_wprod sees it: every row takes the job's lambda LAMBDA_LOAD cycles
+  // czf_gram's register as czf_wprod sees it: each row takes its own lambda LAMBDA_LOAD cycles
   // after the start and is valid until the job's last word or a flush. Until then the rows hold
-  // the bit inverse of the job's lambda, so a lambda taken at the start gives wrong words.
-  int lambda_wait;
+  // the bit inverse of their lambda, so a lambda taken at the start gives wrong words.
+  int   lambda_wait;
+  job_t lambda_job;
 
   initial begin
     lambda_wait = 0;
@@ -325,13 +360,14 @@ module czf_wprod_tb;
         row_lambda.valid <= 1'b0;
         lambda_wait = 0;
       end else if (cfg.start) begin
+        lambda_job = jobs[job_running];
         row_lambda.valid <= 1'b0;
-        for (int r = 0; r < NSTREAM; r++) row_lambda.lambda[r] <= ~cfg.job.lambda;
+        for (int r = 0; r < NSTREAM; r++) row_lambda.lambda[r] <= ~lambda_job.lambdas[r];
         lambda_wait = LAMBDA_LOAD;
       end else if (lambda_wait > 0) begin
         lambda_wait--;
         if (lambda_wait == 0) begin
-          for (int r = 0; r < NSTREAM; r++) row_lambda.lambda[r] <= cfg.job.lambda;
+          for (int r = 0; r < NSTREAM; r++) row_lambda.lambda[r] <= lambda_job.lambdas[r];
           row_lambda.valid <= 1'b1;
         end
       end
@@ -339,13 +375,18 @@ module czf_wprod_tb;
   end
 
   // DRIVER
+  int job_running;
+
   task automatic idle();
     ginv.valid <= 1'b0;
     ginv.last  <= 1'b0;
     ginv.data  <= '0;
   endtask
 
-  task automatic start_job(input job_t job);
+  task automatic start_job(input int job_index);
+    job_t job;
+    job = jobs[job_index];
+    job_running = job_index;
     cfg.job           <= '0;
     cfg.job.ant_mask  <= job.mask;
     cfg.job.nt        <= COUNT8_W'(job.nt);
@@ -354,13 +395,16 @@ module czf_wprod_tb;
     cfg.job.period    <= PERIOD_W'(8 * job.k);
     cfg.job.su        <= job.su;
     cfg.job.frobenius <= job.frobenius;
+    cfg.job.mmse      <= job.mmse;
     cfg.job.ngroups   <= NGROUPS_W'(job.count);
     cfg.job.lambda    <= job.lambda;
     cfg.job.threshold <= FP_ONE;
     cfg.job.gain      <= job.gain;
     cfg.job.bank      <= job.bank;
     cfg.job.nc[0]     <= 3'(job.k > MAX_NC ? MAX_NC : job.k);
-    cfg.start         <= 1'b1;
+    cfg.job.limit     <= job.limit;
+    for (int p = 0; p < NANT; p++) cfg.job.ant_limit[p] <= job.limits[p];
+    cfg.start <= 1'b1;
     @(posedge clk);
     cfg.start <= 1'b0;
     start_cycle = cycle;
@@ -432,7 +476,7 @@ module czf_wprod_tb;
     job = jobs[job_index];
     period = 8 * job.k;
     job_failures = 0;
-    start_job(job);
+    start_job(job_index);
     repeat (START_GAP + $urandom_range(0, 16)) @(posedge clk);
     slot = longint'(cycle);
     for (int n = 0; n < job.count; n++) begin
@@ -456,6 +500,7 @@ module czf_wprod_tb;
     string path;
     int    seed;
     int    overflow_jobs;
+    int    limit_jobs;
 
     passed = 0;
     failed = 0;
@@ -464,6 +509,8 @@ module czf_wprod_tb;
     overflow_due = -1;
     overflow_wrong = 1'b0;
     saturating_words = 0;
+    limited_words = 0;
+    job_running = 0;
     words_checked = 0;
     words_dropped = 0;
     rst_n = 1'b0;
@@ -488,14 +535,17 @@ module czf_wprod_tb;
     checking = 1'b1;
 
     overflow_jobs = 0;
+    limit_jobs = 0;
     foreach (jobs[n]) begin
       run_job(n);
       if (overflow_due >= 0) overflow_jobs++;
+      if (jobs[n].limit) limit_jobs++;
     end
 
     $display("%0d words checked, %0d with saturated parts, %0d dropped by flushes", words_checked,
              saturating_words, words_dropped);
-    $display("%0d jobs, %0d with an overflow", jobs.size(), overflow_jobs);
+    $display("%0d jobs, %0d with an overflow, %0d with the limit bit, %0d limited words",
+             jobs.size(), overflow_jobs, limit_jobs, limited_words);
     if (writes.size() != 0) fail($sformatf("%0d words never written", writes.size()));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "czf_wprod unit test failed");
