@@ -601,6 +601,9 @@ LIMIT_OVERFLOW_CASES = (
     dict(k=2, nt=3, gain=4.0, frobenius=True, row=1, value=TINY, h=[[0.125, 1, 0], [0, 1, 0.125]]),
     # q(c) of a tiny column, with gain 4
     dict(k=2, nt=2, gain=4.0, row=0, value=1.0, h=[[2.0 ** -63, 0], [0, 1]]),
+    # a row product alone: the root of e rounds up, so e q passes FP_MAX while q stays below it
+    dict(k=1, nt=2, gain=float(fp.to_float(np.int64(0xBF6A0A))), row=0, value=1.0,
+         h=[[1 + 7 / 2.0 ** 16, 0]]),
     # p(a), three terms near 2^128
     dict(k=3, nt=3, gain=2.0 ** 64, row=0, value=1.0,
          h=[[1, 2.0 ** -4, 0], [1, 0, 2.0 ** -4], [1, 2.0 ** -4, 2.0 ** -4]]),
