@@ -555,10 +555,12 @@ OVERFLOW_CASES = (
 )
 
 
-def quiet_companions(rng, job, groups):
-    """Matched-filter groups that raise no overflow in the job, drawn again until none does."""
+def quiet_companions(rng, job, groups, scale=1.0):
+    """Matched-filter groups that raise no overflow in the job, drawn again until none does. H is
+    multiplied by scale, a power of two."""
     for _ in range(1000):
-        h = channel_groups(rng, groups, job.k, job.nt)
+        h = tuple(fp.from_float(fp.to_float(part) * scale)
+                  for part in channel_groups(rng, groups, job.k, job.nt))
         result = job.product(h, model.identity(groups, job.k), np.ones(groups, dtype=bool))
         if not result.overflow.any():
             return h
@@ -601,9 +603,10 @@ LIMIT_OVERFLOW_CASES = (
     dict(k=2, nt=3, gain=4.0, frobenius=True, row=1, value=TINY, h=[[0.125, 1, 0], [0, 1, 0.125]]),
     # q(c) of a tiny column, with gain 4
     dict(k=2, nt=2, gain=4.0, row=0, value=1.0, h=[[2.0 ** -63, 0], [0, 1]]),
-    # a row product alone: the root of e rounds up, so e q passes FP_MAX while q stays below it
+    # a row product alone: the root of e rounds up, so e q passes FP_MAX while q stays below it.
+    # The companions' q would pass it at unit column norms, so their H is doubled.
     dict(k=1, nt=2, gain=float(fp.to_float(np.int64(0xBF6A0A))), row=0, value=1.0,
-         h=[[1 + 7 / 2.0 ** 16, 0]]),
+         h=[[1 + 7 / 2.0 ** 16, 0]], companion_scale=2.0),
     # p(a), three terms near 2^128
     dict(k=3, nt=3, gain=2.0 ** 64, row=0, value=1.0,
          h=[[1, 2.0 ** -4, 0], [1, 0, 2.0 ** -4], [1, 2.0 ** -4, 2.0 ** -4]]),
@@ -621,7 +624,7 @@ def limit_overflow_job(rng, case, limit):
     for a, p in enumerate(model.active_antennas(job.mask)):
         limits[p] = int(fp.from_float(case["value"] if a == case["row"] else 1.0))
     job.limits = limits
-    h = quiet_companions(rng, job, 3)
+    h = quiet_companions(rng, job, 3, case.get("companion_scale", 1.0))
     case_h = h_matrix(case["h"])
     h = tuple(np.concatenate([part[:2], case_part, part[2:]]) for part, case_part in zip(h, case_h))
     job.add(h, model.identity(4, k), np.ones(4, dtype=bool), [None, None, "limit" if limit else None, None])
