@@ -554,6 +554,76 @@ def random_case(seed, count=16):
     return case
 
 
+# CODES IN EITHER HALF OF A REPORT ROW
+# Each code sits in a report beat of the given parity, counted from the report's first beat, and
+# the report starts at either parity of the 32-byte rows, so the codes are taken from the low and
+# from the high 128 bits of a 256-bit read of the buffer. The header bits around them are random,
+# so the other half of the read never holds the same code.
+
+# (address offset in bytes, header bits, SNR position, SNR mode, streams) of each user
+HALF_USERS = [
+    [(0, 64, 0, SNR_USER, 1), (16, 64, 8, SNR_USER, 1), (3, 200, 100, SNR_USER, 1), (0, 256, 160, SNR_USER, 1),
+     (16, 256, 140, SNR_USER, 1), (0, 400, 300, SNR_USER, 1), (9, 300, 180, SNR_USER, 1),
+     (31, 128, 20, SNR_USER, 1)],
+    [(0, 64, 40, SNR_STREAM, 2), (14, 160, 8, SNR_STREAM, 2), (16, 300, 200, SNR_STREAM, 2),
+     (7, 1024, 1000, SNR_STREAM, 2)],
+    [(5, 128, 104, SNR_STREAM, 3), (21, 512, 384, SNR_USER, 2), (0, 136, 128, SNR_USER, 1),
+     (16, 392, 256, SNR_STREAM, 2)],
+]
+
+# With JOB_LAMBDA 1.0 these codes give λ_k from 0.01 to 1, which moves every weight.
+HALF_CODE_LOW = -88
+HALF_CODE_HIGH = -8
+
+
+def code_beats(offset, position, codes):
+    """Report beats, counted from the first, that hold the first and the last bit of the codes."""
+    first = 8 * offset + position
+    return first // 128, (first + 8 * codes - 1) // 128
+
+
+def header_halves_case(seed):
+    case = Case("mmse_header_halves", seed, "c_snr_stream_several: MMSE jobs whose users' codes lie in even "
+                "and odd report beats, across beat boundaries and deep in 1,024-bit headers, with reports "
+                "starting at both parities of a 32-byte row, so that the two 128-bit halves of every 256-bit "
+                "buffer read differ where the codes sit; JOB_LAMBDA 1.0 and codes from -88 to -8, so every "
+                "code moves the weights; weights exact", [])
+    rng = case.rng
+    plans = []
+    parities = set()
+    for n, users in enumerate(HALF_USERS):
+        ncs = [user[4] for user in users]
+        nt = 8
+        layouts = []
+        codes = []
+        addresses = []
+        for u, (offset, header, position, mode, nc) in enumerate(users):
+            count = nc if mode == SNR_STREAM else 1
+            layouts.append(snr_layout(nt, nc, u, header, position, mode))
+            codes.append([int(c) for c in rng.integers(HALF_CODE_LOW, HALF_CODE_HIGH + 1, size=count)])
+            addresses.append(REPORT_BASE + (case.regions + u) * REPORT_REGION + 0x200 + offset)
+            first, last = code_beats(offset, position, count)
+            parities.update({(offset // 16 % 2, first % 2), (offset // 16 % 2, last % 2)})
+        case.layouts = [None] * model.NLAYOUT
+        case.layout_keys = {}
+        plan = case.add_job(0x60 + n, ncs, 4, 256, 16, n % 2, "iid", lam=1.0, mmse=True, snr_codes=codes,
+                            layouts=layouts, addresses=addresses)
+        assert model.meets_job_time_conditions(plan.job.period, [case.layouts[u.layout] for u in plan.job.users])
+        plan.layouts = list(case.layouts)
+        plans.append(plan)
+    assert parities == {(0, 0), (0, 1), (1, 0), (1, 1)}
+
+    case.preamble()
+    for n, plan in enumerate(plans):
+        job = plan.job
+        case.program_layouts(plan.layouts)
+        if n < 2:
+            case.program_tone_map(job.slot, standard_map(case, 256, job.ngroups), 256)
+        run_and_commit(case, plan, "job%d" % n)
+    finish(case)
+    return case
+
+
 # SNR TABLE
 
 
@@ -595,4 +665,5 @@ def cases():
         "mmse_u8s1_g1024_4k": worst_case,
         "mmse_random_16": random_case,
         "mmse_snr_table": table_case,
+        "mmse_header_halves": header_halves_case,
     }
