@@ -46,6 +46,7 @@ REG_JOB_THRESHOLD = 0x10C
 REG_JOB_GAIN = 0x110
 REG_JOB_ID = 0x114
 REG_DOORBELL = 0x118
+REG_JOB_ANT_LIMIT = 0x120
 REG_USER_BASE = 0x140
 REG_RESULT_INFO = 0x1C0
 REG_RESULT_WEIGHT_SAT = 0x1C4
@@ -53,6 +54,7 @@ REG_RESULT_CYCLES_DOORBELL = 0x1C8
 REG_RESULT_CYCLES_DISPATCH = 0x1CC
 REG_RESULT_SLOT_DELAY = 0x1D0
 REG_RESULT_POP = 0x1D4
+REG_RESULT_LIMITED = 0x1D8
 REG_LAYOUT_BASE = 0x200
 DESC_WINDOW_BASE = 0x1000
 TMAP_WINDOW_BASE = 0x10000
@@ -78,6 +80,8 @@ CTRL_ABORT = 1 << 0
 CTRL_FLUSH = 1 << 1
 CTRL_CANCEL_COMMIT = 1 << 2
 
+MODE_LIMIT_BIT = 15
+
 RESP_SLVERR = 2
 RESP_DECERR = 3
 
@@ -94,6 +98,88 @@ def hex_lanes(values):
     raw = (np.asarray(values, dtype=np.int64) & 0xFFFF).astype("<u2").reshape(len(values), 16)
     data = raw.view(np.uint8)
     return [row[::-1].tobytes().hex() for row in data]
+
+
+# LIMIT STEP
+# The step of section Power limits written again from the specification, to check the model's
+# limited groups and m, and the bounds that every stored word of a limited job must meet.
+
+LIMIT_EPSILON = 2.0 ** -12
+Q11_ONE = 2.0 ** 11
+
+
+def limit_step(job, detail):
+    """m, r, the limited groups and the rows whose step values fell below the float range.
+
+    r is (groups, 8) by active antenna, +0 past Nt.
+    """
+    groups = detail.scale.shape[0]
+    active = np.arange(model.NANT) < job.nt
+    used = np.arange(model.NSTREAM) < job.k
+    re, im = detail.w
+    rr, _ = fp.mul(re, re)
+    ii, _ = fp.mul(im, im)
+    power, _ = fp.add(rr, ii)
+    q, _ = fp.mul(detail.scale, detail.scale)
+    terms, _ = fp.mul(power, q[:, None, :])
+    terms = np.where(used, terms, 0)
+    rows, _ = fp.sum8(terms)
+    limits = np.zeros(model.NANT, dtype=np.int64)
+    for a, p in enumerate(model.active_antennas(job.ant_mask)):
+        limits[a] = job.ant_limit[p]
+    reciprocal, _ = fp.recip(np.where(active, limits, fp.FP_ONE))
+    r, _ = fp.mul(rows, reciprocal[None, :])
+    r = np.where(active, r, 0)
+
+    # a product of non-zero operands that gives +0; sums of values that are +0 or positive cannot
+    flushed = ((re != 0) & (rr == 0)) | ((im != 0) & (ii == 0))
+    flushed |= ((power != 0) & (q[:, None, :] != 0) & (terms == 0))
+    flushed = (flushed & used).any(axis=-1)
+    flushed |= ((detail.scale != 0) & (q == 0) & used).any(axis=-1)[:, None]
+    flushed |= (rows != 0) & (r == 0)
+
+    # positive floats order as their encodings
+    m = r.max(axis=-1)
+    limited = np.full(groups, job.limit) & (m > fp.FP_ONE)
+    return m, r, limited, flushed & active
+
+
+def row_powers(q11):
+    """P(a) of each row of Q1.11 words (..., 8 antennas, 8 columns, 2)."""
+    parts = np.asarray(q11, dtype=np.float64) / Q11_ONE
+    return (parts ** 2).sum(axis=(-1, -2))
+
+
+def row_bound(limit, k, interpolated=False):
+    """Largest sqrt(P(a)) of section Power limits for a limit as a float value."""
+    rounding = np.sqrt(2 * k) * (2.0 ** -11 if interpolated else 2.0 ** -12)
+    return np.sqrt(limit * (1 + LIMIT_EPSILON)) + rounding
+
+
+def check_limit_step(job, result):
+    """The model's limited groups, m and count against limit_step, and every word of a limited job
+    against the bounds on stored words."""
+    detail = result.detail
+    if not job.limit:
+        assert result.limited == 0 and not detail.limited.any()
+        return
+    m, r, limited, flushed = limit_step(job, detail)
+    assert (np.asarray(detail.limited) == limited).all(), "limited groups differ from the specification's step"
+    assert (np.asarray(detail.m) == m).all(), "m differs from the specification's step"
+    assert result.limited == int(limited.sum())
+    if result.overflow:
+        return
+    k = job.k
+    powers = row_powers(detail.q11)
+    parts = np.abs(detail.q11)
+    for a, p in enumerate(model.active_antennas(job.ant_mask)):
+        value = fp.to_float(job.ant_limit[p])
+        held = ~flushed[:, a]
+        assert (np.sqrt(powers[held, a]) <= row_bound(value, k)).all(), "row %d above its bound" % a
+        # the row that gives m keeps its power in a limited group, unless a part saturated
+        giving = held & limited & (r[:, a] == m) & ~((parts[:, a] >= 2047).any(axis=(-1, -2)))
+        low = np.sqrt(value * (1 - LIMIT_EPSILON)) - np.sqrt(2 * k) * 2.0 ** -12
+        assert (np.sqrt(powers[giving, a]) >= low).all(), "row %d below its limit in a limited group" % a
 
 
 class Case:
@@ -123,6 +209,7 @@ class Case:
         self.reset_window = None  # (first, last) cycle of the block in reset, tone-thread cycles
         self.reset_windows = []
         self.muted_from = None  # first tone cycle muted by a reset in the current PPDU
+        self.staged_limits = [fp.FP_ONE] * model.NANT  # JOB_ANT_LIMIT as firmware last wrote them
 
     # FIRMWARE THREAD
 
@@ -231,8 +318,12 @@ class Case:
 
     def add_job(self, tag, ncs, ngroups, nfft, ng, slot, channel="iid", lam=0.0, frobenius=False,
                 gain=1.0, threshold=2.0 ** -20, ant_mask=0xFF, su=False, addresses=None, identical=None,
-                record=True, mmse=False, snr_codes=None, layouts=None):
+                record=True, mmse=False, snr_codes=None, layouts=None, limit=False, ant_limit=None):
         """Channel, reports in memory and the model's result for one job.
+
+        limit sets the job's limit bit, and ant_limit gives the eight JOB_ANT_LIMIT encodings by
+        physical antenna (1.0 each when left out). The words of a limited job are also held to the
+        bounds of section Power limits.
 
         mmse sets the job's MMSE bit, and lam is then its scale. layouts: a ch.Layout for each user in
         place of the default ones. snr_codes: for each user, None or the codes written into its header
@@ -277,9 +368,11 @@ class Case:
 
         job = model.Job(tag, ant_mask, users, ngroups, model.NFFT_CODES[nfft], model.NG_CODES[ng], slot,
                         su, frobenius, int(fp.from_float(lam)), int(fp.from_float(threshold)),
-                        int(fp.from_float(gain)), mmse=mmse)
+                        int(fp.from_float(gain)), mmse=mmse, limit=limit,
+                        ant_limit=[fp.FP_ONE] * model.NANT if ant_limit is None else list(ant_limit))
         result = model.run_job(job, self.layouts, self.memory)
         assert result.status == model.JOB_OK and result.complete
+        check_limit_step(job, result)
         for group in range(ngroups if record else 0):
             self.weight_lines.append("%02x %03x %s" % (tag, group, model.word_hex(result.words[group])))
         return Plan(job, result)
@@ -316,7 +409,7 @@ class Case:
     def stage(self, plan):
         job = plan.job
         self.fw("# stage job %d" % job.tag)
-        self.write(REG_JOB_MODE, job.mode_word)
+        self.write(REG_JOB_MODE, job.mode_word | (int(job.limit) << MODE_LIMIT_BIT))
         self.write(REG_JOB_GROUPS, job.ngroups)
         self.write(REG_JOB_LAMBDA, job.lam)
         self.write(REG_JOB_THRESHOLD, job.threshold)
@@ -328,6 +421,14 @@ class Case:
             self.write(base + 4, user.address >> 32)
             self.write(base + 8, user.length)
             self.write(base + 12, user.layout | ((user.nc - 1) << 4))
+        self.stage_limits(job)
+
+    def stage_limits(self, job):
+        """JOB_ANT_LIMIT of every antenna for a limited job, else only those that differ from the staged ones."""
+        for p, value in enumerate(job.ant_limit):
+            if job.limit or value != self.staged_limits[p]:
+                self.write(REG_JOB_ANT_LIMIT + 4 * p, value)
+                self.staged_limits[p] = value
 
     def grant(self, plan):
         plan.bank = self.table.grant()
@@ -361,6 +462,7 @@ class Case:
             self.read(REG_RESULT_CYCLES_DOORBELL, cycles)
         self.read(REG_RESULT_CYCLES_DISPATCH, model.dispatch_time(job.k, job.ngroups))
         self.read(REG_RESULT_SLOT_DELAY, 0)
+        self.read(REG_RESULT_LIMITED, result.limited)
         self.write(REG_IRQ_STATUS, 1)
         self.read(REG_IRQ_STATUS, 0, 1)
         self.write(REG_RESULT_POP, 0)
@@ -375,7 +477,7 @@ class Case:
     # RESULTS AND ERRORS
 
     def result_read(self, tag, status, bank=0, singular=0, overflow=False, weight_sat=0,
-                    cycles_doorbell=None, cycles_dispatch=None, slot_delay=0, pop=True):
+                    cycles_doorbell=None, cycles_dispatch=None, slot_delay=0, pop=True, limited=0):
         """Check the head of the result FIFO. None leaves a field unchecked."""
         info = (tag | (status << 8) | ((bank or 0) << 12) | (1 << 13) | (int(bool(overflow)) << 14)
                 | ((singular or 0) << 16))
@@ -395,6 +497,8 @@ class Case:
             self.read(REG_RESULT_CYCLES_DISPATCH, cycles_dispatch)
         if slot_delay is not None:
             self.read(REG_RESULT_SLOT_DELAY, slot_delay)
+        if limited is not None:
+            self.read(REG_RESULT_LIMITED, limited)
         if pop:
             self.write(REG_RESULT_POP, 0)
 
@@ -403,6 +507,7 @@ class Case:
         job = plan.job
         result = plan.result
         fields.setdefault("cycles_dispatch", model.dispatch_time(job.k, job.ngroups))
+        fields.setdefault("limited", result.limited)
         self.result_read(job.tag, model.JOB_OK, plan.bank, result.singular, result.overflow,
                          result.weight_sat, pop=pop, **fields)
 
@@ -608,6 +713,7 @@ class Case:
 
     def reset_model(self):
         self.table.reset()
+        self.staged_limits = [fp.FP_ONE] * model.NANT
         self.counts = model.ToneCounts()
         self.faults = 0
 
@@ -1226,6 +1332,7 @@ def registry():
     import cases_cover
     import cases_edges
     import cases_interp
+    import cases_limit
     import cases_mmse
     import cases_ppdu
     import cases_recovery
@@ -1241,6 +1348,7 @@ def registry():
     cases.update(cases_mutants.cases())
     cases.update(cases_apb.cases())
     cases.update(cases_mmse.cases())
+    cases.update(cases_limit.cases())
     return cases
 
 
