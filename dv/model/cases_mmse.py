@@ -9,7 +9,7 @@ from cases_reset import reset_values
 from make_case import (
     APB_WRITE_CYCLES, CTRL_ABORT, DESC_WINDOW_BASE, FAULT_SLOT_DELAY, ID_VALUE, REG_COUNT_SLOT_DELAY, REG_CTRL,
     REG_FAULT, REG_ID, REG_IRQ_ENABLE, REG_LAYOUT_BASE, REG_RESULT_INFO, REG_RESULT_SLOT_DELAY, REG_USER_BASE,
-    REPORT_BASE, REPORT_REGION, RESP_SLVERR, Case, Plan, standard_map)
+    REPORT_BASE, REPORT_REGION, RESP_SLVERR, Case, Plan, check_limit_step, standard_map)
 
 SNR_NONE, SNR_USER, SNR_STREAM, SNR_INVALID = model.SNR_NONE, model.SNR_USER, model.SNR_STREAM, model.SNR_INVALID
 CODE_MIN = model.SNR_CODE_MIN
@@ -66,6 +66,7 @@ def rerun(case, plan, tag, **changes):
     job = model.Job(**fields)
     result = model.run_job(job, case.layouts, case.memory)
     assert result.status == model.JOB_OK and result.complete
+    check_limit_step(job, result)
     for group in range(job.ngroups):
         case.weight_lines.append("%02x %03x %s" % (tag, group, model.word_hex(result.words[group])))
     return Plan(job, result)
@@ -511,11 +512,14 @@ def random_codes(rng, count):
 
 
 def random_case(seed, count=16):
-    case = Case("mmse_random_%d" % count, seed, "cg_snr.mode, cg_snr.count, cg_job.mmse: %d jobs of random mode, "
-                "MMSE and fixed mixed, SU among them, with random headers, SNR modes, positions and codes and "
-                "random JOB_LAMBDA, each committed in turn on the two banks: results, job times and weights "
-                "exact" % count, [19])
+    import cases_limit
+    case = Case("mmse_random_%d" % count, seed, "cg_snr.mode, cg_snr.count, cg_job.mmse, c_limit_mmse: %d jobs of "
+                "random mode, MMSE and fixed mixed, SU among them, with random headers, SNR modes, positions and "
+                "codes and random JOB_LAMBDA, half of them with random power limits, each committed in turn on "
+                "the two banks: results, job times and weights exact" % count, [19])
     rng = case.rng
+    # The limits come from a generator of their own, so the jobs are those of the case without limits.
+    limit_rng = np.random.default_rng([seed, 0x1A])
     plans = []
     for n in range(count):
         su = rng.integers(0, 10) == 0
@@ -536,8 +540,11 @@ def random_case(seed, count=16):
         case.layouts = [None] * model.NLAYOUT
         case.layout_keys = {}
         nfft = int(rng.choice([256, 512]))
+        limit = bool(limit_rng.integers(0, 2))
         plan = case.add_job(n + 1, ncs, int(rng.integers(4, 21)), nfft, 16, 0, channel, mmse=mmse,
-                            snr_codes=codes, layouts=layouts, **options)
+                            snr_codes=codes, layouts=layouts, record=not limit, **options)
+        if limit:
+            plan = cases_limit.limited(case, plan, n + 1, cases_limit.random_limits(limit_rng, plan))
         plan.layouts = list(case.layouts)
         plans.append(plan)
     case.preamble()
