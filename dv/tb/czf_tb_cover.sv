@@ -88,7 +88,7 @@ module czf_tb_cover
     input logic        busy,
     input logic        take,
     input logic        take_flushed,
-    input logic        granted,          // the job in the engine holds its grant
+    input logic        granted,           // the job in the engine holds its grant
     input logic        abort_job,
     input logic        run_abort,
     input logic        run_error,
@@ -102,6 +102,8 @@ module czf_tb_cover
     input logic        slot_skipped,
     input logic        group_singular,
     input logic        weight_saturated,
+    input logic        weight_word,       // a weight word written
+    input logic        weight_limited,    // that word's group was scaled by the limits
 
     // X rows into czf_wprod
     input logic                ginv_valid,
@@ -584,6 +586,90 @@ module czf_tb_cover
   c_lambda_mmse_after_fixed :
   cover property (running && lambda_valid && !lambda_previous && mmse_job && !loaded_mmse);
 
+  // POWER LIMITS
+  localparam logic [1:0] CAUSE_NONE = 2'd0;
+  localparam logic [1:0] CAUSE_NEGATIVE = 2'd1;
+  localparam logic [1:0] CAUSE_ZERO = 2'd2;
+  localparam logic [1:0] CAUSE_ZERO_EXPONENT = 2'd3;
+
+  logic [NANT-1:0] limit_negative;  // in the mask, sign set, exponent not zero
+  logic [NANT-1:0] limit_zero;  // in the mask, all zero
+  logic [NANT-1:0] limit_zero_exponent;  // in the mask, exponent zero, other bits not
+  logic [NANT-1:0] limit_bad_outside;  // outside the mask, not a positive float
+  logic [1:0] refusal_cause;
+  logic limited_word;
+  logic [NBANK-1:0] bank_limited;  // the job that last took the bank was limited
+
+  always_comb begin
+    for (int p = 0; p < NANT; p++) begin
+      fp_t  value;
+      logic zero_exponent;
+      value = job.ant_limit[p];
+      zero_exponent = value[FP_W-2-:FP_EXP_W] == '0;
+      limit_negative[p] = job.ant_mask[p] && value[FP_W-1] && !zero_exponent;
+      limit_zero[p] = job.ant_mask[p] && value == FP_ZERO;
+      limit_zero_exponent[p] = job.ant_mask[p] && zero_exponent && value != FP_ZERO;
+      limit_bad_outside[p] = !job.ant_mask[p] && (value[FP_W-1] || zero_exponent);
+    end
+  end
+
+  always_comb begin
+    if (limit_negative != '0) refusal_cause = CAUSE_NEGATIVE;
+    else if (limit_zero != '0) refusal_cause = CAUSE_ZERO;
+    else if (limit_zero_exponent != '0) refusal_cause = CAUSE_ZERO_EXPONENT;
+    else refusal_cause = CAUSE_NONE;
+  end
+
+  assign limited_word = running && weight_word && job.limit && weight_limited;
+
+  always_ff @(posedge clk) begin
+    if (!running) bank_limited <= '0;
+    else if (disp_grant) bank_limited[~active_bank] <= job.limit;
+  end
+
+  covergroup cg_limit @(posedge clk);
+    ring: coverpoint job.k iff (limited_word) {
+      bins one = {1}; bins two = {2}; bins three_to_five = {[3 : 5]}; bins six_to_eight = {[6 : 8]};
+    }
+    refusal: coverpoint refusal_cause iff (running && result_push && result_status == JOB_BAD_MODE && job.limit) {
+      bins negative = {CAUSE_NEGATIVE};
+      bins zero = {CAUSE_ZERO};
+      bins zero_exponent = {CAUSE_ZERO_EXPONENT};
+    }
+  endgroup
+
+  cg_limit cg_limit_inst = new();
+
+  c_limit_group_limited :
+  cover property (limited_word);
+
+  c_limit_group_unlimited :
+  cover property (running && weight_word && job.limit && !weight_limited);
+
+  c_limit_su :
+  cover property (limited_word && job.su);
+
+  c_limit_frobenius :
+  cover property (limited_word && job.frobenius && !job.su);
+
+  c_limit_mmse :
+  cover property (limited_word && job.mmse && !job.su);
+
+  c_limit_zero_outside_mask :
+  cover property (running && disp_grant && job.limit && (limit_bad_outside != '0));
+
+  c_limit_overflow :
+  cover property (running && result_push && result_status == JOB_OK && job.limit && result_overflow);
+
+  c_limit_interp :
+  cover property (weighted && tone_alpha != '0 && bank_limited[active_bank]);
+
+  c_limit_abort :
+  cover property (running && run_abort && granted && job.limit);
+
+  c_limit_error :
+  cover property (running && run_error && job.limit);
+
   // REPORT READS
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
@@ -920,6 +1006,8 @@ bind czf_top czf_tb_cover u_tb_cover (
     .slot_skipped     (jobq.slot_skipped),
     .group_singular   (jobq.group_singular),
     .weight_saturated (jobq.weight_saturated),
+    .weight_word      (jobcfg.weight_sat_valid),
+    .weight_limited   (jobcfg.weight_limited),
     .ginv_valid       (ginv.valid),
     .ginv_row         (ginv.row),
     .layout_cfg       (desc.layout_cfg),
