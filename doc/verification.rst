@@ -66,7 +66,8 @@ stays unhit until one is written.
      - ``make test-top-random`` and ``make test-top-random-sim``: ``ppdu_random_200``,
        ``ppdu_random_alpha_200``, ``job_u4s2_g1024``, ``ppdu_mode_switch``,
        ``reset_mid_job_ppdu``, ``reset_first_cycle``, ``err_slverr_mid_job``, ``err_abort_slow``,
-       ``interp_unwritten_next`` and ``mmse_random_16``, each from two random starts
+       ``interp_unwritten_next``, ``mmse_random_16`` and ``limit_random_16``, each from two random
+       starts
      - none (cover points are sampled in the runs from zero)
    * - registers
      - Register map, reset values, read-only and write-one-to-clear registers, ``STATUS``
@@ -486,6 +487,90 @@ stays unhit until one is written.
      - ``mmse_header_abort`` and ``mmse_header_error``, with the report beats given on known cycles
        and the abort or error beat swept over the header step, one offset a round
      - ``c_header_abort``, ``c_header_error``, ``c_header_reset``
+   * - MMSE
+     - Codes in even and odd report beats, across beat boundaries and in 1,024-bit headers, with
+       reports at both parities of a 32-byte row, so that the two halves of a 256-bit buffer read
+       differ where the codes sit
+     - ``mmse_header_halves``
+     - ``c_snr_stream_several``
+   * - limits
+     - With limits that no group reaches, a limited job writes the words of the same job without
+       the limit bit and ``RESULT_LIMITED`` is 0, also for Frobenius at unit gain with the reset
+       limits and with m just below 1.0
+     - ``limit_never_binds``; the case generator also compares the model's words of the two jobs
+     - ``c_limit_group_unlimited``
+   * - limits
+     - One tight antenna limits every group through that antenna's own row, at K = 1 (SU, and one
+       stream on eight antennas), 2, 4 and 8 (finding 20)
+     - ``limit_tight_antenna``
+     - ``cg_limit.ring``, ``c_limit_su``, ``c_limit_group_limited``
+   * - limits
+     - Limits are taken by physical antenna, with a different limit on each chain of mask 0xA5
+     - ``limit_sparse_mask``; the generator checks that limits taken by active index give other
+       words
+     - ``c_limit_zero_outside_mask``
+   * - limits
+     - Groups flagged singular, MMSE with Frobenius and per-stream normalization, under limits
+     - ``limit_singular_mmse``, ``mmse_random_16``, ``limit_random_16``
+     - ``c_limit_frobenius``, ``c_limit_mmse``
+   * - limits
+     - A group whose m is exactly 1.0 is not limited, and one whose m is the next float above it
+       is
+     - ``limit_m_one``
+     - none: m is not visible at the signals that the cover module reads, and ``RESULT_LIMITED``
+       with the words shows the boundary
+   * - limits
+     - ``BAD_MODE`` for a negative, zero or zero-exponent limit on an antenna of the mask,
+       ``CHECK_LAT`` after the take; the same limits with the limit bit clear, and non-positive
+       limits outside the mask, are accepted (finding 21)
+     - ``limit_bad_mode``
+     - ``cg_limit.refusal``, ``c_limit_zero_outside_mask``, ``cg_result.status``
+   * - limits
+     - The step raises no float overflow with limits whose reciprocal is +0, with a zero gain, or
+       from zero limits outside the mask (finding 21)
+     - ``limit_overflow_clear``, ``limit_bad_mode``
+     - none (the float-overflow bit is read clear in every result)
+   * - limits
+     - r overflows with the smallest positive limit and a gain of 4, from r alone, and not with a
+       gain of 2 (finding 23)
+     - ``limit_overflow_r``
+     - ``c_limit_overflow``
+   * - limits
+     - Every stored word of a limited job meets the bound on stored words, and the row that gives
+       m in a limited group the lower bound
+     - the case generator, on the model's words of every limited job of every case, which the RTL
+       must equal bit for bit
+     - none
+   * - limits
+     - The limited groups and m of the model equal those of the limit step computed again from
+       the specification on the model's W and scales
+     - the case generator, for every limited job of every case
+     - none
+   * - limits
+     - Every interpolated weight of a limited bank meets the looser bound of interpolated tones
+       (finding 22)
+     - ``limit_interp``, ``limit_random_16`` (checked by the generator on every tone of the maps)
+     - ``c_limit_interp``
+   * - limits
+     - Jobs alternating limited and unlimited on the two banks, so that no job takes the limits or
+       the limit bit of the job before
+     - ``limit_alternate_banks``, ``limit_random_16``, ``mmse_random_16``
+     - ``c_limit_group_limited``, ``c_limit_group_unlimited``
+   * - limits
+     - Abort, SLVERR and reset in a limited job, each followed by an exact limited job; the
+       aborted job's ``RESULT_LIMITED`` counts its limited words written before the abort, and
+       every ``JOB_ANT_LIMIT`` reads 1.0 after the reset
+     - ``limit_recovery``
+     - ``c_limit_abort``, ``c_limit_error``, ``c_reset_mid_job``
+   * - limits
+     - The job time of the worst mode with the limit bit set equals the formula
+     - ``limit_u8s1_g1024``
+     - ``cg_job.groups``
+   * - registers
+     - ``JOB_ANT_LIMIT`` reads back as written, 1.0 after reset, and ``RESULT_LIMITED`` is read
+       with every result and reads 0 with the FIFO empty
+     - ``apb_read_timing``, ``limit_bad_mode``, ``limit_recovery``, every job case
+     - line and branch of czf_regs
 
 Interpolation cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -580,6 +665,47 @@ seed 1, as counted in their own coverage data.
    * - ``c_lambda_fixed_after_mmse``, ``c_lambda_mmse_after_fixed``
      - the register becoming valid for a fixed job after an MMSE job loaded it last, and the reverse
      - ``mmse_alternate_banks``, ``mmse_random_16``
+
+Power-limit cover points
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The limit points are sampled on ``weight_sat_valid`` and ``weight_limited`` of ``czf_jobcfg_if``,
+one pulse a written word, on the result push, and on the job of czf_jobctl. A refusal cause is
+that of a limit of an antenna in the mask: negative (sign set, exponent not zero), zero (all bits
+zero), or zero exponent with another bit set. A bank is limited from the grant of a limited job
+onto it. The cases named hit each point with seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - cover point
+     - condition
+     - hit by
+   * - ``c_limit_group_limited``, ``c_limit_group_unlimited``
+     - a word of a limited job, of a limited group or of one that is not
+     - ``limit_tight_antenna``, ``limit_never_binds`` and most ``limit_*`` cases
+   * - ``cg_limit.ring``
+     - a limited word at K = 1, 2, 3 to 5 and 6 to 8
+     - ``limit_tight_antenna``, ``limit_random_16``
+   * - ``c_limit_su``, ``c_limit_frobenius``, ``c_limit_mmse``
+     - a limited word of an SU job, of a Frobenius job, of an MMSE job
+     - ``limit_tight_antenna``, ``limit_overflow_r``; ``limit_singular_mmse``
+   * - ``cg_limit.refusal``
+     - a ``BAD_MODE`` result of a limited job, by the cause of the limit in its mask
+     - ``limit_bad_mode``
+   * - ``c_limit_zero_outside_mask``
+     - the grant of a limited job with a limit outside its mask that is not a positive float
+     - ``limit_bad_mode``, ``limit_sparse_mask``, ``limit_random_16``
+   * - ``c_limit_overflow``
+     - an ``OK`` result of a limited job with the float-overflow bit
+     - ``limit_overflow_r``
+   * - ``c_limit_interp``
+     - a weighted tone with a forced α that is not 0, on the active bank while it is limited
+     - ``limit_interp``, ``limit_random_16``
+   * - ``c_limit_abort``, ``c_limit_error``
+     - an abort of a granted limited job, an error beat in a limited job
+     - ``limit_recovery``
 
 Random start
 ------------
