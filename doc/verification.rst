@@ -993,9 +993,12 @@ top-level case, two from each class.
 In the eight-core ``.ci/run`` of revision 7627ba2, 34 of the 40 rows were killed by their tests,
 among them m044 (by an assertion of czf_gram_check), m045 and m047 (by assertions of
 czf_unpack_check), m009, m038 and m039 were proved equivalent on their own copies, and m004 and
-m018 are waived with the reasons in ``dv/mutants/waivers.txt``. m046 is open: its drawn test,
-``ppdu_random_200``, runs no MMSE job, so the SNR codes that its line selects are never taken
-there (``dv/mutants/open.txt`` and the known issues).
+m018 are waived with the reasons in ``dv/mutants/waivers.txt``. m046 survived its drawn test,
+``ppdu_random_200``, which runs no MMSE job, so the SNR codes that its line selects are never taken
+there. Its row now names ``mmse_header_halves``, chosen after that survival as the mutation rules
+allow, and ``dv/mutants/run.py --ids m046`` reports it killed there on the release 1.2 RTL
+(revision 91f6a29 with the case added): the first output tone of the case's first probe PPDU
+differs.
 
 Continuous integration
 ----------------------
