@@ -997,8 +997,7 @@ m018 are waived with the reasons in ``dv/mutants/waivers.txt``. m046 survived it
 ``ppdu_random_200``, which runs no MMSE job, so the SNR codes that its line selects are never taken
 there. Its row now names ``mmse_header_halves``, chosen after that survival as the mutation rules
 allow, and ``dv/mutants/run.py --ids m046`` reports it killed there on the release 1.2 RTL
-(revision 91f6a29 with the case added): the first output tone of the case's first probe PPDU
-differs.
+(revision 91f6a29 with the case added), where a tone of the case's first probe PPDU differs.
 
 Continuous integration
 ----------------------
