@@ -11,8 +11,8 @@ CTRL_RELEASE = (1 << 3, 1 << 4)
 # before the write of the group's word.
 X_ROW_LEAD = 114
 X_ROW_LEAD_PERIODS = 4
-# Reads of one result before its pop: info, saturation and the two cycle counts. The slot delay is
-# left out, so that the results drain faster than the queued jobs push them.
+# Reads of one result before its pop: info, saturation and the two cycle counts. The slot delay and
+# the limited count are left out, so that the results drain faster than the queued jobs push them.
 RESULT_READS = 4
 
 
@@ -100,11 +100,12 @@ def doorbell_take_case(seed):
         start = take + 4
         case.fw("idle %d" % (start - 1 - bell))
         case.finish(plan)
-        results = [(push, lambda: case.plan_result(plan, cycles_doorbell=job_time, slot_delay=None))]
+        results = [(push, lambda: case.plan_result(plan, cycles_doorbell=job_time, slot_delay=None, limited=None))]
         for tag, doorbell, done in checked:
             cycles = done + model.PUSH_TO_IRQ - doorbell
             results.append((done, (lambda t, c: lambda: case.result_read(
-                t, model.JOB_BAD_MODE, cycles_doorbell=c, cycles_dispatch=0, slot_delay=None))(tag, cycles)))
+                t, model.JOB_BAD_MODE, cycles_doorbell=c, cycles_dispatch=0, slot_delay=None,
+                limited=None))(tag, cycles)))
         read_results(case, start, results)
         case.clear_irq()
         case.status_fields(queue=0, busy=0, results=0, owed=0)
