@@ -255,7 +255,8 @@ groups.
 The wrapper keeps every two-port array in two one-port copies (see the RAM notes). A store of up
 to 64 words is 16 columns of fakeram7_64x25 in each copy, so a 32-word store costs no more than a
 16-word one, and the column stores keep 4 slots where 2 would do. The seven stores take 224
-fakeram7_64x25 and the delay line 4 fakeram7_128x64 (two rows a copy), 228 macros in all.
+fakeram7_64x25 and the delay line 4 fakeram7_128x64 (two rows a copy), 228 macros in all
+(``make synth-czf_wprod``).
 
 The rings of the limit step count entries. A power is written at most once a cycle, so an entry
 lives at least 128 cycles before the ring comes back to it. A group's first power is written at
@@ -272,7 +273,9 @@ Timing
 Every multiplier and adder of the unit starts from flops. The job's fields are registered once at
 the unit's input, the stages mask their operands before the operand registers, and the norm stage
 registers its issue terms a cycle ahead. Every RAM address comes from a register. The ring stores
-write at counters, and the readers keep their addresses beside their row and column counts.
+write at counters, and the readers keep their addresses beside their row and column counts. The
+limit step registers the outputs of its 128-to-1 and 16-to-1 selects before its operand registers,
+and its entry numbers are registers.
 
 Latency
 -------
