@@ -48,13 +48,13 @@ one group every ``P`` cycles, and every skew and interleave buffer is sized by
      - 10
    * - first angle beat to last G entry (czf_givens, czf_gram)
      - ``2P + 149``
-   * - last G entry to word write (czf_gj ``4P + 32``, czf_wprod ``4P + 114``)
-     - ``8P + 146``
+   * - last G entry to word write (czf_gj ``4P + 32``, czf_wprod ``4P + 162``)
+     - ``8P + 194``
    * - token of the last group to its word write (``T_PIPE``)
-     - ``10P + 305``
+     - ``10P + 353``
 
 The worst job (eight antennas, eight one-stream users, 1,024 groups) takes
-``7 + 640 + 1,023 * 64 + 945 + 3 = 67,067`` cycles from the doorbell to ``irq``.
+``7 + 640 + 1,023 * 64 + 993 + 3 = 67,115`` cycles from the doorbell to ``irq``.
 
 Unit notes
 ----------

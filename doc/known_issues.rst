@@ -63,7 +63,7 @@ one. None of them is a data corruption, a hang or a missing feature.
        at full depth (one row of six in each parity half of each bank), so its address and data
        bits drive half the macros that they drive at full depth and the row select after the
        macros is not timed. The full czf_wmem has not
-       been laid out. czf_wprod is laid out by its ten parts, and czf_wprod itself holds only their
+       been laid out. czf_wprod is laid out by its eleven parts, and czf_wprod itself holds only their
        instances.
    * - Netlist runs
      - The netlist of ``make synth`` runs one top-level case (``interp_ng1`` by default) from a

@@ -1058,7 +1058,7 @@ both starts.
    * - target
      - what it checks
    * - ``make pnr``, ``make pnr-table``
-     - every unit of czf_top on its own die, czf_wprod by its ten parts (czf_wprod_ctl among them)
+     - every unit of czf_top on its own die, czf_wprod by its eleven parts (czf_wprod_ctl among them)
        and czf_wmem at reduced depth, routed with no DRC violation, with no negative setup or hold
        slack at WC and BC, and the routed netlist proved equal to the RTL of the unit
    * - ``make synth``
