@@ -7,9 +7,10 @@ report, read over AXI4, into weights for every feedback group by regularized com
 inversion in a 25-bit float. The tone path precodes one tone per cycle and delivers it exactly
 16 cycles after it enters, in every mode. A tone between the representative tones of two groups
 can take weights interpolated between the two groups' words, at the same rate and latency. A
-job can regularize each stream by the SNR that its user reported (MMSE).
+job can regularize each stream by the SNR that its user reported (MMSE), and can scale each
+group's weights so that no transmit chain passes its own power limit.
 
-This is release 1.2.0 (`VERSION`). What it leaves open is listed in `doc/known_issues.rst`.
+This is release 1.3.0 (`VERSION`). What it leaves open is listed in `doc/known_issues.rst`.
 
 ```
             APB4                TX vector      TSF
@@ -41,8 +42,13 @@ This is release 1.2.0 (`VERSION`). What it leaves open is listed in `doc/known_i
   own `λ_k = JOB_LAMBDA × 10^(-SNR_k/10)`, from the 8-bit SNR codes (22 + c/4 dB) in each user's
   report header. Each layout says where its codes are, one for the user or one for each stream. A
   header step reads them before group 0 within the job time of every other job.
+- Power limits per transmit chain: with the `JOB_MODE` limit bit, each group's weights are scaled
+  by one common factor, exactly enough that no active antenna passes the power that
+  `JOB_ANT_LIMIT` gives for its chain, so the zero-forcing nulls are kept. `RESULT_LIMITED` counts
+  the groups that the limits scaled. A limited job refuses a limit that is not positive, and the
+  step runs in every job, so the job time does not depend on the limits.
 - One group every `8K` cycles through every sounding unit. Job time is a closed form of K and
-  Ngroups (interface specification, section Job time). The worst job takes 67,067 cycles.
+  Ngroups (interface specification, section Job time). The worst job takes 67,115 cycles.
 - Two weight banks of 1,024 words of 1,536 bits, with bank states, a two-entry pending queue of TX
   vectors, commit on the PPDU-start tone, CSI-age checks and muting.
 - Tone path with no stall at a fixed latency `L` = 16: tone-map lookup, 8x8 complex product of
@@ -91,7 +97,7 @@ them, and compiles Verilator's generated C++ through a cache that starts empty i
 | `make gate-reset`, `make gate-top`, `make gate-top-x` | the netlist of `make synth` in the event simulator: reset from unknown values, and one top-level case from a random and from an unknown start (outside CI) |
 
 Layout takes each unit of `czf_top` on its own die from one `syn/config.mk` and
-`syn/constraints.sdc`. czf_wprod, past 150,000 cells, is laid out by its ten parts and holds
+`syn/constraints.sdc`. czf_wprod, past 150,000 cells, is laid out by its eleven parts and holds
 nothing but their instances. The weight memory is laid out as `czf_wmem_layout`, whose banks have
 64 words instead of 1,024 but keep the full width, the macro shape, the split into an even and an
 odd half and the tiling across the word, because a full bank is 24 macros. The copy holds 24
