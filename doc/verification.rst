@@ -517,8 +517,7 @@ stays unhit until one is written.
      - A group whose m is exactly 1.0 is not limited, and one whose m is the next float above it
        is
      - ``limit_m_one``
-     - none: m is not visible at the signals that the cover module reads, and ``RESULT_LIMITED``
-       with the words shows the boundary
+     - ``c_limit_m_one``
    * - limits
      - ``BAD_MODE`` for a negative, zero or zero-exponent limit on an antenna of the mask,
        ``CHECK_LAT`` after the take; the same limits with the limit bit clear, and non-positive
@@ -685,6 +684,10 @@ onto it. The cases named hit each point with seed 1.
    * - ``c_limit_group_limited``, ``c_limit_group_unlimited``
      - a word of a limited job, of a limited group or of one that is not
      - ``limit_tight_antenna``, ``limit_never_binds`` and most ``limit_*`` cases
+   * - ``c_limit_m_one``
+     - the limit step of a limited job compares an m of exactly 1.0 and keeps the scales, seen at
+       the step's root issue inside czf_wprod_limit
+     - ``limit_m_one``
    * - ``cg_limit.ring``
      - a limited word at K = 1, 2, 3 to 5 and 6 to 8
      - ``limit_tight_antenna``, ``limit_random_16``

@@ -104,6 +104,7 @@ module czf_tb_cover
     input logic        weight_saturated,
     input logic        weight_word,       // a weight word written
     input logic        weight_limited,    // that word's group was scaled by the limits
+    input logic        limit_m_one,       // a limited job's compare met m of exactly 1.0
 
     // X rows into czf_wprod
     input logic                ginv_valid,
@@ -646,6 +647,10 @@ module czf_tb_cover
   c_limit_group_unlimited :
   cover property (running && weight_word && job.limit && !weight_limited);
 
+  // The bypass at the compare's edge is seen only inside the limit step.
+  c_limit_m_one :
+  cover property (running && limit_m_one);
+
   c_limit_su :
   cover property (limited_word && job.su);
 
@@ -1008,6 +1013,8 @@ bind czf_top czf_tb_cover u_tb_cover (
     .weight_saturated (jobq.weight_saturated),
     .weight_word      (jobcfg.weight_sat_valid),
     .weight_limited   (jobcfg.weight_limited),
+    .limit_m_one      (u_wprod.u_limit.root_issue && u_wprod.u_limit.limit
+                       && (u_wprod.u_limit.peak_held == FP_ONE)),
     .ginv_valid       (ginv.valid),
     .ginv_row         (ginv.row),
     .layout_cfg       (desc.layout_cfg),
