@@ -1,7 +1,7 @@
 Known issues
 ============
 
-This is the list of release 1.2.0. Every item is a missed target, a check that is not run, a
+This is the list of release 1.3.0. Every item is a missed target, a check that is not run, a
 failing test or a weakness found by review. Each has its reason and its best figure where there is
 one. None of them is a data corruption, a hang or a missing feature.
 
@@ -23,36 +23,26 @@ one. None of them is a data corruption, a hang or a missing feature.
        m004 changes which of the rotor's product overflow flags reach its output, and none of them
        can be raised by a V built from rotations and unit phases, and m018 changes a reset value that
        only enables a read whose data nothing takes. Neither is killed by a test or proved equivalent.
-   * - Two-core CI time of an earlier revision
-     - The two-core time of ``.ci/run`` in the README (73.3 minutes) was measured on revision
-       3d7bb24, whose mutant run failed on the equivalence proofs of m009 and m038, because two
-       inputs of those proofs had not followed the header token and the MMSE bit. The fixes change
-       only those inputs, and the proofs then pass in 7 and 61 seconds, against 11 and 29 seconds
-       to fail, so the time of the fixed revision on two cores is expected to differ by about a
-       minute. It was not measured on two cores, and the fixed revision was measured on eight.
-   * - Open mutant m046
-     - m046 swaps the word order of the header window that czf_unpack reads the SNR codes from. The
-       draw named ``ppdu_random_200``, the case that runs the line most often, which has no MMSE
-       job, and a job that is not MMSE takes no code, so the mutant survives its test. It is listed
-       in ``dv/mutants/open.txt`` and is neither killed nor proved. No other test was run against
-       it.
    * - Overflow sources of czf_wprod not driven alone
      - The czf_wprod unit testbench raises the residual's overflow only through ``X λ`` and the
        correction's only through ``W E``. The ``H W`` product, the residual's two adds and the
        correction's add are not made to overflow on their own, because no input was found that
        raises one of them alone. An overflow in the cycle of a start, which the unit note says is
-       lost, is not tested.
+       lost, is not tested. Of the limit step's sources, ``R`` cannot overflow in a job that passed
+       its checks, and ``rsqrt(m)`` and ``s'_c`` cannot overflow when ``m > 1.0``, so none of the
+       three is raised by any test. The unit testbench raises ``q(c)``, a row product, ``p(a)`` and
+       ``r(a)`` each on its own.
    * - Ideal-clock slack of the float multiplier
      - In the synthesized block (``make synth``) the second stage of czf_fmul shows negative slack
-       with ideal clocks and no buffering: -86 ps in czf_givens, -48 ps in czf_gram, -102 ps in
-       czf_wprod and -214 ps in czf_gj. czf_givens and czf_gj did not change in release 1.2.0, and
-       the figures move from one synthesis to the next (-210, -118, -89 and -68 ps in release
-       1.1.1). Every one of them meets both corners after layout (``make pnr-UNIT``), so the figure
+       with ideal clocks and no buffering: -93 ps in czf_givens, -147 ps in czf_gram, -287 ps in
+       czf_wprod (in czf_wprod_resid) and -104 ps in czf_gj. None of these four multipliers changed
+       in release 1.3.0, and the figures move from one synthesis to the next (-86, -48, -102 and
+       -214 ps in release 1.2.0). Every one of them meets both corners after layout (``make pnr-UNIT``), so the figure
        is the pessimism of the ideal model on wide nets. No timing exception is set.
    * - Whole-block margin rests on the synthesis aim
-     - ``make synth`` meets 3,125 ps by 52 ps by its estimate of the layout. Synthesis sizes the
+     - ``make synth`` meets 3,125 ps by 50 ps by its estimate of the layout. Synthesis sizes the
        gates for 98.5% of the period (tool notes, section Synthesis and layout). With the RTL of
-       this release and the whole period as the aim, the estimate was +3 ps, and the same path,
+       release 1.2.0 and the whole period as the aim, the estimate was +3 ps, and the same path,
        from the column register of czf_seq into the products of czf_tone, came out between +3 and
        +32 ps from run to run, because synthesis trades spare time on that path for area. A copy
        of the column register for each antenna of czf_tone was tried and gave +4 ps, so it was not
@@ -67,8 +57,9 @@ one. None of them is a data corruption, a hang or a missing feature.
        instances.
    * - Netlist runs
      - The netlist of ``make synth`` runs one top-level case (``interp_ng1`` by default) from a
-       random and from an unknown start, and the reset check. For release 1.2.0 the netlist also
-       ran ``mmse_alternate_banks`` from both starts, and earlier netlists ran
+       random and from an unknown start, and the reset check. For release 1.3.0 the netlist also
+       ran ``limit_alternate_banks`` from both starts, and earlier netlists ran
+       ``mmse_alternate_banks``,
        ``apb_read_timing``, ``interp_unwritten_next`` and ``job_u2s4_g1``. No other case has run
        on a netlist, and no routed netlist has run a test. The two copies of the descriptor table keep their copy
        tables across reset by design, so a netlist started from unknown values reads unknown
@@ -89,6 +80,13 @@ one. None of them is a data corruption, a hang or a missing feature.
        planted faults. A text search of the bound checkers, the cover module and the proof
        harnesses found no other ``$past`` of a net declared in a generate loop, but nothing stops a
        later assertion of that form from judging the wrong value without failing.
+   * - Leakage of limited groups
+     - The requirements set no target for jobs under power limits. ``make accuracy`` runs the same
+       10,000 groups with limits of 8, 8, 6, 6, 4, 4, 3 and 3 on antennas 0 to 7 at ``JOB_GAIN``
+       1.25 and prints the figures as measured: the 99th percentile of the leakage over all groups
+       is -41.6 dB i.i.d. and -40.3 dB correlated, but over the limited groups alone (21.6% and
+       16.8% of them) it is -39.6 dB and -38.4 dB, because the scaled-down weights lose more to the
+       12-bit rounding. The limited groups give up 0.85 dB and 0.79 dB of power on average.
    * - No accuracy target for MMSE weights
      - The requirements set no accuracy target for MMSE jobs. ``make accuracy`` prints the 99th
        percentile of the relative error of the weights against float64 MMSE weights on the same
