@@ -23,6 +23,12 @@ one. None of them is a data corruption, a hang or a missing feature.
        m004 changes which of the rotor's product overflow flags reach its output, and none of them
        can be raised by a V built from rotations and unit phases, and m018 changes a reset value that
        only enables a read whose data nothing takes. Neither is killed by a test or proved equivalent.
+   * - Open mutant m048
+     - m048 sets the reset value of czf_wprod_ctl's copy of the antenna mask to all ones. The copy
+       takes the job's mask in every cycle out of reset, and czf_wprod_limit reads it only together
+       with a valid reciprocal, whose valid bits reset clears, so no test can see the fault. It is
+       listed in ``dv/mutants/open.txt`` and is neither killed nor proved: the parts of czf_wprod
+       other than czf_wprod_out have no equivalence harness, and two waivers are already taken.
    * - Overflow sources of czf_wprod not driven alone
      - The czf_wprod unit testbench raises the residual's overflow only through ``X λ`` and the
        correction's only through ``W E``. The ``H W`` product, the residual's two adds and the
