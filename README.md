@@ -141,11 +141,10 @@ RTL did not change keep their layouts of an earlier release (`syn/README.rst`, s
 | mutants | `make mutants` | 34 of 40 killed (m044, m045 and m047 of MMSE regularization among them), m009, m038 and m039 proved equivalent by proofs run on their copies, m004 and m018 waived, m046 open (see known issues) |
 | whole CI run on eight cores (revision 7627ba2) | `.ci/run` | 25.2 minutes, 170,485 checks passed and none failed |
 | whole CI run on two cores (revision 3d7bb24) | `.ci/run` | 73.3 minutes, 170,483 checks passed; failed on the equivalence proofs of m009 and m038 only (see above); the mutant runs took 42.5 of them |
-| synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 833,142 cells, area 310,335 um2, +52.2 ps by the layout estimate, with gates sized for 98.5% of the period |
-| layout of every unit | `make pnr-UNIT`, `make pnr-table` | 21 of 21 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below) |
+| synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 888,792 cells, area 318,896 um2, +50.4 ps by the layout estimate, with gates sized for 98.5% of the period |
+| layout of every unit | `make pnr-UNIT`, `make pnr-table` | 22 of 22 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below) |
 | netlist from unknown values: control outputs in and after reset | `make gate-reset` | 1,413 passed, 0 failed |
-| netlist, case `interp_ng1` (interpolated maps), random and unknown start | `make gate-top`, `make gate-top-x` | 3,406 passed, 0 failed, each |
-| netlist, case `mmse_alternate_banks` (MMSE, fixed and zero λ in turn), random and unknown start | `make gate-top GATE_CASE=mmse_alternate_banks`, `make gate-top-x GATE_CASE=mmse_alternate_banks` | 8,474 passed, 0 failed, each |
+| netlist, case `limit_alternate_banks` (limited and unlimited jobs in turn on both banks), random and unknown start | `make gate-top GATE_CASE=limit_alternate_banks`, `make gate-top-x GATE_CASE=limit_alternate_banks` | 6,457 passed, 0 failed, each |
 
 Cells, area and the worst path of each unit inside the synthesized block (`make synth`). Slack is
 by ideal clocks with no buffering, which is pessimistic on wide nets, and the whole block meets
@@ -153,18 +152,18 @@ by ideal clocks with no buffering, which is pessimistic on wide nets, and the wh
 
 | unit | cells | area (um2) | worst path with ideal clocks that ends in the unit | slack (ps) |
 |---|---|---|---|---|
-| czf_regs | 30,228 | 32,938 | `u_tables.sum_layout[2]` to `u_tables.part_sum[6]` | +1144 |
-| czf_jobctl | 9,269 | 1,373 | `u_regs/u_jobs.read_ptr[0]` to `doorbell_cycles[31]` | +345 |
-| czf_rdma | 13,014 | 7,288 | `u_issue.pick_user[1]` to `u_issue.req_beat[39]` | +617 |
-| czf_unpack | 10,180 | 1,468 | `e_tag[15]` to `f_ring_bit[16]` | +1491 |
-| czf_givens | 121,798 | 18,018 | `g_stage[0].u_pe.u_phi.u_cos_y.s1_partial[1][0]` to `g_stage[0].u_pe.u_phi.u_cos_y.y[15]` | -86 |
-| czf_gram | 72,559 | 15,594 | `u_dot.g_product[0].u_cmul.u_imag_imag.s1_partial[1][0]` to `u_dot.g_product[0].u_cmul.u_imag_imag.y[10]` | -48 |
-| czf_gj | 130,440 | 23,716 | `u_array.g_pe[2].u_pe.u_cmul.u_imag_real.s1_partial[1][0]` to `u_array.g_pe[2].u_pe.u_cmul.u_imag_real.y[7]` | -214 |
-| czf_wprod | 235,403 | 48,949 | `u_w.u_dot.g_product[7].u_cmul.u_real_imag.s1_partial[1][0]` to `u_w.u_dot.g_product[7].u_cmul.u_real_imag.y[0]` | -102 |
-| czf_wmem | 15,721 | 134,358 | `u_seq/u_bank.active` to `g_bank[0].g_half[1].u_ram.g_macros.g_row[0].g_column[5].u_tile.g_256x256.u_macro/ce_in` | +2223 |
-| czf_winterp | 34,682 | 4,702 | `alpha_row[36]` to `tone.weights[790]` | +1235 |
-| czf_seq | 12,721 | 2,042 | `u_txv.in_tsf[0]` to `u_txv.fmt_oldest[54]` | +557 |
-| czf_tone | 146,825 | 19,775 | `product_ri[2][0][1]` to `pair_im[2][0][28]` | +603 |
+| czf_regs | 33,722 | 33,571 | `addr[4]` to `u_jobs.result_entry[400]` | +947 |
+| czf_jobctl | 9,924 | 1,474 | `job[77]` to `group_product[65]` | +420 |
+| czf_rdma | 13,038 | 7,289 | `u_issue.pick_user[0]` to `u_issue.req_beat[39]` | +542 |
+| czf_unpack | 10,224 | 1,465 | `u_jobctl/job[587]` to `ready_end[86]` | +1324 |
+| czf_givens | 121,576 | 18,009 | `g_stage[3].u_pe.u_phi.u_sin_y.s1_partial[1][0]` to `g_stage[3].u_pe.u_phi.u_sin_y.y[1]` | -93 |
+| czf_gram | 72,865 | 15,611 | `u_dot.g_product[7].u_cmul.u_real_real.s1_partial[1][0]` to `u_dot.g_product[7].u_cmul.u_real_real.y[12]` | -147 |
+| czf_gj | 131,588 | 23,741 | `u_pivot.g_scale[5].u_scale.u_re.s1_partial[1][0]` to `u_pivot.g_scale[5].u_scale.u_re.y[0]` | -104 |
+| czf_wprod | 285,663 | 56,749 | `u_resid.u_product.g_product[2].u_cmul.u_real_real.s1_partial[1][0]` to `u_resid.u_product.g_product[2].u_cmul.u_real_real.y[3]` | -287 |
+| czf_wmem | 15,735 | 134,361 | `u_seq/u_bank.active` to `g_bank[1].g_half[0].u_ram.g_macros.g_row[0].g_column[5].u_tile.g_256x256.u_macro/ce_in` | +1962 |
+| czf_winterp | 34,724 | 4,708 | `alpha_row[51]` to `tone.weights[1343]` | +1227 |
+| czf_seq | 12,704 | 2,040 | `u_txv.in_tsf[0]` to `u_txv.fmt_oldest[48]` | +663 |
+| czf_tone | 146,730 | 19,763 | `u_winterp/tone.weights[1465]` to `product_ir[7][5][26]` | +672 |
 
 Layout of each unit on its own die (`make pnr-UNIT`). Cells and area are those of the routed
 design with its macros, and slacks are in picoseconds. czf_wprod is laid out by its parts and the
@@ -172,19 +171,20 @@ weight memory at 64 words a bank.
 
 | target | cells | area (um2) | setup WC | hold WC | setup BC | hold BC | router DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
-| pnr-czf_regs | 41,355 | 33,982 | 787.6 | 64.4 | 1,356.1 | 14.1 | 0 | equal |
-| pnr-czf_jobctl | 14,428 | 1,780 | 864.8 | 32.6 | 1,709.0 | 24.9 | 0 | equal |
+| pnr-czf_regs | 47,250 | 34,826 | 467.1 | 62.7 | 1,212.9 | 10.6 | 0 | equal |
+| pnr-czf_jobctl | 17,889 | 2,135 | 925.2 | 41.9 | 1,731.0 | 31.2 | 0 | equal |
 | pnr-czf_rdma | 20,844 | 8,320 | 1,184.1 | 33.6 | 1,935.2 | 9.4 | 0 | equal |
 | pnr-czf_unpack | 12,602 | 1,656 | 1,555.8 | 30.8 | 1,819.4 | 19.3 | 0 | equal |
 | pnr-czf_givens | 128,432 | 18,790 | 1,084.5 | 40.6 | 1,881.9 | 14.9 | 0 | equal |
 | pnr-czf_gram | 83,928 | 16,959 | 678.8 | 43.8 | 1,675.0 | 16.9 | 0 | equal |
 | pnr-czf_gj | 146,245 | 25,640 | 1,178.9 | 35.9 | 1,836.0 | 16.9 | 0 | equal |
-| pnr-czf_wprod_ctl | 8,989 | 1,149 | 1,767.7 | 30.5 | 1,828.3 | 17.8 | 0 | equal |
+| pnr-czf_wprod_ctl | 10,575 | 1,331 | 1,774.2 | 28.7 | 1,833.0 | 21.1 | 0 | equal |
 | pnr-czf_wprod_w | 59,819 | 7,898 | 1,113.6 | 51.2 | 1,749.2 | 17.0 | 0 | equal |
 | pnr-czf_wprod_resid | 66,998 | 8,727 | 946.2 | 49.7 | 1,828.0 | 20.1 | 0 | equal |
 | pnr-czf_wprod_fix | 62,313 | 8,368 | 1,154.8 | 48.4 | 1,751.7 | 19.3 | 0 | equal |
-| pnr-czf_wprod_norm | 19,325 | 2,592 | 967.2 | 43.9 | 1,768.3 | 23.2 | 0 | equal |
-| pnr-czf_wprod_out | 14,215 | 2,433 | 1,331.6 | 63.2 | 1,774.0 | 24.6 | 0 | equal |
+| pnr-czf_wprod_norm | 18,217 | 2,444 | 824.3 | 47.6 | 1,726.0 | 21.2 | 0 | equal |
+| pnr-czf_wprod_limit | 54,193 | 7,336 | 958.5 | 50.4 | 1,567.1 | 21.1 | 0 | equal |
+| pnr-czf_wprod_out | 15,499 | 3,301 | 1,333.3 | 80.5 | 1,779.3 | 36.8 | 0 | equal |
 | pnr-czf_wprod_store | 4,815 | 2,945 | 1,622.6 | 38.7 | 2,052.6 | 24.6 | 0 | equal |
 | pnr-czf_wprod_transpose | 17,859 | 4,788 | 1,688.7 | 72.1 | 2,098.9 | 29.4 | 0 | equal |
 | pnr-czf_wprod_wrows | 14,893 | 4,438 | 1,804.4 | 40.4 | 2,134.7 | 18.0 | 0 | equal |
