@@ -7,9 +7,9 @@ from make_case import (
     REPORT_BASE, REPORT_REGION, RESP_SLVERR, Case, Plan)
 
 CTRL_RELEASE = (1 << 3, 1 << 4)
-# The czf_wprod architecture note (section Latency) puts the first X row of a group 114 + 4P cycles
+# The czf_wprod architecture note (section Latency) puts the first X row of a group 162 + 4P cycles
 # before the write of the group's word.
-X_ROW_LEAD = 114
+X_ROW_LEAD = 162
 X_ROW_LEAD_PERIODS = 4
 # Reads of one result before its pop: info, saturation and the two cycle counts. The slot delay and
 # the limited count are left out, so that the results drain faster than the queued jobs push them.
