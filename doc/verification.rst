@@ -976,7 +976,7 @@ whose notes in ``dv/mutants`` give the details). Each row of ``dv/mutants/mutant
 the fault and the test that must fail. The runner applies the row to a copy of the RTL, builds the
 test from that copy and runs it, and never changes the RTL itself.
 
-The table holds 40 rows, 20 in control logic and 20 in the datapath. The lines are drawn by
+The table holds 43 rows, 22 in control logic and 21 in the datapath. The lines are drawn by
 ``draw.py`` with a seeded shuffle, and each fault comes from a fixed list of operators. Draws only
 append rows, the table is committed before its new rows run, and a row leaves the table only when
 it no longer builds or its line is gone.
@@ -990,17 +990,17 @@ run.
 
 The four rows m040 to m043 were drawn from the lines of weight interpolation only (the mutation
 notes in ``dv/mutants`` give the command), and each names ``ppdu_random_alpha_200``. The four rows
-m044 to m047 were drawn from the lines of MMSE regularization only, on a survey of every
-top-level case, two from each class.
+m044 to m047 were drawn from the lines of MMSE regularization only, and the four rows m048 to m051
+from the lines of the power limits only, each on a survey of every top-level case, two from each
+class. m036 left the table, because its line left czf_wprod_norm with the scale set.
 
-In the eight-core ``.ci/run`` of revision 7627ba2, 34 of the 40 rows were killed by their tests,
-among them m044 (by an assertion of czf_gram_check), m045 and m047 (by assertions of
-czf_unpack_check), m009, m038 and m039 were proved equivalent on their own copies, and m004 and
-m018 are waived with the reasons in ``dv/mutants/waivers.txt``. m046 survived its drawn test,
-``ppdu_random_200``, which runs no MMSE job, so the SNR codes that its line selects are never taken
-there. Its row now names ``mmse_header_halves``, chosen after that survival as the mutation rules
-allow, and ``dv/mutants/run.py --ids m046`` reports it killed there on the release 1.2 RTL
-(revision 91f6a29 with the case added), where a tone of the case's first probe PPDU differs.
+In the eight-core ``.ci/run`` of revision 0d5a6f9, 37 of the 43 rows were killed by their tests,
+m009, m038 and m039 were proved equivalent on their own copies, m004 and m018 are waived with the
+reasons in ``dv/mutants/waivers.txt``, and m048 is open. m046, m050 and m051 survived their drawn
+tests, which run no MMSE job or no limited job, and their rows now name tests chosen after that
+survival, as the mutation rules allow: ``mmse_header_halves`` for m046, ``limit_tight_antenna``
+for m050 and ``limit_random_16`` for m051. All three are killed there. m048 changes a reset value
+that no port can see, and it is listed in ``dv/mutants/open.txt`` with its reason.
 
 Continuous integration
 ----------------------
@@ -1047,12 +1047,13 @@ for a proof).
 Sign-off runs
 -------------
 
-These runs stay outside CI because of their time. For release 1.2.0 each was run on a revision
-whose RTL is that of the release, and the README gives their figures. Layout was run again for the
-units whose RTL changed (czf_regs, czf_jobctl, czf_unpack, czf_gram, and czf_wprod_resid and
-czf_wprod_ctl of czf_wprod), and the other units keep their layouts of an earlier release, whose
-RTL and settings they still have. The netlist ran ``interp_ng1`` and ``mmse_alternate_banks`` from
-both starts.
+These runs stay outside CI because of their time. For release 1.3.0 synthesis, layout and the
+netlist runs were run on a revision whose RTL is that of the release, and the README gives their
+figures. Layout was run again for the units whose RTL changed (czf_regs, czf_jobctl, and
+czf_wprod_ctl, czf_wprod_norm, czf_wprod_out and the new czf_wprod_limit of czf_wprod), and the
+other units keep their layouts of an earlier release, whose RTL and settings they still have. The
+netlist ran ``limit_alternate_banks`` from both starts and the reset check. ``make accuracy-rtl``
+was not run for this release.
 
 .. list-table::
    :header-rows: 1

@@ -89,7 +89,7 @@ them, and compiles Verilator's generated C++ through a cache that starts empty i
 | `make test` | model self-tests, the czf_arith, czf_givens, czf_gj and czf_wprod unit testbenches (Verilator and the event simulator), every top-level case (Verilator and the event simulator), ten top-level cases from two random starts in each simulator (`test-top-random`, `test-top-random-sim`) and `make accuracy` |
 | `make formal` | SymbiYosys proofs on czf_seq and czf_regs, and their properties as SVA in the event simulator |
 | `make coverage` | line, branch and cover-point coverage of every test in Verilator, with the exclusions of `dv/cov/exclusions.txt` |
-| `make mutants` | the 40 deliberate test bugs of `dv/mutants/mutants.tsv` (20 control, 20 datapath), each applied to a copy of the RTL and run against its test, and the equivalence proof of each survivor listed in `dv/mutants/equivalent.tsv`, run on that copy |
+| `make mutants` | the 43 deliberate test bugs of `dv/mutants/mutants.tsv` (22 control, 21 datapath), each applied to a copy of the RTL and run against its test, and the equivalence proof of each survivor listed in `dv/mutants/equivalent.tsv`, run on that copy |
 | `make accuracy` | the inter-stream leakage measure over 10,000 groups on the bit-true model, and the error of MMSE weights on the same groups against float64 MMSE weights |
 | `make accuracy-rtl` | the same measures on the weights that the RTL returns through the tone path, 30 jobs of up to 1,024 groups (outside CI, about 14 minutes with its build) |
 | `make synth` | synthesis of the whole block at the slow corner, with figures per unit |
@@ -108,34 +108,38 @@ Python 3.11 with NumPy, SciPy and pytest runs the model (`dv/requirements.txt`).
 
 ## Measured results
 
-The figures of release 1.2.0, each with the target that measured it. The CI figures come from
-`.ci/run` on fresh clones with an empty `HOME` on the development machine: on two cores
-(`taskset -c 0,1`) of revision 3d7bb24, while the other six cores ran layout, synthesis, netlist,
-coverage, mutant and accuracy runs of this release, and on all eight cores of revision 7627ba2
-with nothing else running. The two-core run failed in `make mutants` only: the equivalence proofs
-of mutants m009 and m038 failed, because the wrapper of czf_jobctl in the proof did not yet bring
-out the header token and the invariant of m038 still named the bits of the job word before the
-MMSE bit. Revisions 2f7ed9e and 7627ba2 fix the two proof inputs and change no other file, and the
-eight-core run is on 7627ba2.
-Synthesis, the layouts of the changed units, the netlist runs and `make accuracy-rtl` ran on
+The figures of release 1.3.0, each with the target that measured it. The CI figures come from
+`.ci/run` on fresh clones with an empty `HOME` on the development machine: on all eight cores of
+revision 0d5a6f9 with nothing else running, and on two cores (`taskset -c 0,1`) of revision
+a3dc0c6, with nothing else running on the other six cores. The eight-core run failed in
+`make coverage` only, on the two cover points of `cover_abort_x_rows`, whose aborts were still
+placed by the word time of release 1.2.0. Revision a3dc0c6 merges the change of that case, and no
+other file differs between the two revisions.
+Synthesis, the layouts of the changed units and the netlist runs ran on
 revisions whose RTL, synthesis script and layout settings are those of this revision. Units whose
 RTL did not change keep their layouts of an earlier release (`syn/README.rst`, section Results).
+`make accuracy-rtl` was not run for this release. Its rows are those of revision 8b30d29 of
+release 1.2.0, and the limit step leaves the words of jobs without the limit bit unchanged bit for
+bit (`make test-wprod` and every top-level case).
 
 | figure | target | result |
 |---|---|---|
 | tone latency L | `make test` (IFFT sink checks every cycle) | 16 cycles in every tested mode, interpolated or not |
 | random PPDUs on random interpolated maps, 200 PPDUs | `make test`, case `ppdu_random_alpha_200` | 113,476 passed, 0 failed, every tone bit-exact on its cycle |
-| worst job time (8 antennas, 8 users, 1,024 groups) | `make test`, case `job_u8s1_g1024` | 67,067 cycles from doorbell to `irq`, equal to the formula |
+| worst job time (8 antennas, 8 users, 1,024 groups) | `make test`, case `job_u8s1_g1024` | 67,115 cycles from doorbell to `irq`, equal to the formula |
+| worst job time with the limit bit set, every group limited through one tight antenna | `make test`, case `limit_u8s1_g1024` | equal to the formula, 36,955 passed, 0 failed |
+| random limited and unlimited jobs, 16 jobs of random mode, limits around each antenna's row powers | `make test`, case `limit_random_16` | 25,133 passed, 0 failed, every word, tone and `RESULT_LIMITED` exact, every limited word and interpolated weight within its bound |
 | worst MMSE job time, every report 4 bytes below a 4 KB boundary, reads at 256 cycles | `make test`, case `mmse_u8s1_g1024_4k` | equal to the formula, 36,946 passed, 0 failed |
-| random MMSE and fixed jobs, 16 jobs of random mode, SNR mode, position and code | `make test`, case `mmse_random_16` | 27,139 passed, 0 failed, every weight and tone bit-exact |
+| random MMSE and fixed jobs, 16 jobs of random mode, SNR mode, position and code, random limits on half of them | `make test`, case `mmse_random_16` | 27,250 passed, 0 failed, every weight and tone bit-exact |
 | job time against the formula | `make test`, every job case | equal to the cycle, both counts, reads at random latency up to 256 cycles |
-| top-level cases in each simulator | `make test-top`, `make test-top-sim` | 92 passed, 0 failed in each |
-| top-level cases from random initial values, 10 cases from 2 starts | `make test-top-random`, `make test-top-random-sim` | 20 passed, 0 failed in each simulator |
-| czf_wprod against the model, 1,527 words, 10 overflow groups, 11 flushed jobs | `make test-wprod` | 1,549 passed, 0 failed in each simulator |
+| top-level cases in each simulator | `make test-top`, `make test-top-sim` | 106 passed, 0 failed in each |
+| top-level cases from random initial values, 11 cases from 2 starts | `make test-top-random`, `make test-top-random-sim` | 22 passed, 0 failed in each simulator |
+| czf_wprod against the model, 1,558 words of 206 jobs (78 limited, 39 with λ by row), 16 jobs with an overflow, 18 flushed jobs | `make test-wprod` | 1,592 passed, 0 failed in each simulator |
 | inter-stream leakage, 99th percentile, 10,000 groups, `JOB_GAIN` 1.25 | `make accuracy` (bit-true model) | -42.1 dB i.i.d. (70 saturated parts), -40.6 dB correlated (25 saturated parts) |
 | the same, on the RTL's own weights (revision 8b30d29) | `make accuracy-rtl` | `JOB_GAIN` 1.25: -42.1 dB i.i.d., -40.6 dB correlated, both met; 1.0: -40.4 dB and -38.8 dB, the correlated set misses; all 20,000 weight words of both gains bit-exact with the model |
 | MMSE weights against float64 MMSE, 99th percentile of the relative error, `JOB_LAMBDA` 8, codes over 0 to 40 dB (no target) | `make accuracy` (bit-true model) | 5.66e-4 i.i.d., 5.65e-4 correlated |
-| the same, on the RTL's own weights, 10 MMSE jobs at `JOB_GAIN` 1.25 (revision 8b30d29) | `make accuracy-rtl` | 5.64e-4 i.i.d., 5.63e-4 correlated, all 10,000 weight words bit-exact with the model |
+| limited jobs, `JOB_ANT_LIMIT` 8, 8, 6, 6, 4, 4, 3 and 3, `JOB_GAIN` 1.25, the same 10,000 groups (no target) | `make accuracy` (bit-true model) | leakage at the 99th percentile -41.6 dB i.i.d. and -40.3 dB correlated over all groups, -39.6 dB and -38.4 dB over the limited groups (21.6% and 16.8%); power given up 0.17 dB and 0.12 dB, 0.85 dB and 0.79 dB in the limited groups; no row above its bound |
+| the same MMSE measure, on the RTL's own weights, 10 MMSE jobs at `JOB_GAIN` 1.25 (revision 8b30d29) | `make accuracy-rtl` | 5.64e-4 i.i.d., 5.63e-4 correlated, all 10,000 weight words bit-exact with the model |
 | line and branch coverage of `rtl/` | `make coverage` | 100% of lines (1,624) and 99.3% of branches (901 of 907); all 128 cover points of the plan |
 | formal proofs | `make formal` | 15 of 15 (13 unbounded proofs and 2 cover runs) |
 | mutants | `make mutants` | 34 of 40 killed (m044, m045 and m047 of MMSE regularization among them), m009, m038 and m039 proved equivalent by proofs run on their copies, m004 and m018 waived, m046 open (see known issues) |
