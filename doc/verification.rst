@@ -941,9 +941,9 @@ Code is never excluded only because no test reaches it.
 Results
 -------
 
-The figures below come from ``make coverage`` with seed 1 over the 92 top-level cases and the four
-unit testbenches, in the two-core ``.ci/run`` of revision 3d7bb24 of release 1.2.0, whose RTL and
-tests are those of the release. The data of 96 runs was merged.
+The figures below come from ``make coverage`` with seed 1 over the 106 top-level cases and the four
+unit testbenches, in the two-core ``.ci/run`` of revision a3dc0c6 of release 1.3.0, whose RTL and
+tests are those of the release. The data of 110 runs was merged.
 
 .. list-table::
    :header-rows: 1
@@ -953,13 +953,13 @@ tests are those of the release. The data of 96 runs was merged.
      - result
      - limit
    * - line coverage of the RTL
-     - 100% (1,624 of 1,624 points)
+     - 100% (1,686 of 1,686 points)
      - 90%
    * - branch coverage of the RTL
-     - 99.3% (901 of 907 points)
+     - 99.4% (985 of 991 points)
      - 90%
    * - cover points of this plan
-     - 128 of 128 hit, none open
+     - 141 of 141 hit, none open
      - all
 
 The six missed branch points are the ``if`` arms of ``response_code`` in czf_seq_txv, each of

@@ -140,11 +140,11 @@ bit (`make test-wprod` and every top-level case).
 | MMSE weights against float64 MMSE, 99th percentile of the relative error, `JOB_LAMBDA` 8, codes over 0 to 40 dB (no target) | `make accuracy` (bit-true model) | 5.66e-4 i.i.d., 5.65e-4 correlated |
 | limited jobs, `JOB_ANT_LIMIT` 8, 8, 6, 6, 4, 4, 3 and 3, `JOB_GAIN` 1.25, the same 10,000 groups (no target) | `make accuracy` (bit-true model) | leakage at the 99th percentile -41.6 dB i.i.d. and -40.3 dB correlated over all groups, -39.6 dB and -38.4 dB over the limited groups (21.6% and 16.8%); power given up 0.17 dB and 0.12 dB, 0.85 dB and 0.79 dB in the limited groups; no row above its bound |
 | the same MMSE measure, on the RTL's own weights, 10 MMSE jobs at `JOB_GAIN` 1.25 (revision 8b30d29) | `make accuracy-rtl` | 5.64e-4 i.i.d., 5.63e-4 correlated, all 10,000 weight words bit-exact with the model |
-| line and branch coverage of `rtl/` | `make coverage` | 100% of lines (1,624) and 99.3% of branches (901 of 907); all 128 cover points of the plan |
+| line and branch coverage of `rtl/` | `make coverage` | 100% of lines (1,686) and 99.4% of branches (985 of 991); all 141 cover points of the plan |
 | formal proofs | `make formal` | 15 of 15 (13 unbounded proofs and 2 cover runs) |
-| mutants | `make mutants` | 34 of 40 killed (m044, m045 and m047 of MMSE regularization among them), m009, m038 and m039 proved equivalent by proofs run on their copies, m004 and m018 waived, m046 open (see known issues) |
-| whole CI run on eight cores (revision 7627ba2) | `.ci/run` | 25.2 minutes, 170,485 checks passed and none failed |
-| whole CI run on two cores (revision 3d7bb24) | `.ci/run` | 73.3 minutes, 170,483 checks passed; failed on the equivalence proofs of m009 and m038 only (see above); the mutant runs took 42.5 of them |
+| mutants | `make mutants` | 37 of 43 killed (m049, m050 and m051 of the power limits among them), m009, m038 and m039 proved equivalent by proofs run on their copies, m004 and m018 waived, m048 open (see known issues) |
+| whole CI run on eight cores (revision 0d5a6f9) | `.ci/run` | 32.4 minutes, 170,632 checks passed; failed in `make coverage` only, on the two cover points of `cover_abort_x_rows` (see above) |
+| whole CI run on two cores (revision a3dc0c6) | `.ci/run` | 81.2 minutes, 170,634 checks passed and none failed; the mutant runs took 43.2 of them |
 | synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 888,792 cells, area 318,896 um2, +50.4 ps by the layout estimate, with gates sized for 98.5% of the period |
 | layout of every unit | `make pnr-UNIT`, `make pnr-table` | 22 of 22 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below) |
 | netlist from unknown values: control outputs in and after reset | `make gate-reset` | 1,413 passed, 0 failed |
