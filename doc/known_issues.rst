@@ -23,6 +23,12 @@ one. None of them is a data corruption, a hang or a missing feature.
        m004 changes which of the rotor's product overflow flags reach its output, and none of them
        can be raised by a V built from rotations and unit phases, and m018 changes a reset value that
        only enables a read whose data nothing takes. Neither is killed by a test or proved equivalent.
+   * - Eight-core CI time of an earlier revision
+     - The eight-core time of ``.ci/run`` in the README (32.4 minutes, aim about 30) was measured
+       on revision 0d5a6f9, whose coverage run missed the two cover points of
+       ``cover_abort_x_rows``, because that case still placed its aborts by the word time of
+       release 1.2.0. The fix changes that case only, and the two-core run of the fixed revision
+       a3dc0c6 passes in 81.2 minutes. The fixed revision was not measured on eight cores.
    * - Open mutant m048
      - m048 sets the reset value of czf_wprod_ctl's copy of the antenna mask to all ones. The copy
        takes the job's mask in every cycle out of reset, and czf_wprod_limit reads it only together
