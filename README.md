@@ -111,7 +111,8 @@ Python 3.11 with NumPy, SciPy and pytest runs the model (`dv/requirements.txt`).
 The figures of release 1.3.0, each with the target that measured it. The CI figures come from
 `.ci/run` on fresh clones with an empty `HOME` on the development machine: on all eight cores of
 revision 0d5a6f9 with nothing else running, and on two cores (`taskset -c 0,1`) of revision
-a3dc0c6, with nothing else running on the other six cores. The eight-core run failed in
+a3dc0c6, with nothing on the other six cores but a few text checks of the documents of a few
+seconds each. The eight-core run failed in
 `make coverage` only, on the two cover points of `cover_abort_x_rows`, whose aborts were still
 placed by the word time of release 1.2.0. Revision a3dc0c6 merges the change of that case, and no
 other file differs between the two revisions.
