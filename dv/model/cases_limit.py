@@ -2,13 +2,13 @@ import numpy as np
 
 import czf_float as fp
 import czf_model as model
-from cases_mmse import finish, run_and_commit
+from cases_mmse import finish, rerun, run_and_commit
 from cases_ppdu import random_mode
 from cases_recovery import commit, setup, variant
 from cases_reset import reset_values
 from make_case import (
-    APB_SETUP_CYCLES, CTRL_ABORT, ID_VALUE, REG_CTRL, REG_ID, REG_IRQ_ENABLE, REG_JOB_ANT_LIMIT, Case, Plan,
-    check_limit_step, limit_step, row_bound, row_powers, standard_map, with_alpha)
+    APB_SETUP_CYCLES, CTRL_ABORT, ID_VALUE, REG_CTRL, REG_ID, REG_IRQ_ENABLE, REG_JOB_ANT_LIMIT, Case,
+    limit_step, row_bound, row_powers, standard_map, with_alpha)
 
 ONES = [fp.FP_ONE] * model.NANT
 SIGN = fp.SIGN_BIT
@@ -29,19 +29,6 @@ def spread(mask, values, outside=None):
 
 
 # JOBS ON THE SAME REPORTS
-
-
-def rerun(case, plan, tag, record=True, **changes):
-    """The plan's job on its reports with other fields, checked against the limit step."""
-    fields = dict(plan.job.__dict__)
-    fields.update(tag=tag, **changes)
-    job = model.Job(**fields)
-    result = model.run_job(job, case.layouts, case.memory)
-    assert result.status == model.JOB_OK and result.complete
-    check_limit_step(job, result)
-    for group in range(job.ngroups if record else 0):
-        case.weight_lines.append("%02x %03x %s" % (tag, group, model.word_hex(result.words[group])))
-    return Plan(job, result)
 
 
 def limited(case, plan, tag, limits, record=True, **changes):

@@ -59,15 +59,16 @@ def snr_job(case, tag, ncs, snr, ngroups, nfft, slot, channel="iid", scale=2.0 *
                         layouts=layouts, **options)
 
 
-def rerun(case, plan, tag, **changes):
-    """The plan's job on the same reports with other fields, and the model's result."""
+def rerun(case, plan, tag, record=True, **changes):
+    """The plan's job on the same reports with other fields, and the model's result, checked against
+    the limit step. Its words are expected only when record is set."""
     fields = dict(plan.job.__dict__)
     fields.update(tag=tag, **changes)
     job = model.Job(**fields)
     result = model.run_job(job, case.layouts, case.memory)
     assert result.status == model.JOB_OK and result.complete
     check_limit_step(job, result)
-    for group in range(job.ngroups):
+    for group in range(job.ngroups if record else 0):
         case.weight_lines.append("%02x %03x %s" % (tag, group, model.word_hex(result.words[group])))
     return Plan(job, result)
 
