@@ -203,8 +203,8 @@ set.
 Bits not listed read as zero and are ignored on write. ``PSLVERR`` is given for:
 
 * an address that maps to nothing;
-* a write to a locked descriptor layout, layout register or tone-map slot, and a read of a locked
-  tone-map slot (fault bit ``LOCKED_WRITE``);
+* a write to a locked descriptor layout, layout register, tone-map slot or selection table
+  entry, and a read of a locked tone-map slot (fault bit ``LOCKED_WRITE``);
 * a descriptor write with an invalid entry (fault bit ``BAD_ENTRY``), leaving the word unchanged;
 * a doorbell when the job queue is full (fault bit ``DOORBELL_FULL``), which queues nothing.
 
@@ -226,7 +226,7 @@ seen at the tone or TX-vector ports one cycle after the event.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010300 (release 1.3.0: major in 31:16, minor in 15:8, patch in 7:0)
+     - 0x00010400 (release 1.4.0: major in 31:16, minor in 15:8, patch in 7:0)
    * - 0x008
      - ``CTRL``
      - WO
@@ -267,8 +267,8 @@ seen at the tone or TX-vector ports one cycle after the event.
      - ``JOB_MODE``
      - RW
      - antenna mask (7:0), users minus one (10:8), SU (12), Frobenius (13), MMSE (14), limit
-       (15), tone-map slot (17:16), FFT size code (22:20), grouping code (26:24, 0 to 4 for Ng of
-       1 to 16)
+       (15), tone-map slot (17:16), select (18), FFT size code (22:20), grouping code (26:24, 0
+       to 4 for Ng of 1 to 16)
    * - 0x104
      - ``JOB_GROUPS``
      - RW
@@ -293,6 +293,12 @@ seen at the tone or TX-vector ports one cycle after the event.
      - ``DOORBELL``
      - WO
      - any write queues the staged job
+   * - 0x11C
+     - ``JOB_SEL``
+     - RW
+     - selection job (section Selection jobs): candidates minus one (4:0), sample groups minus
+       one (11:8), ``U_LIMIT`` minus one (18:16), ``K_LIMIT`` minus one (22:20), SNR weighting
+       (24)
    * - 0x120 + 4p
      - ``JOB_ANT_LIMIT``
      - RW
@@ -342,6 +348,18 @@ seen at the tone or TX-vector ports one cycle after the event.
      - ``RESULT_LIMITED``
      - RO
      - groups whose weights the power limits scaled (10:0)
+   * - 0x1DC
+     - ``RESULT_SEL``
+     - RO
+     - users chosen (3:0) and streams chosen (11:8) by a selection job
+   * - 0x1E0
+     - ``RESULT_SEL_ORDER0``
+     - RO
+     - candidates chosen first to fourth, one a byte from bits 7:0 up (4:0 of each byte)
+   * - 0x1E4
+     - ``RESULT_SEL_ORDER1``
+     - RO
+     - candidates chosen fifth to eighth, as ``RESULT_SEL_ORDER0``
    * - 0x200 + 8l
      - ``LAYOUT_CFG``
      - RW, locked
@@ -350,6 +368,34 @@ seen at the tone or TX-vector ports one cycle after the event.
      - ``LAYOUT_GROUP_BITS``
      - RW, locked
      - bits of one group (10:0, 1 to 1,024), SNR position (25:16, 0 to 1,023), SNR mode (29:28)
+   * - 0x400 + 16c
+     - ``SEL_ADDR_LO``
+     - RW, locked
+     - report address of candidate ``c`` (0 to 31), bits 31:0
+   * - 0x404 + 16c
+     - ``SEL_ADDR_HI``
+     - RW, locked
+     - report address bits 39:32 (7:0)
+   * - 0x408 + 16c
+     - ``SEL_LEN``
+     - RW, locked
+     - report length in bytes (19:0)
+   * - 0x40C + 16c
+     - ``SEL_CFG``
+     - RW, locked
+     - descriptor layout (2:0), streams minus one (5:4)
+   * - 0x600 + 4i
+     - ``SEL_SAMPLE``
+     - RW, locked
+     - sample group ``i`` (0 to 15) of a selection job (9:0)
+   * - 0x640
+     - ``SEL_ALPHA2``
+     - RW, locked
+     - drop fraction α² as a float (24:0), reset 0.5
+   * - 0x644
+     - ``SEL_MIN_METRIC``
+     - RW, locked
+     - smallest metric chosen, as a float (24:0)
    * - 0x1000 + 128l + 4j
      - descriptor window
      - RW, locked
@@ -360,7 +406,9 @@ seen at the tone or TX-vector ports one cycle after the event.
      - entry of tone ``t`` in slot ``s``: group (9:0), occupied (11), α (23:16)
 
 Every register without a stated reset value resets to 0. The staging registers (0x100 to 0x14C)
-can be written at any time. The doorbell copies them, with
+can be written at any time. The selection table (0x400 to 0x644) is locked against writes while
+a selection job is queued or running, from the cycle after its doorbell access through the cycle
+of its result push, and it can be read at any time. The doorbell copies them, with
 the TSF of the doorbell's access cycle, into the job queue. Reading ``RESULT_*`` with the FIFO
 empty returns zeros.
 
@@ -463,7 +511,8 @@ layout's entries beyond its field count are not read. The fields of a group must
 widths of entries 0 to ``FIELDS - 1`` may add up to at most ``GROUP_BITS``, and a job whose layout
 does not meet this is refused at dispatch (``BAD_LAYOUT``).
 
-A job names the layouts of its users 0 to the user count minus one, and no other. A layout is
+A job names the layouts of its users 0 to the user count minus one, and no other. A selection job
+names the layouts of its candidates 0 to ``C - 1`` instead (section Selection jobs). A layout is
 locked, for its entries and both layout registers, while a job names it: from the cycle after the
 job's doorbell access through the cycle in which its result is pushed. This covers the time in the
 queue, the dispatch checks, the wait for the grant and the run, and it holds for flushed and
@@ -742,6 +791,247 @@ Rules for requests that meet
   the error beat does nothing.
 * A doorbell in the same cycle as a pop frees no entry for it: the queue count is taken at the
   start of the cycle.
+
+Selection jobs
+--------------
+
+A selection job picks, from up to 32 candidate users whose reports are in memory, a set of users
+whose channels are nearly orthogonal, by greedy semi-orthogonal user selection over up to 16
+sample groups. It returns the chosen candidates in the order of choice. It writes no weights and
+never changes a bank state. Firmware then queues an ordinary job for the chosen users, whose
+reports are still in memory.
+
+Job and table
+~~~~~~~~~~~~~
+
+A job with ``JOB_MODE`` select (18) set is a selection job. It takes its antenna mask from
+``JOB_MODE`` (7:0), its tag from ``JOB_ID`` and its TSF from the doorbell, like any job, and its
+parameters from ``JOB_SEL``, which is staged and queued with it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - symbol
+     - meaning
+   * - ``C``
+     - candidates, 1 to 32, ``JOB_SEL`` (4:0) plus one
+   * - ``S``
+     - sample groups, 1 to 16, ``JOB_SEL`` (11:8) plus one
+   * - ``U_LIMIT``
+     - most users chosen, 1 to 8, ``JOB_SEL`` (18:16) plus one
+   * - ``K_LIMIT``
+     - most streams chosen, 1 to 8, ``JOB_SEL`` (22:20) plus one
+   * - SNR weighting
+     - ``JOB_SEL`` (24), weights each stream by its SNR code
+
+The candidates, sample groups and thresholds are read from the selection table when the job runs,
+not copied at the doorbell. Candidate ``c`` has the four words of a user (``SEL_ADDR_LO`` to
+``SEL_CFG``), so ``Nc(c)`` is its streams minus one plus one. Sample group ``i`` is
+``SEL_SAMPLE(i)``, and ``s_last`` is ``SEL_SAMPLE(S - 1)``. The table is locked while any
+selection job is queued or running, and so are the layouts of candidates 0 to ``C - 1`` of each
+such job, for their entries and both layout registers.
+
+A selection job ignores the bank, the tone-map slot, users, Frobenius, MMSE, limit, FFT size and
+grouping fields of ``JOB_MODE``, and ``JOB_GROUPS``, ``JOB_LAMBDA``, ``JOB_THRESHOLD``,
+``JOB_GAIN``, ``JOB_ANT_LIMIT`` and the user registers. Its queue entry locks no tone-map slot and
+no layout named by the user registers. It needs no dispatch grant, so it runs when it reaches the
+head of the queue even while the shadow bank is ``READY``, and it never drives the start or end of
+a job on the bank table, whether it ends ``OK``, with an error or by an abort.
+
+Streams are numbered over the candidates in order: stream ``j`` of candidate ``c`` is global
+stream ``gs(c, j) = j + sum over c' < c of Nc(c')``, and ``N`` is the total over ``c < C``.
+
+Checks
+~~~~~~
+
+A selection job is checked in the same order of priority as a sounding job:
+
+1. ``BAD_MODE``: SU is set, the antenna mask is zero, ``N > 32``, some candidate ``c < C`` has
+   ``Nc(c) > Nt``, ``K_LIMIT > Nt``, the sample groups are not strictly increasing
+   (``SEL_SAMPLE(i) >= SEL_SAMPLE(i + 1)`` for some ``i < S - 1``), ``SEL_ALPHA2`` is not a
+   positive float below 1.0 (its sign is set, its exponent is 0, or its exponent is 127 or more),
+   or ``SEL_MIN_METRIC`` is negative (sign set and exponent not 0). A count of no candidate, more
+   than 32 candidates, no sample or more than 16 samples cannot be written.
+2. ``BAD_LAYOUT``: the rule of a sounding job applied to every candidate ``c < C`` as to a user,
+   with the SNR rule of an MMSE job when SNR weighting is set, and the fields of each pass
+   (section Passes) within its own period, ``sum over its candidates of ceil(FIELDS(c) / 2) <= P``.
+3. ``SHORT_REPORT``: ``SEL_LEN(c) < ceil((HEADER_BITS(c) + (s_last + 1) * GROUP_BITS(c)) / 8)``
+   for some candidate, so a report needs only the groups up to the last sample group.
+4. ``STALE``: as for a sounding job.
+
+The candidates are checked one a cycle before any read is issued. A doorbell that finds the engine
+idle has its job taken in the next cycle, and a job that fails pushes its result
+``SEL_CHECK_LAT = 8 + C`` cycles after it was taken, so ``irq`` rises ``11 + C`` cycles after the
+doorbell. A job that passes starts its first pass ``8 + C`` cycles after it was taken.
+
+Passes
+~~~~~~
+
+The reports are reconstructed by the sounding units in passes. Pass 0 starts with candidate 0,
+and each pass takes the next candidate in index order as long as it holds fewer than eight
+candidates and its streams, with the next candidate's, add up to at most 8. There are at most 7
+passes. A pass is run as a sounding job of its own:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - field of the pass
+     - value
+   * - users
+     - the pass's candidates in order, with their address, length, layout and streams
+   * - ``K``, ``P``
+     - the pass's streams, which may exceed Nt, and ``P = 8K``
+   * - antenna mask, TSF, tag
+     - those of the selection job
+   * - Ngroups
+     - ``s_last + 1``
+   * - MMSE
+     - the SNR weighting bit, so the header step reads codes exactly when they are used
+   * - SU, Frobenius, limit
+     - clear
+
+A pass runs the group-slot schedule of section Flow from its own start in place of the grant:
+group ``g`` is started ``T0 + (g + d) * P`` cycles after the pass starts, with ``d`` the slots
+skipped so far in the pass, after the header step and under the same skip rule. It reads each
+report up to the last byte that groups 0 to ``s_last`` need, so its reads end with its last sample
+group. A pass ends ``SEL_STORE = 104 + 2P`` cycles after the start of the slot of group
+``s_last``, when the rows of that group are stored, and the next pass, or the metric pass (section
+Time), starts in the cycle after. No weight is computed or written in a pass.
+
+In every pass, the column of stream ``j`` of candidate ``c`` in sample group ``SEL_SAMPLE(s)`` is
+stored as row ``r(c, j, s)``, its conjugate: entry ``a`` is ``conj(V[a][j])`` for ``a < Nt`` and
++0 for ``a >= Nt`` (the conjugate negates the imaginary part, and leaves +0 as +0). Groups that
+are not sample groups are reconstructed and not used. With SNR weighting, each stream takes the
+code that section SNR codes gives it, read in its pass's header step.
+
+Rule
+~~~~
+
+All arithmetic is that of section Float format. ``n(x)`` of a row ``x`` is the 8-term sum over
+``a`` of ``add(mul(re, re), mul(im, im))`` of ``x[a]``. ``T16(t_0, ..., t_15)`` is
+``add(T8(t_0, ..., t_7), T8(t_8, ..., t_15))``, with ``T8`` the 8-term tree and absent terms +0.
+Comparisons are of values, and an encoding with exponent 0 is zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - quantity
+     - definition
+   * - ``w(c, j)``
+     - 1.0, or with SNR weighting ``SNR_POW[code]`` of the stream's code. ``SNR_POW`` is a
+       constant table of 256 entries, ``SNR_POW[k] = 10^((22 + k/4)/10)`` for ``k`` from -128 to
+       127, each rounded to the float format to nearest with ties to even.
+   * - ``g(c, j, s)``
+     - the current row. It starts as ``r(c, j, s)`` and is changed only by projections.
+   * - ``M(c, j)``
+     - ``mul(w(c, j), T16(n(g(c, j, 0)), ..., n(g(c, j, S - 1))))``, formed by the metric pass and
+       again by the last projection pass of each iteration
+   * - ``E0(c, j)``
+     - ``M(c, j)`` as the metric pass forms it
+   * - ``M(c)``
+     - ``add(add(M(c, 0), M(c, 1)), add(M(c, 2), M(c, 3)))``, streams ``j >= Nc(c)`` taken as +0
+   * - ``cut(x)``
+     - ``x`` with fraction bits 7:0 cleared
+   * - active
+     - a candidate ``c < C`` that is neither chosen nor dropped and for which ``Nc(c)`` plus the
+       streams chosen so far is at most ``K_LIMIT``
+
+The selection starts with no candidate chosen or dropped. Each iteration runs these steps:
+
+1. *Argmax.* ``c*`` is the active candidate with the largest ``cut(M(c))``, the lowest index on a
+   tie. The job stops if no candidate is active or if ``cut(M(c*)) <= SEL_MIN_METRIC``.
+   Otherwise ``c*`` is chosen, the users chosen grow by one and the streams chosen by
+   ``Nc(c*)``, and the job stops if ``U_LIMIT`` users are now chosen or no candidate is active.
+2. *Projection.* For ``j`` from 0 to ``Nc(c*) - 1``, in order:
+
+   a. *Normalization.* For each sample ``s < S``, ``x = g(c*, j, s)`` and ``n = n(x)``. If
+      ``n < 2^-20`` (exponent below 107), ``q(s)`` is +0 in every entry. Otherwise ``y =
+      rsqrt(n)`` and ``q(s)[a]`` is ``x[a]`` with each part multiplied by ``y``.
+   b. *Pass.* Every row ``x = g(c, i, s)`` of an active candidate, and every row of ``c*`` with
+      ``i > j``, becomes ``x'`` with ``d = T8 over a of (x[a] · conj(q(s)[a]))`` and
+      ``x'[a] = x[a] - d · q(s)[a]``, both products complex multiplies and the difference taken
+      part by part as ``add(x, neg(p))``.
+
+3. *Drop test.* The last pass of step 2 forms ``M_after(c, j)`` for every active candidate, and
+   ``M_before(c, j)`` is its ``M(c, j)`` from before the iteration. Candidate ``c`` is dropped
+   when, for any ``j < Nc(c)``,
+   ``add(M_before(c, j), neg(M_after(c, j))) >= mul(SEL_ALPHA2, E0(c, j))``. Every other active
+   candidate keeps ``M(c, j) = M_after(c, j)``.
+
+The test is per stream, so a candidate that repeats one chosen stream is dropped even when its
+other streams are new. ``SEL_ALPHA2`` is below 1.0, so an exact twin of a chosen candidate is
+always dropped. With single-stream candidates the test is the classical one,
+``|h g*^H| / (||h|| ||g*||) >= α``. The truncation in the argmax makes candidates whose metrics
+differ only by rounding tie, so that the lowest index wins them. A normalization whose residual is
+below the floor leaves that stream's direction out of the projection, because such a row is the
+rounding noise of a direction already in the span.
+
+Results
+~~~~~~~
+
+A selection job that ends ``OK`` reports the users and streams chosen in ``RESULT_SEL`` and the
+chosen candidates in order in ``RESULT_SEL_ORDER0`` and ``RESULT_SEL_ORDER1``, with the bytes past
+the users chosen zero. It can end ``OK`` with no user chosen. A selection job that ends otherwise,
+and every sounding job, reports zero in all three. ``RESULT_INFO`` gives bank 0 and no singular
+group, ``RESULT_WEIGHT_SAT`` and ``RESULT_LIMITED`` are zero, ``RESULT_SLOT_DELAY`` counts the
+slots skipped in every pass, and ``RESULT_CYCLES_DISPATCH`` counts from the start of pass 0. The
+float-overflow bit is set by any overflow in the passes' reconstruction or in the rule.
+
+Time
+~~~~
+
+After the last pass the metric pass reads every row once and forms ``E0`` and ``M`` of every
+stream of every candidate. Each step below starts in the cycle after the previous one ends, and
+takes these cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - step
+     - cycles
+   * - pass with period ``P``
+     - ``T0 + (s_last + d) * P + SEL_STORE``, with ``d`` its skipped slots
+   * - metric pass
+     - ``S * N + 64``
+   * - argmax
+     - ``C + 4``
+   * - normalization
+     - ``S + 32``
+   * - projection pass
+     - ``S * R + 64``, with ``R`` the streams of the active candidates plus ``Nc(c*) - 1 - j``
+
+The drop test of an iteration is part of its last projection pass. The job stops at the end of
+an argmax, and its result is pushed in the next cycle, or held until the result FIFO has room.
+For a selection job whose doorbell finds the queue empty, the engine idle and no result held::
+
+   T_sel = 1 + (8 + C) + sum over passes of (T0 + (s_last + d) * P + 104 + 2P) + (S * N + 64)
+           + A * (C + 4) + sum over the chosen streams j of projected candidates of
+           ((S + 32) + (S * R_j + 64)) + 2
+
+is the number of cycles from the doorbell's access cycle to the first cycle of ``irq``, where
+``A`` is the number of argmax steps and the last sum runs over the streams of each chosen
+candidate whose iteration did not stop after its argmax. ``RESULT_CYCLES_DOORBELL`` equals
+``T_sel`` and ``RESULT_CYCLES_DISPATCH`` equals ``T_sel - 9 - C``. With 32 single-stream
+candidates, ``s_last`` of 1,023, 16 samples and ``U_LIMIT = K_LIMIT = 8``, the four passes take
+about 265,000 cycles and the iterations at most about 6,000.
+
+Under the memory contract, and with the layout conditions of section Job time met by each pass, no
+slot is skipped. Otherwise each skipped slot adds the ``P`` of its own pass.
+
+Errors, aborts and reset
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+An error beat in any pass ends the job with ``AXI_ERROR``, and ``CTRL.ABORT`` ends it with
+``ABORTED`` in its checks, in a pass or in the iterations. The result is pushed ``ERR_LAT`` cycles
+after the beat or the access cycle of the write, as for a sounding job, and owed beats are drained
+the same way, but no bank changes. ``CTRL.FLUSH`` flushes a queued selection job like any other.
+Nothing of a selection job survives into the next job, so a sounding job after it runs exactly as
+it would after reset. The CSI age of a job counts from its own doorbell, also when a selection job
+ran before it, so firmware that selects first can lower ``CSI_MAX_AGE`` by the selection time.
 
 Numerics
 --------

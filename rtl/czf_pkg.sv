@@ -25,6 +25,16 @@ package czf_pkg;
   localparam int JOBQ_DEPTH = 4;
   localparam int RESQ_DEPTH = 4;
   localparam int PERIOD_W = 7;  // P = 8K, at most 64
+  localparam int NCAND = 32;  // candidates of a selection job
+  localparam int CAND_W = 5;
+  localparam int CAND_COUNT_W = 6;  // holds 0..32
+  localparam int NSAMPLE = 16;  // sample groups of a selection job
+  localparam int SAMPLE_W = 4;
+  localparam int SEL_STREAMS = 32;  // streams of a selection job
+  localparam int SEL_STREAM_W = 5;
+  localparam int SEL_ROWS = SEL_STREAMS * NSAMPLE;  // row store, stream * 16 + sample
+  localparam int SEL_ROW_W = 9;
+  localparam int MAX_PASSES = 7;
 
   // BUS WIDTHS
   localparam int APB_ADDR_W = 18;
@@ -199,9 +209,42 @@ package czf_pkg;
   localparam int TMAP_OCCUPIED_BIT = 11;
   localparam int TMAP_ALPHA_LSB = 16;
 
-  // JOB
-  // The limit fields lead, so the bit positions of the older fields stay where they were.
+  // SELECTION
+  // JOB_SEL as queued. The counts are stored minus one, as written.
   typedef struct packed {
+    logic                    snr;          // SNR weighting
+    logic [STREAM_W-1:0]     streams_m1;   // K_LIMIT - 1
+    logic [USER_W-1:0]       users_m1;     // U_LIMIT - 1
+    logic [SAMPLE_W-1:0]     samples_m1;
+    logic [CAND_W-1:0]       cands_m1;
+  } sel_job_t;
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0]   addr;
+    logic [REPORT_LEN_W-1:0] len;
+    logic [LAYOUT_W-1:0]     layout;
+    logic [2:0]              nc;           // 1..4
+  } sel_cand_t;
+  // The selection table, locked while a selection job is queued or running.
+  typedef struct packed {
+    sel_cand_t [NCAND-1:0]              cand;
+    logic      [NSAMPLE-1:0][GROUP_W-1:0] sample;
+    fp_t                                alpha2;
+    fp_t                                min_metric;
+  } sel_table_t;
+  localparam fp_t SEL_ALPHA2_RESET = {1'b0, 8'd126, 16'd0};  // 0.5
+  localparam fp_t SEL_Q_FLOOR = {1'b0, 8'd107, 16'd0};  // 2^-20
+  localparam int SEL_METRIC_CUT = 8;  // fraction bits cleared for the argmax
+  // Selection step times, cycles
+  localparam int SEL_CHECK_BASE = 8;  // take to the first pass, plus one a candidate
+  localparam int SEL_ARGMAX_BASE = 4;  // argmax, plus one a candidate
+  localparam int SEL_NORM_BASE = 32;  // normalization, plus one a sample
+  localparam int SEL_PASS_BASE = 64;  // pass, plus one a row
+  // JOB
+  // The selection and limit fields lead, so the bit positions of the older fields stay where they
+  // were.
+  typedef struct packed {
+    logic                               sel;           // selection job, or a pass of one
+    sel_job_t                           sel_job;
     logic                               limit;         // per-antenna power limits
     logic [NANT-1:0][FP_W-1:0]          ant_limit;     // by physical antenna
     logic [7:0]                         id;
@@ -306,6 +349,7 @@ package czf_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_JOB_GAIN = 18'h00110;
   localparam logic [APB_ADDR_W-1:0] REG_JOB_ID = 18'h00114;
   localparam logic [APB_ADDR_W-1:0] REG_DOORBELL = 18'h00118;
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_SEL = 18'h0011c;
   localparam logic [APB_ADDR_W-1:0] REG_JOB_ANT_LIMIT = 18'h00120;  // 4 bytes an antenna
   localparam logic [APB_ADDR_W-1:0] REG_USER_BASE = 18'h00140;  // 16 bytes a user
   localparam logic [APB_ADDR_W-1:0] REG_RESULT_INFO = 18'h001c0;
@@ -315,12 +359,19 @@ package czf_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RESULT_SLOT_DELAY = 18'h001d0;
   localparam logic [APB_ADDR_W-1:0] REG_RESULT_POP = 18'h001d4;
   localparam logic [APB_ADDR_W-1:0] REG_RESULT_LIMITED = 18'h001d8;
+  localparam logic [APB_ADDR_W-1:0] REG_RESULT_SEL = 18'h001dc;
+  localparam logic [APB_ADDR_W-1:0] REG_RESULT_SEL_ORDER0 = 18'h001e0;
+  localparam logic [APB_ADDR_W-1:0] REG_RESULT_SEL_ORDER1 = 18'h001e4;
   localparam logic [APB_ADDR_W-1:0] REG_LAYOUT_BASE = 18'h00200;  // 8 bytes a layout
+  localparam logic [APB_ADDR_W-1:0] SEL_CAND_BASE = 18'h00400;  // 16 bytes a candidate
+  localparam logic [APB_ADDR_W-1:0] SEL_SAMPLE_BASE = 18'h00600;  // 4 bytes a sample group
+  localparam logic [APB_ADDR_W-1:0] REG_SEL_ALPHA2 = 18'h00640;
+  localparam logic [APB_ADDR_W-1:0] REG_SEL_MIN_METRIC = 18'h00644;
   localparam logic [APB_ADDR_W-1:0] DESC_WINDOW_BASE = 18'h01000;  // 128 bytes a layout
   localparam logic [APB_ADDR_W-1:0] TMAP_WINDOW_BASE = 18'h10000;  // 16 KiB a slot
 
   localparam logic [31:0] ID_VALUE = 32'h435a_4642;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0300;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0400;
 
   // CTRL bits, each a pulse on write
   localparam int CTRL_ABORT = 0;

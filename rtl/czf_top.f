@@ -21,6 +21,8 @@ rtl/if/czf_seqctl_if.sv
 rtl/if/czf_wread_if.sv
 rtl/if/czf_wpair_if.sv
 rtl/if/czf_tone_if.sv
+rtl/if/czf_seltab_if.sv
+rtl/if/czf_sel_if.sv
 rtl/arith/czf_arith_delay.sv
 rtl/arith/czf_frecip_seed.sv
 rtl/arith/czf_frsqrt_seed.sv

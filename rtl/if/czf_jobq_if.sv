@@ -32,12 +32,16 @@ interface czf_jobq_if;
   logic        [   COUNT_W-1:0] result_cycles_dispatch;
   logic        [   COUNT_W-1:0] result_slot_delay;
   logic        [SINGULAR_W-1:0] result_limited;
+  logic        [  COUNT8_W-1:0] result_sel_users;  // zero but for a selection job ending OK
+  logic        [  COUNT8_W-1:0] result_sel_streams;
+  logic        [NUSER-1:0][CAND_W-1:0] result_sel_order;
 
   // Engine status
   logic                         busy;
   logic                         reads_owed;
   logic        [   NLAYOUT-1:0] run_layouts;  // layouts named by the job in the engine
   logic        [     NSLOT-1:0] run_slots;  // tone-map slot named by the job in the engine
+  logic                         run_sel;  // a selection job is in the engine
 
   // Layouts whose field widths add up to more than their group bits
   logic        [   NLAYOUT-1:0] layout_overlong;
@@ -69,10 +73,14 @@ interface czf_jobq_if;
       input result_cycles_dispatch,
       input result_slot_delay,
       input result_limited,
+      input result_sel_users,
+      input result_sel_streams,
+      input result_sel_order,
       input busy,
       input reads_owed,
       input run_layouts,
       input run_slots,
+      input run_sel,
       output layout_overlong,
       input slot_skipped,
       input weight_saturated,
@@ -101,10 +109,14 @@ interface czf_jobq_if;
       output result_cycles_dispatch,
       output result_slot_delay,
       output result_limited,
+      output result_sel_users,
+      output result_sel_streams,
+      output result_sel_order,
       output busy,
       output reads_owed,
       output run_layouts,
       output run_slots,
+      output run_sel,
       input layout_overlong,
       output slot_skipped,
       output weight_saturated,

@@ -13,6 +13,7 @@ interface czf_snr_if;
 
   modport unpack(output valid, output row, output count, output code, output last);
   modport gram(input valid, input row, input count, input code, input last);
+  modport sel(input valid, input row, input count, input code, input last);
   modport mon(input valid, input row, input count, input code, input last);
 
 endinterface

@@ -24,6 +24,18 @@ interface czf_vcol_if;
       output data
   );
 
+  modport sel(
+      input valid,
+      input grp,
+      input grp_first,
+      input grp_last,
+      input user,
+      input stream,
+      input first,
+      input last,
+      input data
+  );
+
   modport gram(
       input valid,
       input grp,
