@@ -896,9 +896,9 @@ A pass runs the group-slot schedule of section Flow from its own start in place 
 group ``g`` is started ``T0 + (g + d) * P`` cycles after the pass starts, with ``d`` the slots
 skipped so far in the pass, after the header step and under the same skip rule. It reads each
 report up to the last byte that groups 0 to ``s_last`` need, so its reads end with its last sample
-group. A pass ends ``SEL_STORE = 104 + 2P`` cycles after the start of the slot of group
-``s_last``, when the rows of that group are stored, and the next pass, or the metric pass (section
-Time), starts in the cycle after. No weight is computed or written in a pass.
+group. The rows of group ``s_last`` are stored by ``SEL_STORE = 104 + 2P`` cycles after the start
+of its slot, and the next pass, or the metric pass (section Time), starts then. No weight is
+computed or written in a pass.
 
 In every pass, the column of stream ``j`` of candidate ``c`` in sample group ``SEL_SAMPLE(s)`` is
 stored as row ``r(c, j, s)``, its conjugate: entry ``a`` is ``conj(V[a][j])`` for ``a < Nt`` and
@@ -998,9 +998,9 @@ takes these cycles:
    * - metric pass
      - ``S * N + 64``
    * - argmax
-     - ``C + 4``
+     - ``C + 8``
    * - normalization
-     - ``S + 32``
+     - ``S + 64``
    * - projection pass
      - ``S * R + 64``, with ``R`` the streams of the active candidates plus ``Nc(c*) - 1 - j``
 
@@ -1009,8 +1009,8 @@ an argmax, and its result is pushed in the next cycle, or held until the result 
 For a selection job whose doorbell finds the queue empty, the engine idle and no result held::
 
    T_sel = 1 + (8 + C) + sum over passes of (T0 + (s_last + d) * P + 104 + 2P) + (S * N + 64)
-           + A * (C + 4) + sum over the chosen streams j of projected candidates of
-           ((S + 32) + (S * R_j + 64)) + 2
+           + A * (C + 8) + sum over the chosen streams j of projected candidates of
+           ((S + 64) + (S * R_j + 64)) + 2
 
 is the number of cycles from the doorbell's access cycle to the first cycle of ``irq``, where
 ``A`` is the number of argmax steps and the last sum runs over the streams of each chosen

@@ -236,8 +236,9 @@ package czf_pkg;
   localparam int SEL_METRIC_CUT = 8;  // fraction bits cleared for the argmax
   // Selection step times, cycles
   localparam int SEL_CHECK_BASE = 8;  // take to the first pass, plus one a candidate
-  localparam int SEL_ARGMAX_BASE = 4;  // argmax, plus one a candidate
-  localparam int SEL_NORM_BASE = 32;  // normalization, plus one a sample
+  localparam int SEL_STORE_BASE = 104;  // slot of the last sample to the next pass, plus 2P
+  localparam int SEL_ARGMAX_BASE = 8;  // argmax, plus one a candidate
+  localparam int SEL_NORM_BASE = 64;  // normalization, plus one a sample
   localparam int SEL_PASS_BASE = 64;  // pass, plus one a row
   // JOB
   // The selection and limit fields lead, so the bit positions of the older fields stay where they
