@@ -1,5 +1,4 @@
 from dataclasses import dataclass, field
-from fractions import Fraction
 import math
 
 import numpy as np
@@ -38,19 +37,63 @@ STOP_NONE_LEFT = "none_left"  # a candidate was chosen and none is active after 
 
 
 # SNR_POW
+# SNR_POW[k] = 10^(n/40) with n = 88 + k. Each entry is rounded on integers: a candidate a 2^e is
+# compared with the value through a^40 2^(40e) against 10^n. No entry is a tie, because 10^(n/40) is
+# rational only for n a multiple of 40, which gives 0.1 or a power of ten from 1 to 10^5, and 0.1 is not
+# dyadic while the others have at most 17 significant bits.
+SNR_OFFSET = 88
+SNR_CODE_MIN = -128
+SNR_CODE_MAX = 127
+
+
+def _pow_compare(numerator, exponent, n):
+    """Sign of numerator * 2^exponent - 10^(n/40), for a positive integer numerator."""
+    left = numerator ** 40
+    right = 1
+    if exponent >= 0:
+        left <<= 40 * exponent
+    else:
+        right <<= -40 * exponent
+    if n >= 0:
+        right *= 10 ** n
+    else:
+        left *= 10 ** -n
+    return (left > right) - (left < right)
 
 
 def snr_pow_entry(code):
     """SNR_POW of one code, 10^((22 + code/4)/10) rounded to the float format, ties to even."""
-    raise NotImplementedError
+    n = SNR_OFFSET + code
+
+    # exponent, then the significand below the value
+    exponent = math.floor(n * math.log2(10) / 40)
+    while _pow_compare(1, exponent, n) > 0:
+        exponent -= 1
+    while _pow_compare(1, exponent + 1, n) <= 0:
+        exponent += 1
+    significand = int(10 ** (n / 40) * 2.0 ** (fp.FRAC_BITS - exponent))
+    significand = min(max(significand, 1 << fp.FRAC_BITS), (1 << fp.SIG_BITS) - 1)
+    while _pow_compare(significand, exponent - fp.FRAC_BITS, n) > 0:
+        significand -= 1
+    while significand + 1 < 1 << fp.SIG_BITS and _pow_compare(significand + 1, exponent - fp.FRAC_BITS, n) <= 0:
+        significand += 1
+
+    # nearest, ties to even
+    above = _pow_compare(2 * significand + 1, exponent - fp.SIG_BITS, n)
+    if above < 0 or (above == 0 and significand & 1):
+        significand += 1
+    if significand >> fp.SIG_BITS:
+        significand >>= 1
+        exponent += 1
+    return ((exponent + fp.BIAS) << fp.FRAC_BITS) | (significand & 0xFFFF)
 
 
-SNR_POW = None  # indexed by code + 128
+SNR_POW = np.array([snr_pow_entry(code) for code in range(SNR_CODE_MIN, SNR_CODE_MAX + 1)], dtype=np.int64)
 
 
 def snr_pow(code):
     """SNR_POW of codes, scalars or arrays of signed integers."""
-    raise NotImplementedError
+    return SNR_POW[np.asarray(code, dtype=np.int64) - SNR_CODE_MIN]
 
 
 # JOB AND TABLE
@@ -78,7 +121,14 @@ class SelTable:
 
     def register_writes(self):
         """(offset, value) of every table register the entries give, in address order."""
-        raise NotImplementedError
+        writes = []
+        for c, cand in enumerate(self.candidates):
+            base = 0x400 + 16 * c
+            writes += [(base, cand.address & 0xFFFFFFFF), (base + 4, (cand.address >> 32) & 0xFF),
+                       (base + 8, cand.length & 0xFFFFF), (base + 12, cand.cfg_word)]
+        writes += [(0x600 + 4 * i, sample & 0x3FF) for i, sample in enumerate(self.samples)]
+        writes += [(0x640, self.alpha2 & fp.FP_MASK), (0x644, self.min_metric & fp.FP_MASK)]
+        return writes
 
 
 @dataclass
@@ -184,16 +234,22 @@ class SelResult:
     @property
     def result_sel(self):
         """RESULT_SEL: users chosen (3:0), streams chosen (11:8)."""
-        raise NotImplementedError
+        if self.status != model.JOB_OK:
+            return 0
+        return self.users | (self.streams << 8)
 
     @property
     def order_words(self):
         """(RESULT_SEL_ORDER0, RESULT_SEL_ORDER1)."""
-        raise NotImplementedError
+        if self.status != model.JOB_OK:
+            return 0, 0
+        order = list(self.order) + [0] * (8 - len(self.order))
+        words = [sum((order[4 * half + b] & 0x1F) << (8 * b) for b in range(4)) for half in range(2)]
+        return words[0], words[1]
 
     def info_word(self, job):
         """RESULT_INFO: tag, status, bank 0, valid, float overflow, no singular group."""
-        raise NotImplementedError
+        return (job.tag & 0xFF) | (self.status << 8) | (1 << 13) | (int(self.overflow) << 14)
 
 
 # CHECKS AND PASSES
@@ -206,12 +262,61 @@ def candidate_streams(job, table):
 
 def check_selection(job, table, layouts, tsf=0, csi_max_age=0xFFFFFFFF):
     """Checks of a selection job in order of priority. Returns a status code of czf_model."""
-    raise NotImplementedError
+    assert 1 <= job.c <= MAX_CANDIDATES and 1 <= job.s <= MAX_SAMPLES
+    assert 1 <= job.u_limit <= 8 and 1 <= job.k_limit <= 8
+    nt = job.nt
+    cands = table.candidates[:job.c]
+    ncs = candidate_streams(job, table)
+    samples = table.samples[:job.s]
+    alpha_sign, alpha_exponent, _ = fp.fields(int(table.alpha2) & fp.FP_MASK)
+    floor_sign, floor_exponent, _ = fp.fields(int(table.min_metric) & fp.FP_MASK)
+    if (job.su or job.ant_mask == 0 or sum(ncs) > MAX_STREAMS or any(nc > nt for nc in ncs)
+            or job.k_limit > nt or any(samples[i] >= samples[i + 1] for i in range(job.s - 1))
+            or alpha_sign or alpha_exponent == 0 or alpha_exponent >= fp.BIAS
+            or (floor_sign and floor_exponent != 0)):
+        return model.JOB_BAD_MODE
+
+    for cand in cands:
+        layout = layouts[cand.layout]
+        if (not 1 <= layout.num_fields <= model.MAX_FIELDS
+                or not 1 <= layout.group_bits <= model.MAX_LAYOUT_BITS
+                or layout.header_bits > model.MAX_LAYOUT_BITS
+                or model.layout_bits(layout) > layout.group_bits):
+            return model.JOB_BAD_LAYOUT
+        if job.snr and not model.snr_codes_fit(layout, cand.nc):
+            return model.JOB_BAD_LAYOUT
+    for run in passes(job, table):
+        if sum(-(-layouts[cands[c].layout].num_fields // 2) for c in run.candidates) > run.period:
+            return model.JOB_BAD_LAYOUT
+
+    groups = samples[-1] + 1
+    for cand in cands:
+        layout = layouts[cand.layout]
+        if cand.length < -(-(layout.header_bits + groups * layout.group_bits) // 8):
+            return model.JOB_SHORT_REPORT
+    if ((tsf - job.tsf) & ((1 << 64) - 1)) > csi_max_age:
+        return model.JOB_STALE
+    return model.JOB_OK
 
 
 def passes(job, table):
     """Passes of the job's candidates as SelPass, packed in index order."""
-    raise NotImplementedError
+    result = []
+    members = []
+    k = 0
+    first = 0
+    for c, nc in enumerate(candidate_streams(job, table)):
+        assert 1 <= nc <= MAX_CANDIDATE_STREAMS
+        if members and (len(members) >= PASS_CANDIDATES or k + nc > PASS_STREAMS):
+            result.append(SelPass(members, first, k, model.group_period(k)))
+            first += k
+            members = []
+            k = 0
+        members.append(c)
+        k += nc
+    result.append(SelPass(members, first, k, model.group_period(k)))
+    assert len(result) <= MAX_PASSES
+    return result
 
 
 # TIME
@@ -219,7 +324,7 @@ def passes(job, table):
 
 def pass_time(period, s_last, skipped=0):
     """Cycles of one pass, T0 + (s_last + d) P + SEL_STORE."""
-    raise NotImplementedError
+    return model.T0 + (s_last + skipped) * period + SEL_STORE_BASE + SEL_STORE_PER_PERIOD * period
 
 
 def sel_time(c, s, n, periods, s_last, argmaxes, rows, skipped=None):
@@ -229,12 +334,19 @@ def sel_time(c, s, n, periods, s_last, argmaxes, rows, skipped=None):
     stream of each chosen candidate whose iteration went on past its argmax. skipped: slots skipped
     in each pass, none if not given.
     """
-    raise NotImplementedError
+    skipped = [0] * len(periods) if skipped is None else list(skipped)
+    assert len(skipped) == len(periods)
+    total = model.TAKE_LAT + SEL_CHECK_BASE + c
+    total += sum(pass_time(period, s_last, d) for period, d in zip(periods, skipped))
+    total += s * n + METRIC_BASE
+    total += argmaxes * (c + ARGMAX_BASE)
+    total += sum((s + NORM_BASE) + (s * r + PROJECTION_BASE) for r in rows)
+    return total + model.PUSH_TO_IRQ
 
 
 def refused_time(c):
     """Doorbell access to irq of a selection job that fails its checks on an idle engine, 11 + C."""
-    raise NotImplementedError
+    return model.TAKE_LAT + SEL_CHECK_BASE + c + model.PUSH_TO_IRQ
 
 
 # RULE
@@ -242,17 +354,69 @@ def refused_time(c):
 
 def row_norms(rows):
     """n(x) of rows (re, im) with eight entries on the last axis, and the overflow of each."""
-    raise NotImplementedError
+    re = fp.as_int(rows[0])
+    im = fp.as_int(rows[1])
+    real_square, o1 = fp.mul(re, re)
+    imag_square, o2 = fp.mul(im, im)
+    power, o3 = fp.add(real_square, imag_square)
+    norm, o4 = fp.sum8(power)
+    return norm, (o1 | o2 | o3).any(axis=-1) | o4
 
 
 def t16(terms):
     """T16 over the last axis, up to 16 terms, absent ones +0. Returns the sum and overflow."""
-    raise NotImplementedError
+    terms = fp.as_int(terms)
+    missing = 2 * 8 - terms.shape[-1]
+    assert missing >= 0, "more than sixteen terms"
+    terms = np.pad(terms, [(0, 0)] * (terms.ndim - 1) + [(0, missing)])
+    low, o1 = fp.sum8(terms[..., :8])
+    high, o2 = fp.sum8(terms[..., 8:])
+    total, o3 = fp.add(low, high)
+    return total, o1 | o2 | o3
 
 
 def cut(x):
     """x with fraction bits 7:0 cleared."""
-    raise NotImplementedError
+    return fp.as_int(x) & CUT_MASK
+
+
+def stream_metrics(rows, weights):
+    """M(c, j) = mul(w(c, j), T16 over s of n(g(c, j, s))) of rows (C, 4, S, 8), and the overflow."""
+    norms, o1 = row_norms(rows)
+    total, o2 = t16(norms)
+    metric, o3 = fp.mul(weights, total)
+    return metric, o1.any(axis=-1) | o2 | o3
+
+
+def candidate_metric(metric):
+    """M(c) from M(c, j) of shape (C, 4), streams past Nc(c) already +0."""
+    low, o1 = fp.add(metric[:, 0], metric[:, 1])
+    high, o2 = fp.add(metric[:, 2], metric[:, 3])
+    total, o3 = fp.add(low, high)
+    return total, o1 | o2 | o3
+
+
+def normalized(row):
+    """q(s) of one stream's rows (S, 8): x rsqrt(n(x)), or +0 where n(x) is below 2^-20.
+
+    Returns q, the samples below the floor and the overflow of the counted operations.
+    """
+    norm, overflow = row_norms(row)
+    floored = fp.fields(norm)[1] < FLOOR_EXPONENT
+    root, o1 = fp.rsqrt(norm)
+    scaled, o2 = fp.cscale(row, root[:, None])
+    overflow = overflow | ((o1 | o2.any(axis=-1)) & ~floored)
+    q = (np.where(floored[:, None], 0, scaled[0]), np.where(floored[:, None], 0, scaled[1]))
+    return q, floored, overflow
+
+
+def project(rows, q):
+    """x - (T8 over a of x[a] conj(q[a])) q of rows (R, S, 8) against q (S, 8), and the overflow."""
+    qb = (q[0][None], q[1][None])
+    d, o1 = fp.cdot8(rows, qb, conj_b=True)
+    product, o2 = fp.cmul((d[0][..., None], d[1][..., None]), qb)
+    result, o3 = fp.cadd(rows, product, subtract=True)
+    return result, o1 | (o2 | o3).any(axis=-1)
 
 
 def select_rows(rows, nc, weights, u_limit, k_limit, alpha2, min_metric):
@@ -261,7 +425,88 @@ def select_rows(rows, nc, weights, u_limit, k_limit, alpha2, min_metric):
     nc: Nc(c) of each candidate. weights: (C, 4) w(c, j) encodings. Rows of streams j >= Nc(c) are
     not read. Returns a SelOutcome with the order of choice and the trace of every iteration.
     """
-    raise NotImplementedError
+    re = fp.as_int(rows[0]).copy()
+    im = fp.as_int(rows[1]).copy()
+    count, streams_max, samples, _ = re.shape
+    assert streams_max == MAX_CANDIDATE_STREAMS and samples <= MAX_SAMPLES
+    nc = [int(n) for n in nc]
+    live = np.arange(MAX_CANDIDATE_STREAMS)[None, :] < np.array(nc)[:, None]
+    re = np.where(live[:, :, None, None], re, 0)
+    im = np.where(live[:, :, None, None], im, 0)
+    weights = np.where(live, fp.as_int(weights), 0)
+    alpha2 = np.int64(alpha2)
+    floor_value = fp.to_float(np.int64(min_metric))
+
+    # metric pass
+    metric, o = stream_metrics((re, im), weights)
+    overflow = bool((o & live).any())
+    metric = np.where(live, metric, 0)
+    e0 = metric.copy()
+
+    order = []
+    streams = 0
+    dropped = set()
+    iterations = []
+    while True:
+        # argmax
+        active = [c for c in range(count)
+                  if c not in order and c not in dropped and nc[c] + streams <= k_limit]
+        total, o = candidate_metric(metric)
+        overflow |= bool(o[active].any())
+        metrics = {c: int(cut(total[c])) for c in active}
+        step = SelIteration(active, metrics)
+        iterations.append(step)
+        if not active:
+            step.stop = STOP_NO_ACTIVE
+            break
+        values = fp.to_float(np.array([metrics[c] for c in active], dtype=np.int64))
+        best = active[int(np.argmax(values))]
+        if not values.max() > floor_value:
+            step.stop = STOP_MIN_METRIC
+            break
+        order.append(best)
+        streams += nc[best]
+        step.chosen = best
+        active = [c for c in active if c != best and nc[c] + streams <= k_limit]
+        if len(order) == u_limit:
+            step.stop = STOP_U_LIMIT
+            break
+        if not active:
+            step.stop = STOP_NONE_LEFT
+            break
+
+        # projection, one stream of c* after the other
+        for j in range(nc[best]):
+            q, floored, o = normalized((re[best, j], im[best, j]))
+            overflow |= bool(o.any())
+            targets = [(c, i) for c in active for i in range(nc[c])]
+            targets += [(best, i) for i in range(j + 1, nc[best])]
+            step.projections.append(SelProjection(j, len(targets), [int(s) for s in np.flatnonzero(floored)]))
+            which = tuple(np.array(targets).T)
+            result, o = project((re[which], im[which]), q)
+            overflow |= bool(o.any())
+            re[which] = result[0]
+            im[which] = result[1]
+
+        # drop test
+        chosen_rows = np.array(active)
+        after, o = stream_metrics((re[chosen_rows], im[chosen_rows]), weights[chosen_rows])
+        mask = live[chosen_rows]
+        after = np.where(mask, after, 0)
+        before = metric[chosen_rows]
+        loss, o1 = fp.add(before, fp.neg(after))
+        bound, o2 = fp.mul(alpha2, e0[chosen_rows])
+        overflow |= bool(((o | o1 | o2) & mask).any())
+        hit = (fp.to_float(loss) >= fp.to_float(bound)) & mask
+        for row, c in enumerate(active):
+            step.m_before[c] = [int(v) for v in before[row, :nc[c]]]
+            step.m_after[c] = [int(v) for v in after[row, :nc[c]]]
+            if hit[row].any():
+                dropped.add(c)
+                step.dropped[c] = [int(j) for j in np.flatnonzero(hit[row])]
+            else:
+                metric[c] = after[row]
+    return SelOutcome(order, streams, iterations[-1].stop, iterations, overflow, e0)
 
 
 def candidate_rows(job, table, layouts, memory):
@@ -271,7 +516,29 @@ def candidate_rows(job, table, layouts, memory):
     without SNR weighting), the overflow of the reconstruction of groups 0 to s_last, and whether every
     descriptor named all its angles.
     """
-    raise NotImplementedError
+    nt = job.nt
+    samples = list(table.samples[:job.s])
+    groups = samples[-1] + 1
+    shape = (job.c, MAX_CANDIDATE_STREAMS, job.s, model.NANT)
+    re = np.zeros(shape, dtype=np.int64)
+    im = np.zeros(shape, dtype=np.int64)
+    codes = [] if job.snr else None
+    overflow = False
+    complete = True
+    for c, cand in enumerate(table.candidates[:job.c]):
+        layout = layouts[cand.layout]
+        data = memory.read(cand.address, -(-(layout.header_bits + groups * layout.group_bits) // 8))
+        phi, psi, named = model.unpack_angles(data, layout, groups, nt, cand.nc)
+        complete &= named
+        v, o = model.rebuild_v(phi, psi, nt, cand.nc)
+        overflow |= bool(o.any())
+        # row r(c, j, s) is the conjugate of column j at sample group s
+        for s, group in enumerate(samples):
+            re[c, :cand.nc, s, :nt] = v[0][group].T
+            im[c, :cand.nc, s, :nt] = fp.neg(v[1][group].T)
+        if job.snr:
+            codes.append(model.read_snr_codes(data, layout, cand.nc))
+    return (re, im), codes, overflow, complete
 
 
 def run_selection(job, table, layouts, memory, tsf=0, csi_max_age=0xFFFFFFFF, skipped=None):
@@ -280,4 +547,39 @@ def run_selection(job, table, layouts, memory, tsf=0, csi_max_age=0xFFFFFFFF, sk
     skipped: slots skipped in each pass, none if not given. A refused job gives its status, no choice
     and the refusal time.
     """
-    raise NotImplementedError
+    status = check_selection(job, table, layouts, tsf, csi_max_age)
+    if status != model.JOB_OK:
+        return SelResult(status, cycles_doorbell=refused_time(job.c))
+
+    rows, codes, overflow, complete = candidate_rows(job, table, layouts, memory)
+    ncs = candidate_streams(job, table)
+    weights = np.full((job.c, MAX_CANDIDATE_STREAMS), fp.FP_ONE, dtype=np.int64)
+    if job.snr:
+        for c, stream_codes in enumerate(codes):
+            weights[c, :len(stream_codes)] = snr_pow(stream_codes)
+    outcome = select_rows(rows, ncs, weights, job.u_limit, job.k_limit, table.alpha2, table.min_metric)
+
+    runs = passes(job, table)
+    skipped = [0] * len(runs) if skipped is None else list(skipped)
+    projected = [p.rows for step in outcome.iterations for p in step.projections]
+    s_last = table.samples[job.s - 1]
+    total = sel_time(job.c, job.s, sum(ncs), [run.period for run in runs], s_last, len(outcome.iterations),
+                     projected, skipped)
+    return SelResult(
+        status=model.JOB_OK,
+        users=len(outcome.order),
+        streams=outcome.streams,
+        order=outcome.order,
+        overflow=overflow or outcome.overflow,
+        stop=outcome.stop,
+        iterations=outcome.iterations,
+        passes=runs,
+        skipped=skipped,
+        cycles_doorbell=total,
+        cycles_dispatch=total - model.TAKE_LAT - SEL_CHECK_BASE - job.c,
+        rows=rows,
+        codes=codes,
+        weights=weights,
+        e0=outcome.e0,
+        complete=complete,
+    )
