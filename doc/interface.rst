@@ -870,8 +870,8 @@ Passes
 
 The reports are reconstructed by the sounding units in passes. Pass 0 starts with candidate 0,
 and each pass takes the next candidate in index order as long as it holds fewer than eight
-candidates and its streams, with the next candidate's, add up to at most 8. There are at most 7
-passes. A pass is run as a sounding job of its own:
+candidates and its streams, with the next candidate's, add up to at most 8. A pass that closes
+on its streams holds at least five, so 32 streams take at most 6 passes. A pass is run as a sounding job of its own:
 
 .. list-table::
    :header-rows: 1

@@ -34,7 +34,7 @@ package czf_pkg;
   localparam int SEL_STREAM_W = 5;
   localparam int SEL_ROWS = SEL_STREAMS * NSAMPLE;  // row store, stream * 16 + sample
   localparam int SEL_ROW_W = 9;
-  localparam int MAX_PASSES = 7;
+  localparam int MAX_PASSES = 6;
 
   // BUS WIDTHS
   localparam int APB_ADDR_W = 18;
