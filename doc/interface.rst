@@ -869,9 +869,10 @@ Passes
 ~~~~~~
 
 The reports are reconstructed by the sounding units in passes. Pass 0 starts with candidate 0,
-and each pass takes the next candidate in index order as long as it holds fewer than eight
-candidates and its streams, with the next candidate's, add up to at most 8. A pass that closes
-on its streams holds at least five, so 32 streams take at most 6 passes. A pass is run as a sounding job of its own:
+and each pass takes the next candidate in index order as long as its streams, with the next
+candidate's, add up to at most 8, so it holds at most eight candidates. A pass closed before the
+last candidate holds at least five streams, so 32 streams take at most 6 passes. A pass is run as
+a sounding job of its own:
 
 .. list-table::
    :header-rows: 1
@@ -977,8 +978,11 @@ chosen candidates in order in ``RESULT_SEL_ORDER0`` and ``RESULT_SEL_ORDER1``, w
 the users chosen zero. It can end ``OK`` with no user chosen. A selection job that ends otherwise,
 and every sounding job, reports zero in all three. ``RESULT_INFO`` gives bank 0 and no singular
 group, ``RESULT_WEIGHT_SAT`` and ``RESULT_LIMITED`` are zero, ``RESULT_SLOT_DELAY`` counts the
-slots skipped in every pass, and ``RESULT_CYCLES_DISPATCH`` counts from the start of pass 0. The
-float-overflow bit is set by any overflow in the passes' reconstruction or in the rule.
+slots skipped in every pass, and ``RESULT_CYCLES_DISPATCH`` counts from the start of pass 0, or is
+zero for a job that fails its checks. The float-overflow bit is set by any overflow in the passes'
+reconstruction and in the operations of the rule, which the metric pass applies to every stream
+and the iterations to the rows of steps 2 and 3. None of them overflows on rows of reconstructed
+reports.
 
 Time
 ~~~~
