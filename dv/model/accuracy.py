@@ -7,6 +7,7 @@ import numpy as np
 import czf_channel as ch
 import czf_float as fp
 import czf_model as model
+import czf_select as sel
 
 TARGET_DB = -40.0
 MAX_CONDITION = 100.0
@@ -20,6 +21,14 @@ MMSE_SEED_OFFSET = 1000
 # Power limits by physical antenna. At the default gain of 1.25 the average row power of eight
 # one-stream users is 1.56, so the limits bind on antennas 4 to 7 in about a fifth of the groups.
 DEFAULT_LIMITS = "8,8,6,6,4,4,3,3"
+
+# Selection: sets of 16 candidates of one or two streams over 8 antennas and 4 sample groups, at three
+# antenna correlations, each with unit weights and with SNR weighting over 0 to 40 dB.
+SEL_SEED_OFFSET = 2000
+SEL_CANDIDATES = 16
+SEL_SAMPLES = 4
+SEL_CORRELATIONS = (0.0, 0.7, 0.9)
+SEL_ALPHA2 = 0.5
 
 
 def draw_groups(rng, count, nt, ncs, correlated, codebook):
@@ -198,6 +207,90 @@ def measure_mmse(h, nt, k, lambdas, gain, frobenius):
             relative_error(np.concatenate(unrounded), reference), saturated, flagged, np.concatenate(words))
 
 
+def selection_sets(rng, sets, nt, rho, codebook):
+    """Rows r(c, j, s) of the model for `sets` candidate sets, as (sets, C, 4, S, 8) encodings, and Nc.
+
+    Every candidate draws one or two streams and an independent channel in each sample group, with
+    antenna correlation rho, and its V is reconstructed bit-true from the quantized angles.
+    """
+    ncs = rng.integers(1, 3, size=(sets, SEL_CANDIDATES))
+    shape = (sets, SEL_CANDIDATES, sel.MAX_CANDIDATE_STREAMS, SEL_SAMPLES, model.NANT)
+    re = np.zeros(shape, dtype=np.int64)
+    im = np.zeros(shape, dtype=np.int64)
+    for nc in (1, 2):
+        where = np.argwhere(ncs == nc)
+        groups = len(where) * SEL_SAMPLES
+        v = ch.steering(ch.correlated(rng, groups, nc, nt, rho), nc)
+        phi_code, psi_code = ch.quantise(*ch.decompose(v), codebook)
+        phi_idx, psi_idx = model.angle_indices(phi_code, psi_code, nt, nc, codebook)
+        rebuilt, _ = model.rebuild_v(phi_idx, psi_idx, nt, nc)
+        parts = [part.reshape(len(where), SEL_SAMPLES, nt, nc).transpose(0, 3, 1, 2) for part in rebuilt]
+        re[where[:, 0], where[:, 1], :nc, :, :nt] = parts[0]
+        im[where[:, 0], where[:, 1], :nc, :, :nt] = fp.neg(parts[1])
+    return (re, im), ncs
+
+
+def float_selection(rows, ncs, weights, u_limit, k_limit, alpha2):
+    """Greedy semi-orthogonal selection in float64 on complex rows (C, 4, S, 8), in the order of the
+    block's rule but with exact comparisons: no cut in the argmax and no floor in the normalization."""
+    g = np.array(rows, dtype=complex)
+    e0 = weights * (np.abs(g) ** 2).sum(axis=(-1, -2))
+    metric = e0.copy()
+    order = []
+    out = set()
+    streams = 0
+    while True:
+        active = [c for c in range(len(ncs)) if c not in order and c not in out and ncs[c] + streams <= k_limit]
+        if not active:
+            return order
+        best = max(active, key=lambda c: (metric[c].sum(), -c))
+        if not metric[best].sum() > 0:
+            return order
+        order.append(best)
+        streams += ncs[best]
+        active = [c for c in active if c != best and ncs[c] + streams <= k_limit]
+        if len(order) == u_limit or not active:
+            return order
+        for j in range(ncs[best]):
+            x = g[best, j]
+            q = x / np.sqrt((np.abs(x) ** 2).sum(axis=-1))[:, None]
+            rows_of = [(c, i) for c in active for i in range(ncs[c])] + [(best, i) for i in range(j + 1, ncs[best])]
+            for c, i in rows_of:
+                g[c, i] -= (g[c, i] * np.conj(q)).sum(axis=-1)[:, None] * q
+        after = weights * (np.abs(g) ** 2).sum(axis=(-1, -2))
+        for c in active:
+            if ((metric[c] - after[c])[:ncs[c]] >= alpha2 * e0[c, :ncs[c]]).any():
+                out.add(c)
+            else:
+                metric[c] = after[c]
+
+
+def measure_selection(rng, sets, nt, rho, snr, codebook):
+    """How often the model's order, its set of users and its first choice equal those of the float64
+    selection, and the users the model chose."""
+    rows, ncs = selection_sets(rng, sets, nt, rho, codebook)
+    alpha2 = int(fp.from_float(SEL_ALPHA2))
+    same_order = 0
+    same_set = 0
+    same_first = 0
+    chosen = 0
+    for index in range(sets):
+        weights = np.full((SEL_CANDIDATES, sel.MAX_CANDIDATE_STREAMS), fp.FP_ONE, dtype=np.int64)
+        if snr:
+            low, high = (int(c) for c in ch.snr_code(MMSE_SNR_DB))
+            codes = rng.integers(low, high + 1, size=SEL_CANDIDATES)
+            weights = np.repeat(sel.snr_pow(codes)[:, None], sel.MAX_CANDIDATE_STREAMS, axis=1)
+        part = (rows[0][index], rows[1][index])
+        nc = [int(n) for n in ncs[index]]
+        outcome = sel.select_rows(part, nc, weights, model.NUSER, nt, alpha2, 0)
+        reference = float_selection(fp.to_complex(part), nc, fp.to_float(weights), model.NUSER, nt, SEL_ALPHA2)
+        same_order += int(outcome.order == reference)
+        same_set += int(sorted(outcome.order) == sorted(reference))
+        same_first += int(outcome.order[:1] == reference[:1])
+        chosen += len(outcome.order)
+    return same_order, same_set, same_first, chosen
+
+
 def misses(leakage):
     """Groups whose worst stream is not below the target, and the worst stream of every group."""
     worst = leakage.max(axis=1)
@@ -219,6 +312,7 @@ def main():
     parser.add_argument("--codebook", default="7,9", help="b_psi,b_phi")
     parser.add_argument("--mmse-scale", type=float, help="JOB_LAMBDA of the MMSE run, the stream count if "
                         "not given")
+    parser.add_argument("--sel-sets", type=int, default=100, help="candidate sets of each selection setting")
     parser.add_argument("--limits", default=DEFAULT_LIMITS, help="JOB_ANT_LIMIT of antennas 0 to 7 in the "
                         "limited run, the first Nt of them active")
     args = parser.parse_args()
@@ -291,9 +385,27 @@ def main():
         bounded += int(figures["above"] == 0 and figures["checked"] > 0
                        and bool(np.isfinite(figures["leakage"]).all()))
 
-    passed = met_sets + measured + bounded
-    print("%d passed, %d failed" % (passed, 3 * len(sets) - passed))
-    return 1 if missed or measured < len(sets) or bounded < len(sets) else 0
+    # selection: the model's choice against a float64 selection on the same reconstructed V, no target
+    print("Selection: %d sets of %d candidates of 1 or 2 streams a setting, %d sample groups, Nt %d, U_LIMIT 8, "
+          "K_LIMIT %d, SEL_ALPHA2 %.2g, the model's order and set of users against a float64 selection on the same "
+          "reconstructed V, measured only"
+          % (args.sel_sets, SEL_CANDIDATES, SEL_SAMPLES, args.nt, args.nt, SEL_ALPHA2))
+    rng = np.random.default_rng(args.seed + SEL_SEED_OFFSET)
+    settings = [(rho, snr) for rho in SEL_CORRELATIONS for snr in (False, True)]
+    selected = 0
+    for rho, snr in settings:
+        same_order, same_set, same_first, chosen = measure_selection(rng, args.sel_sets, args.nt, rho, snr,
+                                                                     codebook)
+        selected += int(args.sel_sets > 0)
+        share = 100.0 / max(args.sel_sets, 1)
+        print("selection rho %.1f %-12s %4d sets: same order %5.1f%%, same users %5.1f%%, same first choice %5.1f%%, "
+              "%.2f users chosen on average"
+              % (rho, "SNR weights" if snr else "unit weights", args.sel_sets, share * same_order, share * same_set,
+                 share * same_first, chosen / max(args.sel_sets, 1)))
+
+    passed = met_sets + measured + bounded + selected
+    print("%d passed, %d failed" % (passed, 3 * len(sets) + len(settings) - passed))
+    return 1 if missed or measured < len(sets) or bounded < len(sets) or selected < len(settings) else 0
 
 
 if __name__ == "__main__":
