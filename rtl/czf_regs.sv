@@ -28,7 +28,8 @@ module czf_regs
     czf_jobq_if.regs   jobq,
     czf_desc_if.regs   desc,
     czf_tmap_if.regs   tmap,
-    czf_seqctl_if.regs seqctl
+    czf_seqctl_if.regs seqctl,
+    czf_seltab_if.regs seltab
 );
 
   localparam int COUNTER_COUNT = 5;
@@ -68,10 +69,12 @@ module czf_regs
   logic       csr_area;
   logic       job_area;
   logic       layout_area;
+  logic       sel_area;
   logic       desc_area;
   logic       tmap_area;
   logic       csr_hit;
   logic       job_hit;
+  logic       sel_hit;
   logic       decode_error;
 
   assign access = rst_n && psel && penable;
@@ -80,30 +83,36 @@ module czf_regs
   assign csr_area = (addr[APB_ADDR_W-1:8] == REG_ID[APB_ADDR_W-1:8]);
   assign job_area = (addr[APB_ADDR_W-1:8] == REG_JOB_MODE[APB_ADDR_W-1:8]);
   assign layout_area = (addr[APB_ADDR_W-1:6] == REG_LAYOUT_BASE[APB_ADDR_W-1:6]);
+  assign sel_area = (addr[APB_ADDR_W-1:10] == SEL_CAND_BASE[APB_ADDR_W-1:10]);
   assign desc_area = (addr[APB_ADDR_W-1:10] == DESC_WINDOW_BASE[APB_ADDR_W-1:10]);
   assign tmap_area = (addr[APB_ADDR_W-1:16] == TMAP_WINDOW_BASE[APB_ADDR_W-1:16]);
   assign csr_hit = csr_area && (offset <= OFS_COUNT_LAST);
 
-  assign decode_error = !(csr_hit || (job_area && job_hit) || layout_area || desc_area ||
-                          tmap_area);
+  assign decode_error = !(csr_hit || (job_area && job_hit) || layout_area || (sel_area && sel_hit) ||
+                          desc_area || tmap_area);
 
   // TABLES, JOBS AND LOCKS
-  logic                  locked;
-  logic                  bad_entry;
-  logic                  refused;
-  logic                  table_read;
-  logic                  table_busy;
-  logic                  table_valid;
-  logic [APB_DATA_W-1:0] layout_rdata;
-  logic [APB_DATA_W-1:0] table_rdata;
-  logic [APB_DATA_W-1:0] job_rdata;
-  logic [           2:0] queue_count;
-  logic [           2:0] result_count;
-  logic [   NLAYOUT-1:0] queue_layouts;
-  logic [     NSLOT-1:0] queue_slots;
-  logic                  result_pushed;
-  logic                  result_failed;
-  logic                  flush;
+  logic                                locked;
+  logic                                table_locked;
+  logic                                sel_locked;
+  logic                                bad_entry;
+  logic                                refused;
+  logic                                table_read;
+  logic                                table_busy;
+  logic                                table_valid;
+  logic [APB_DATA_W-1:0]               layout_rdata;
+  logic [APB_DATA_W-1:0]               table_rdata;
+  logic [APB_DATA_W-1:0]               job_rdata;
+  logic [APB_DATA_W-1:0]               sel_rdata;
+  logic [           2:0]               queue_count;
+  logic [           2:0]               result_count;
+  logic [   NLAYOUT-1:0]               queue_layouts;
+  logic [     NSLOT-1:0]               queue_slots;
+  logic                                queue_sel;
+  logic [     NCAND-1:0][LAYOUT_W-1:0] cand_layout;
+  logic                                result_pushed;
+  logic                                result_failed;
+  logic                                flush;
 
   czf_regs_tables u_tables (
       .clk            (clk),
@@ -117,7 +126,7 @@ module czf_regs
       .wdata          (pwdata),
       .layout_lock    (queue_layouts | jobq.run_layouts),
       .slot_lock      (queue_slots | jobq.run_slots | tmap.slot_ref),
-      .locked         (locked),
+      .locked         (table_locked),
       .bad_entry      (bad_entry),
       .table_read     (table_read),
       .read_busy      (table_busy),
@@ -141,14 +150,35 @@ module czf_regs
       .refused      (refused),
       .rdata        (job_rdata),
       .flush        (flush),
+      .cand_layout  (cand_layout),
       .queue_count  (queue_count),
       .result_count (result_count),
       .queue_layouts(queue_layouts),
       .queue_slots  (queue_slots),
+      .queue_sel    (queue_sel),
       .result_pushed(result_pushed),
       .result_failed(result_failed),
       .jobq         (jobq)
   );
+
+  // The table is locked from the cycle after a selection job's doorbell through its result push,
+  // so the queue covers the wait and czf_jobctl the run.
+  czf_regs_sel u_sel (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sel        (access_start && sel_area),
+      .write      (pwrite),
+      .addr       (addr[9:2]),
+      .wdata      (pwdata),
+      .lock       (queue_sel || jobq.run_sel),
+      .hit        (sel_hit),
+      .locked     (sel_locked),
+      .rdata      (sel_rdata),
+      .cand_layout(cand_layout),
+      .seltab     (seltab)
+  );
+
+  assign locked = table_locked || sel_locked;
 
   // APB RESPONSE
   // A write completes in its first access cycle. A read is decided in its first access cycle, or
@@ -338,6 +368,7 @@ module czf_regs
     else if (error) decided_rdata = '0;
     else if (csr_area) decided_rdata = csr_rdata;
     else if (job_area) decided_rdata = job_rdata;
+    else if (sel_area) decided_rdata = sel_rdata;
     else decided_rdata = layout_rdata;
   end
 

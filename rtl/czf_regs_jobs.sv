@@ -17,11 +17,15 @@ module czf_regs_jobs
 
     input logic flush,  // CTRL.FLUSH written
 
+    // Candidate layouts of the selection table, for the locks of a queued selection job
+    input logic [NCAND-1:0][LAYOUT_W-1:0] cand_layout,
+
     // Queue and FIFO state
     output logic [        2:0] queue_count,
     output logic [        2:0] result_count,
     output logic [NLAYOUT-1:0] queue_layouts,
     output logic [  NSLOT-1:0] queue_slots,
+    output logic               queue_sel,      // a selection job is queued
     output logic               result_pushed,
     output logic               result_failed,
 
@@ -42,6 +46,7 @@ module czf_regs_jobs
   localparam logic [5:0] OFS_GAIN = REG_JOB_GAIN[7:2];
   localparam logic [5:0] OFS_ID = REG_JOB_ID[7:2];
   localparam logic [5:0] OFS_DOORBELL = REG_DOORBELL[7:2];
+  localparam logic [5:0] OFS_SEL = REG_JOB_SEL[7:2];
   localparam logic [5:0] OFS_ANT_LIMIT = REG_JOB_ANT_LIMIT[7:2];
   localparam logic [5:0] OFS_USER_BASE = REG_USER_BASE[7:2];
   localparam logic [5:0] OFS_RESULT_INFO = REG_RESULT_INFO[7:2];
@@ -51,6 +56,9 @@ module czf_regs_jobs
   localparam logic [5:0] OFS_RESULT_SLOT_DELAY = REG_RESULT_SLOT_DELAY[7:2];
   localparam logic [5:0] OFS_RESULT_POP = REG_RESULT_POP[7:2];
   localparam logic [5:0] OFS_RESULT_LIMITED = REG_RESULT_LIMITED[7:2];
+  localparam logic [5:0] OFS_RESULT_SEL = REG_RESULT_SEL[7:2];
+  localparam logic [5:0] OFS_RESULT_SEL_ORDER0 = REG_RESULT_SEL_ORDER0[7:2];
+  localparam logic [5:0] OFS_RESULT_SEL_ORDER1 = REG_RESULT_SEL_ORDER1[7:2];
 
   localparam int USER_LO = 0;
   localparam int USER_HI = 1;
@@ -59,7 +67,7 @@ module czf_regs_jobs
 
   // ACCESS DECODE
   // Result registers take precedence over the user window where the two overlap.
-  localparam int RESULT_COUNT = 7;
+  localparam int RESULT_COUNT = 10;
   localparam logic [5:0] USER_WORDS = 6'(4 * NUSER);
   localparam logic [5:0] LIMIT_WORDS = 6'(NANT);
 
@@ -77,6 +85,9 @@ module czf_regs_jobs
   logic                    result_pop;
 
   assign result_sel = {
+    offset == OFS_RESULT_SEL_ORDER1,
+    offset == OFS_RESULT_SEL_ORDER0,
+    offset == OFS_RESULT_SEL,
     offset == OFS_RESULT_LIMITED,
     offset == OFS_RESULT_POP,
     offset == OFS_RESULT_SLOT_DELAY,
@@ -88,7 +99,7 @@ module czf_regs_jobs
 
   assign job_sel = (offset == OFS_MODE) || (offset == OFS_GROUPS) || (offset == OFS_LAMBDA) ||
       (offset == OFS_THRESHOLD) || (offset == OFS_GAIN) || (offset == OFS_ID) ||
-      (offset == OFS_DOORBELL);
+      (offset == OFS_DOORBELL) || (offset == OFS_SEL);
 
   assign user_offset = offset - OFS_USER_BASE;
   assign user_sel = (offset >= OFS_USER_BASE) && (user_offset < USER_WORDS) && !(|result_sel);
@@ -114,21 +125,23 @@ module czf_regs_jobs
     logic              mmse;
     logic              limit;
     logic [SLOT_W-1:0] tmap_slot;
+    logic              select;
     logic [2:0]        nfft;
     logic [2:0]        ng;
   } mode_t;
 
-  mode_t                                   mode;
-  logic  [NGROUPS_W-1:0]                   ngroups;
-  fp_t                                     lambda;
-  fp_t                                     threshold;
-  fp_t                                     gain;
-  logic  [          7:0]                   job_id;
-  logic  [     NANT-1:0][        FP_W-1:0] ant_limit;
-  logic  [    NUSER-1:0][  AXI_ADDR_W-1:0] user_addr;
-  logic  [    NUSER-1:0][REPORT_LEN_W-1:0] user_len;
-  logic  [    NUSER-1:0][    LAYOUT_W-1:0] user_layout;
-  logic  [    NUSER-1:0][             1:0] user_nc_m1;
+  mode_t                                      mode;
+  logic     [NGROUPS_W-1:0]                   ngroups;
+  fp_t                                        lambda;
+  fp_t                                        threshold;
+  fp_t                                        gain;
+  logic     [          7:0]                   job_id;
+  sel_job_t                                   sel_job;
+  logic     [     NANT-1:0][        FP_W-1:0] ant_limit;
+  logic     [    NUSER-1:0][  AXI_ADDR_W-1:0] user_addr;
+  logic     [    NUSER-1:0][REPORT_LEN_W-1:0] user_len;
+  logic     [    NUSER-1:0][    LAYOUT_W-1:0] user_layout;
+  logic     [    NUSER-1:0][             1:0] user_nc_m1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -138,6 +151,7 @@ module czf_regs_jobs
       threshold   <= FP_ZERO;
       gain        <= FP_ONE;
       job_id      <= '0;
+      sel_job     <= '0;
       ant_limit   <= {NANT{FP_ONE}};
       user_addr   <= '0;
       user_len    <= '0;
@@ -166,15 +180,23 @@ module czf_regs_jobs
             mode.mmse      <= wdata[14];
             mode.limit     <= wdata[15];
             mode.tmap_slot <= wdata[17:16];
+            mode.select    <= wdata[18];
             mode.nfft      <= wdata[22:20];
             mode.ng        <= wdata[26:24];
           end
-          OFS_GROUPS: ngroups <= wdata[NGROUPS_W-1:0];
-          OFS_LAMBDA: lambda <= wdata[FP_W-1:0];
+          OFS_GROUPS:    ngroups <= wdata[NGROUPS_W-1:0];
+          OFS_LAMBDA:    lambda <= wdata[FP_W-1:0];
           OFS_THRESHOLD: threshold <= wdata[FP_W-1:0];
-          OFS_GAIN: gain <= wdata[FP_W-1:0];
-          OFS_ID: job_id <= wdata[7:0];
-          default: ;
+          OFS_GAIN:      gain <= wdata[FP_W-1:0];
+          OFS_ID:        job_id <= wdata[7:0];
+          OFS_SEL: begin
+            sel_job.cands_m1   <= wdata[4:0];
+            sel_job.samples_m1 <= wdata[11:8];
+            sel_job.users_m1   <= wdata[18:16];
+            sel_job.streams_m1 <= wdata[22:20];
+            sel_job.snr        <= wdata[24];
+          end
+          default:       ;
         endcase
       end
     end
@@ -184,17 +206,18 @@ module czf_regs_jobs
   // Registered one cycle behind the staging registers. A doorbell is at least two cycles after
   // the last staging write, so it always sees settled values. During reset the derivation reads
   // the reset values, so a doorbell in the first cycle out of reset queues the reset job.
-  mode_t                                   mode_in;
-  logic  [NGROUPS_W-1:0]                   ngroups_in;
-  fp_t                                     lambda_in;
-  fp_t                                     threshold_in;
-  fp_t                                     gain_in;
-  logic  [          7:0]                   job_id_in;
-  logic  [     NANT-1:0][        FP_W-1:0] ant_limit_in;
-  logic  [    NUSER-1:0][  AXI_ADDR_W-1:0] user_addr_in;
-  logic  [    NUSER-1:0][REPORT_LEN_W-1:0] user_len_in;
-  logic  [    NUSER-1:0][    LAYOUT_W-1:0] user_layout_in;
-  logic  [    NUSER-1:0][             1:0] user_nc_m1_in;
+  mode_t                                      mode_in;
+  logic     [NGROUPS_W-1:0]                   ngroups_in;
+  fp_t                                        lambda_in;
+  fp_t                                        threshold_in;
+  fp_t                                        gain_in;
+  logic     [          7:0]                   job_id_in;
+  sel_job_t                                   sel_job_in;
+  logic     [     NANT-1:0][        FP_W-1:0] ant_limit_in;
+  logic     [    NUSER-1:0][  AXI_ADDR_W-1:0] user_addr_in;
+  logic     [    NUSER-1:0][REPORT_LEN_W-1:0] user_len_in;
+  logic     [    NUSER-1:0][    LAYOUT_W-1:0] user_layout_in;
+  logic     [    NUSER-1:0][             1:0] user_nc_m1_in;
 
   assign mode_in        = rst_n ? mode : '0;
   assign ngroups_in     = rst_n ? ngroups : '0;
@@ -202,6 +225,7 @@ module czf_regs_jobs
   assign threshold_in   = rst_n ? threshold : FP_ZERO;
   assign gain_in        = rst_n ? gain : FP_ONE;
   assign job_id_in      = rst_n ? job_id : '0;
+  assign sel_job_in     = rst_n ? sel_job : '0;
   assign ant_limit_in   = rst_n ? ant_limit : {NANT{FP_ONE}};
   assign user_addr_in   = rst_n ? user_addr : '0;
   assign user_len_in    = rst_n ? user_len : '0;
@@ -231,11 +255,27 @@ module czf_regs_jobs
     end
   end
 
+  // A selection job names the layouts of its candidates instead. The table is locked from its
+  // doorbell on, so the mask taken here stays that of the table the job reads.
+  logic [  NCAND-1:0][LAYOUT_W-1:0] cand_layout_in;
+  logic [NLAYOUT-1:0]               cand_layouts_named;
+
+  assign cand_layout_in = rst_n ? cand_layout : '0;
+
+  always_comb begin
+    cand_layouts_named = '0;
+    for (int c = 0; c < NCAND; c++) begin
+      if (CAND_W'(c) <= sel_job_in.cands_m1) cand_layouts_named[cand_layout_in[c]] = 1'b1;
+    end
+  end
+
   job_t               staged_job;
   logic [NLAYOUT-1:0] staged_layouts;
 
   // K above 15 saturates so that the dispatch check still sees it above eight.
   always_ff @(posedge clk) begin
+    staged_job.sel <= mode_in.select;
+    staged_job.sel_job <= sel_job_in;
     staged_job.limit <= mode_in.limit;
     staged_job.ant_limit <= ant_limit_in;
     staged_job.id <= job_id_in;
@@ -263,7 +303,7 @@ module czf_regs_jobs
     staged_job.threshold <= threshold_in;
     staged_job.gain      <= gain_in;
     staged_job.bank      <= 1'b0;
-    staged_layouts       <= layouts_named;
+    staged_layouts       <= mode_in.select ? cand_layouts_named : layouts_named;
   end
 
   // CYCLE COUNT
@@ -298,7 +338,7 @@ module czf_regs_jobs
       queue_job[write_ptr].tsf     <= tsf;
       queue_stamp[write_ptr]       <= cycle;
       queue_layout_mask[write_ptr] <= staged_layouts;
-      queue_slot_mask[write_ptr]   <= NSLOT'(1) << staged_job.tmap_slot;
+      queue_slot_mask[write_ptr]   <= staged_job.sel ? '0 : NSLOT'(1) << staged_job.tmap_slot;
     end
   end
 
@@ -333,26 +373,31 @@ module czf_regs_jobs
   always_comb begin
     queue_layouts = '0;
     queue_slots   = '0;
+    queue_sel     = 1'b0;
     for (int i = 0; i < JOBQ_DEPTH; i++) begin
       if (queue_valid[i]) begin
         queue_layouts = queue_layouts | queue_layout_mask[i];
         queue_slots   = queue_slots | queue_slot_mask[i];
+        queue_sel     = queue_sel | queue_job[i].sel;
       end
     end
   end
 
   // RESULT FIFO
   typedef struct packed {
-    logic [7:0]            id;
-    job_status_e           status;
-    logic                  bank;
-    logic                  overflow;
-    logic [SINGULAR_W-1:0] singular;
-    logic [COUNT_W-1:0]    weight_sat;
-    logic [COUNT_W-1:0]    cycles_doorbell;
-    logic [COUNT_W-1:0]    cycles_dispatch;
-    logic [COUNT_W-1:0]    slot_delay;
-    logic [SINGULAR_W-1:0] limited;
+    logic [7:0]                   id;
+    job_status_e                  status;
+    logic                         bank;
+    logic                         overflow;
+    logic [SINGULAR_W-1:0]        singular;
+    logic [COUNT_W-1:0]           weight_sat;
+    logic [COUNT_W-1:0]           cycles_doorbell;
+    logic [COUNT_W-1:0]           cycles_dispatch;
+    logic [COUNT_W-1:0]           slot_delay;
+    logic [SINGULAR_W-1:0]        limited;
+    logic [COUNT8_W-1:0]          sel_users;
+    logic [COUNT8_W-1:0]          sel_streams;
+    logic [NUSER-1:0][CAND_W-1:0] sel_order;
   } result_t;
 
   result_t [RESQ_DEPTH-1:0] result_entry;
@@ -370,6 +415,9 @@ module czf_regs_jobs
   assign result_in.cycles_dispatch = jobq.result_cycles_dispatch;
   assign result_in.slot_delay      = jobq.result_slot_delay;
   assign result_in.limited         = jobq.result_limited;
+  assign result_in.sel_users       = jobq.result_sel_users;
+  assign result_in.sel_streams     = jobq.result_sel_streams;
+  assign result_in.sel_order       = jobq.result_sel_order;
 
   assign result_push               = jobq.result_push;
   assign result_kept               = result_count - QUEUE_W'(result_pop);
@@ -421,6 +469,7 @@ module czf_regs_jobs
           rdata[14]    = mode.mmse;
           rdata[15]    = mode.limit;
           rdata[17:16] = mode.tmap_slot;
+          rdata[18]    = mode.select;
           rdata[22:20] = mode.nfft;
           rdata[26:24] = mode.ng;
         end
@@ -429,6 +478,13 @@ module czf_regs_jobs
         OFS_THRESHOLD: rdata[FP_W-1:0] = threshold;
         OFS_GAIN: rdata[FP_W-1:0] = gain;
         OFS_ID: rdata[7:0] = job_id;
+        OFS_SEL: begin
+          rdata[4:0]   = sel_job.cands_m1;
+          rdata[11:8]  = sel_job.samples_m1;
+          rdata[18:16] = sel_job.users_m1;
+          rdata[22:20] = sel_job.streams_m1;
+          rdata[24]    = sel_job.snr;
+        end
         OFS_RESULT_INFO: begin
           rdata[7:0]   = head_result.id;
           rdata[11:8]  = head_result.status;
@@ -442,6 +498,18 @@ module czf_regs_jobs
         OFS_RESULT_CYCLES_DISPATCH: rdata = head_result.cycles_dispatch;
         OFS_RESULT_SLOT_DELAY: rdata = head_result.slot_delay;
         OFS_RESULT_LIMITED: rdata[SINGULAR_W-1:0] = head_result.limited;
+        OFS_RESULT_SEL: begin
+          rdata[3:0]  = head_result.sel_users;
+          rdata[11:8] = head_result.sel_streams;
+        end
+        OFS_RESULT_SEL_ORDER0: begin
+          for (int i = 0; i < NUSER / 2; i++) rdata[8*i+:CAND_W] = head_result.sel_order[i];
+        end
+        OFS_RESULT_SEL_ORDER1: begin
+          for (int i = 0; i < NUSER / 2; i++) begin
+            rdata[8*i+:CAND_W] = head_result.sel_order[NUSER/2+i];
+          end
+        end
         default: rdata = '0;
       endcase
     end

@@ -125,6 +125,7 @@ module czf_top
   czf_wread_if wread ();
   czf_wpair_if pair ();
   czf_tone_if tone ();
+  czf_seltab_if seltab ();
 
   // CONTROL
   czf_regs u_regs (
@@ -145,7 +146,8 @@ module czf_top
       .jobq   (jobq.regs),
       .desc   (desc.regs),
       .tmap   (tmap.regs),
-      .seqctl (seqctl.regs)
+      .seqctl (seqctl.regs),
+      .seltab (seltab.regs)
   );
 
   czf_jobctl u_jobctl (
