@@ -19,26 +19,30 @@ module czf_regs_fv
     input logic [TSF_W-1:0] tsf,
 
     // czf_jobctl
-    input logic                        pop,
-    input logic                        result_push,
-    input logic        [          7:0] result_id,
-    input job_status_e                 result_status,
-    input logic                        result_bank,
-    input logic                        result_overflow,
-    input logic        [NGROUPS_W-1:0] result_singular,
-    input logic        [         31:0] result_weight_sat,
-    input logic        [         31:0] result_cycles_doorbell,
-    input logic        [         31:0] result_cycles_dispatch,
-    input logic        [         31:0] result_slot_delay,
-    input logic        [NGROUPS_W-1:0] result_limited,
-    input logic                        busy,
-    input logic                        reads_owed,
-    input logic        [  NLAYOUT-1:0] run_layouts,
-    input logic        [    NSLOT-1:0] run_slots,
-    input logic                        slot_skipped,
-    input logic                        weight_saturated,
-    input logic                        group_singular,
-    input logic                        axi_error,
+    input logic                                    pop,
+    input logic                                    result_push,
+    input logic        [          7:0]             result_id,
+    input job_status_e                             result_status,
+    input logic                                    result_bank,
+    input logic                                    result_overflow,
+    input logic        [NGROUPS_W-1:0]             result_singular,
+    input logic        [         31:0]             result_weight_sat,
+    input logic        [         31:0]             result_cycles_doorbell,
+    input logic        [         31:0]             result_cycles_dispatch,
+    input logic        [         31:0]             result_slot_delay,
+    input logic        [NGROUPS_W-1:0]             result_limited,
+    input logic        [ COUNT8_W-1:0]             result_sel_users,
+    input logic        [ COUNT8_W-1:0]             result_sel_streams,
+    input logic        [    NUSER-1:0][CAND_W-1:0] result_sel_order,
+    input logic                                    busy,
+    input logic                                    reads_owed,
+    input logic        [  NLAYOUT-1:0]             run_layouts,
+    input logic        [    NSLOT-1:0]             run_slots,
+    input logic                                    run_sel,
+    input logic                                    slot_skipped,
+    input logic                                    weight_saturated,
+    input logic                                    group_singular,
+    input logic                                    axi_error,
 
     // czf_unpack and czf_seq
     input logic                       desc_rd_en,
@@ -61,7 +65,15 @@ module czf_regs_fv
 
   localparam int QUEUE_W = $clog2(JOBQ_DEPTH + 1);
   localparam int TAG_W = 8;
-  localparam int RESULT_W = NGROUPS_W + TAG_W;  // limited count, then the tag
+  localparam int SEL_JOB_W = $bits(sel_job_t);
+  localparam int JOB_W = 1 + SEL_JOB_W + TAG_W;  // select bit, JOB_SEL fields, then the tag
+  localparam int SEL_RESULT_W = 2 * COUNT8_W + NUSER * CAND_W;
+  localparam int RESULT_W = SEL_RESULT_W + NGROUPS_W + TAG_W;  // selection, limited count, tag
+  localparam int LIMITED_LSB = TAG_W;
+  localparam int USERS_LSB = LIMITED_LSB + NGROUPS_W;
+  localparam int STREAMS_LSB = USERS_LSB + COUNT8_W;
+  localparam int ORDER_LSB = STREAMS_LSB + COUNT8_W;
+  localparam int HALF = NUSER / 2;  // candidates in one order word
 
   localparam bit CHECK_ALL = PROOF == "all";
   localparam bit CHECK_JOB_ORDER = CHECK_ALL || PROOF == "job_order";
@@ -78,6 +90,7 @@ module czf_regs_fv
   czf_desc_if desc ();
   czf_tmap_if tmap ();
   czf_seqctl_if seqctl ();
+  czf_seltab_if seltab ();
 
   logic                  pready;
   logic [APB_DATA_W-1:0] prdata;
@@ -98,10 +111,14 @@ module czf_regs_fv
   assign jobq.result_cycles_dispatch = result_cycles_dispatch;
   assign jobq.result_slot_delay      = result_slot_delay;
   assign jobq.result_limited         = result_limited;
+  assign jobq.result_sel_users       = result_sel_users;
+  assign jobq.result_sel_streams     = result_sel_streams;
+  assign jobq.result_sel_order       = result_sel_order;
   assign jobq.busy                   = busy;
   assign jobq.reads_owed             = reads_owed;
   assign jobq.run_layouts            = run_layouts;
   assign jobq.run_slots              = run_slots;
+  assign jobq.run_sel                = run_sel;
   assign jobq.slot_skipped           = slot_skipped;
   assign jobq.weight_saturated       = weight_saturated;
   assign jobq.group_singular         = group_singular;
@@ -141,7 +158,8 @@ module czf_regs_fv
       .jobq   (jobq),
       .desc   (desc),
       .tmap   (tmap),
-      .seqctl (seqctl)
+      .seqctl (seqctl),
+      .seltab (seltab)
   );
 
   // FIRST CYCLE
@@ -202,34 +220,66 @@ module czf_regs_fv
   logic                  done;
   logic [APB_ADDR_W-1:2] word;
   logic                  write_job_id;
+  logic                  write_job_mode;
+  logic                  write_job_sel;
   logic                  doorbell;
   logic                  flush;
   logic                  result_pop;
   logic                  read_status;
   logic                  read_result;
   logic                  read_limited;
+  logic                  read_sel;
+  logic                  read_order0;
+  logic                  read_order1;
 
-  assign done         = psel && penable && pready;
-  assign word         = paddr[APB_ADDR_W-1:2];
-  assign write_job_id = done && pwrite && word == REG_JOB_ID[APB_ADDR_W-1:2];
-  assign doorbell     = done && pwrite && word == REG_DOORBELL[APB_ADDR_W-1:2];
-  assign flush        = done && pwrite && word == REG_CTRL[APB_ADDR_W-1:2] && pwdata[CTRL_FLUSH];
-  assign result_pop   = done && pwrite && word == REG_RESULT_POP[APB_ADDR_W-1:2];
-  assign read_status  = done && !pwrite && word == REG_STATUS[APB_ADDR_W-1:2];
-  assign read_result  = done && !pwrite && word == REG_RESULT_INFO[APB_ADDR_W-1:2];
-  assign read_limited = done && !pwrite && word == REG_RESULT_LIMITED[APB_ADDR_W-1:2];
+  assign done           = psel && penable && pready;
+  assign word           = paddr[APB_ADDR_W-1:2];
+  assign write_job_id   = done && pwrite && word == REG_JOB_ID[APB_ADDR_W-1:2];
+  assign write_job_mode = done && pwrite && word == REG_JOB_MODE[APB_ADDR_W-1:2];
+  assign write_job_sel  = done && pwrite && word == REG_JOB_SEL[APB_ADDR_W-1:2];
+  assign doorbell       = done && pwrite && word == REG_DOORBELL[APB_ADDR_W-1:2];
+  assign flush          = done && pwrite && word == REG_CTRL[APB_ADDR_W-1:2] && pwdata[CTRL_FLUSH];
+  assign result_pop     = done && pwrite && word == REG_RESULT_POP[APB_ADDR_W-1:2];
+  assign read_status    = done && !pwrite && word == REG_STATUS[APB_ADDR_W-1:2];
+  assign read_result    = done && !pwrite && word == REG_RESULT_INFO[APB_ADDR_W-1:2];
+  assign read_limited   = done && !pwrite && word == REG_RESULT_LIMITED[APB_ADDR_W-1:2];
+  assign read_sel       = done && !pwrite && word == REG_RESULT_SEL[APB_ADDR_W-1:2];
+  assign read_order0    = done && !pwrite && word == REG_RESULT_SEL_ORDER0[APB_ADDR_W-1:2];
+  assign read_order1    = done && !pwrite && word == REG_RESULT_SEL_ORDER1[APB_ADDR_W-1:2];
 
-  // Tag of the next doorbell, as firmware last wrote JOB_ID.
-  logic [TAG_W-1:0] job_tag;
+  // Tag of the next doorbell, as firmware last wrote JOB_ID, the JOB_MODE select bit and JOB_SEL.
+  logic     [TAG_W-1:0] job_tag;
+  logic                 job_select;
+  sel_job_t             job_sel;
+  logic     [JOB_W-1:0] job_entry;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) job_tag <= '0;
-    else if (write_job_id) job_tag <= pwdata[TAG_W-1:0];
+    if (!rst_n) begin
+      job_tag    <= '0;
+      job_select <= 1'b0;
+      job_sel    <= '0;
+    end else begin
+      if (write_job_id) job_tag <= pwdata[TAG_W-1:0];
+      if (write_job_mode) job_select <= pwdata[18];
+      if (write_job_sel) begin
+        job_sel <= {pwdata[24], pwdata[22:20], pwdata[18:16], pwdata[11:8], pwdata[4:0]};
+      end
+    end
   end
+
+  assign job_entry = {job_select, job_sel, job_tag};
+
+  // A result as its registers read: RESULT_SEL, the candidates of both order words, the limited
+  // count and the tag.
+  logic [RESULT_W-1:0] result_entry;
+
+  assign result_entry = {
+    result_sel_order, result_sel_streams, result_sel_users, result_limited, result_id
+  };
 
   // REFERENCE QUEUES
   logic [ QUEUE_W-1:0] job_count;
-  logic [   TAG_W-1:0] job_head;
+  logic [   JOB_W-1:0] job_head;
   logic                job_head_flushed;
   logic                job_full;
   logic [ QUEUE_W-1:0] result_count;
@@ -242,12 +292,12 @@ module czf_regs_fv
 
   czf_fifo_ref #(
       .DEPTH(JOBQ_DEPTH),
-      .WIDTH(TAG_W)
+      .WIDTH(JOB_W)
   ) u_job_ref (
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (doorbell),
-      .push_tag   (job_tag),
+      .push_tag   (job_entry),
       .pop        (pop),
       .mark       (flush),
       .count      (job_count),
@@ -263,7 +313,7 @@ module czf_regs_fv
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (result_push),
-      .push_tag   ({result_limited, result_id}),
+      .push_tag   (result_entry),
       .pop        (result_pop),
       .mark       (1'b0),
       .count      (result_count),
@@ -304,7 +354,9 @@ module czf_regs_fv
       if (check) begin
         job_head_present : assert (jobq.head_valid == (job_count != '0));
         if (job_count != '0) begin
-          job_head_tag : assert (jobq.head.id == job_head);
+          job_head_tag : assert (jobq.head.id == job_head[TAG_W-1:0]);
+          job_head_sel_job : assert (jobq.head.sel_job == job_head[TAG_W+:SEL_JOB_W]);
+          job_head_select : assert (jobq.head.sel == job_head[JOB_W-1]);
           job_head_flush : assert (jobq.head_flushed == job_head_flushed);
         end
       end
@@ -334,14 +386,36 @@ module czf_regs_fv
     end
   end
 
-  // Results leave in push order, none lost or repeated, and RESULT_INFO and RESULT_LIMITED show
-  // the head.
+  // Results leave in push order, none lost or repeated, and RESULT_INFO, RESULT_LIMITED and the
+  // selection registers show the head.
+  function automatic logic [APB_DATA_W-1:0] sel_word(input logic [RESULT_W-1:0] entry);
+    logic [APB_DATA_W-1:0] value;
+    value       = '0;
+    value[3:0]  = entry[USERS_LSB+:COUNT8_W];
+    value[11:8] = entry[STREAMS_LSB+:COUNT8_W];
+    return value;
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] order_word(input logic [RESULT_W-1:0] entry,
+                                                       input int half);
+    logic [APB_DATA_W-1:0] value;
+    value = '0;
+    for (int i = 0; i < HALF; i++) begin
+      value[8*i+:CAND_W] = entry[ORDER_LSB+CAND_W*(HALF*half+i)+:CAND_W];
+    end
+    return value;
+  endfunction
+
   if (CHECK_RESULT_ORDER) begin : g_result_order
     always @(posedge clk) begin
       if (check && result_count != '0) begin
         result_head_tag : assert (dut.u_jobs.result_entry[0].id == result_head[TAG_W-1:0]);
         result_head_limited :
-        assert (dut.u_jobs.result_entry[0].limited == result_head[RESULT_W-1:TAG_W]);
+        assert (dut.u_jobs.result_entry[0].limited == result_head[LIMITED_LSB+:NGROUPS_W]);
+        result_head_sel :
+        assert (dut.u_jobs.result_entry[0].sel_users == result_head[USERS_LSB+:COUNT8_W] &&
+                dut.u_jobs.result_entry[0].sel_streams == result_head[STREAMS_LSB+:COUNT8_W] &&
+                dut.u_jobs.result_entry[0].sel_order == result_head[ORDER_LSB+:NUSER*CAND_W]);
       end
       if (check && read_result) begin
         result_info_valid : assert (prdata[13] == (start_result_count != '0) && !pslverr);
@@ -353,8 +427,26 @@ module czf_regs_fv
       if (check && read_limited) begin
         if (start_result_count != '0)
           result_limited_read :
-          assert (prdata == APB_DATA_W'(start_result_head[RESULT_W-1:TAG_W]) && !pslverr);
+          assert (prdata == APB_DATA_W'(start_result_head[LIMITED_LSB+:NGROUPS_W]) && !pslverr);
           else result_limited_empty : assert (prdata == '0 && !pslverr);
+      end
+      if (check && read_sel) begin
+        if (start_result_count != '0)
+          result_sel_read :
+          assert (prdata == sel_word(start_result_head) && !pslverr);
+          else result_sel_empty : assert (prdata == '0 && !pslverr);
+      end
+      if (check && read_order0) begin
+        if (start_result_count != '0)
+          result_order0_read :
+          assert (prdata == order_word(start_result_head, 0) && !pslverr);
+          else result_order0_empty : assert (prdata == '0 && !pslverr);
+      end
+      if (check && read_order1) begin
+        if (start_result_count != '0)
+          result_order1_read :
+          assert (prdata == order_word(start_result_head, 1) && !pslverr);
+          else result_order1_empty : assert (prdata == '0 && !pslverr);
       end
     end
   end
@@ -391,11 +483,18 @@ module czf_regs_fv
   logic                 read_refused;
   logic                 refused_last;
   logic                 locked_read_last;
+  logic                 sel_window;
+  logic                 sel_mapped;
+  logic                 sel_locked;
 
   assign desc_window = (paddr[APB_ADDR_W-1:10] == DESC_WINDOW_BASE[APB_ADDR_W-1:10]);
   assign tmap_window = (paddr[APB_ADDR_W-1:16] == TMAP_WINDOW_BASE[APB_ADDR_W-1:16]);
   assign slot_locked = dut.u_tables.slot_lock[paddr[15:14]];
   assign table_class = desc_window || (tmap_window && !slot_locked);
+  assign sel_window = (paddr[APB_ADDR_W-1:10] == SEL_CAND_BASE[APB_ADDR_W-1:10]);
+  assign sel_mapped = sel_window && (!paddr[9] || paddr[9:6] == SEL_SAMPLE_BASE[9:6] ||
+                                     paddr[9:3] == REG_SEL_ALPHA2[9:3]);
+  assign sel_locked = dut.u_sel.lock;
   assign ready_due = (access_start && pwrite) ||
       (rst_n && psel && penable && (register_due || table_due[TABLE_WAITS]));
   assign bus_fault = dut.fault_event[FAULT_DOORBELL_FULL] || dut.fault_event[FAULT_LOCKED_WRITE] ||
@@ -428,6 +527,13 @@ module czf_regs_fv
           locked_tmap_write_refused : assert (pready && pslverr);
         if (locked_read_last && psel && penable)
           locked_tmap_read_refused : assert (pready && pslverr);
+        if (access_start && pwrite && sel_mapped && sel_locked)
+          locked_sel_write_refused :
+          assert (pready && pslverr && dut.fault_event[FAULT_LOCKED_WRITE]);
+        if (access_start && pwrite && sel_mapped && !sel_locked)
+          sel_write_taken : assert (pready && !pslverr);
+        if (access_start && !pwrite && sel_mapped)
+          sel_read_unlocked : assert (!dut.fault_event[FAULT_LOCKED_WRITE]);
       end
     end
   end
@@ -444,6 +550,10 @@ module czf_regs_fv
         cover_result_full : cover (result_full);
         cover_result_pop_full : cover (result_pop && result_full);
         cover_result_read : cover (read_result && start_result_count == QUEUE_W'(2));
+        cover_sel_head : cover (jobq.head_valid && jobq.head.sel && job_count == QUEUE_W'(2));
+        cover_sel_write_refused :
+        cover (access_start && pwrite && sel_mapped && sel_locked && !run_sel);
+        cover_sel_order_read : cover (read_order1 && prdata[8*(HALF-1)+:CAND_W] != '0);
       end
     end
   end

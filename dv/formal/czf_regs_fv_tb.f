@@ -4,10 +4,12 @@ rtl/if/czf_jobq_if.sv
 rtl/if/czf_desc_if.sv
 rtl/if/czf_tmap_if.sv
 rtl/if/czf_seqctl_if.sv
+rtl/if/czf_seltab_if.sv
 rtl/ram/czf_ram_1p_macro.sv
 rtl/ram/czf_ram_1p.sv
 rtl/ram/czf_ram_1r1w.sv
 rtl/czf_regs_tables.sv
+rtl/czf_regs_sel.sv
 rtl/czf_regs_jobs.sv
 rtl/czf_regs.sv
 dv/formal/czf_fifo_ref.sv

@@ -2,18 +2,22 @@
 module czf_regs_fv_tb;
   import czf_pkg::*;
 
-  logic                  clk;
-  logic                  rst_n;
-  logic [APB_ADDR_W-1:0] paddr;
-  logic                  psel;
-  logic                  penable;
-  logic                  pwrite;
-  logic [APB_DATA_W-1:0] pwdata;
-  logic [     TSF_W-1:0] tsf;
-  logic                  pop;
-  logic                  result_push;
-  logic [           7:0] result_id;
-  logic [ NGROUPS_W-1:0] result_limited;
+  logic                              clk;
+  logic                              rst_n;
+  logic [APB_ADDR_W-1:0]             paddr;
+  logic                              psel;
+  logic                              penable;
+  logic                              pwrite;
+  logic [APB_DATA_W-1:0]             pwdata;
+  logic [     TSF_W-1:0]             tsf;
+  logic                              pop;
+  logic                              result_push;
+  logic [           7:0]             result_id;
+  logic [ NGROUPS_W-1:0]             result_limited;
+  logic [  COUNT8_W-1:0]             result_sel_users;
+  logic [  COUNT8_W-1:0]             result_sel_streams;
+  logic [     NUSER-1:0][CAND_W-1:0] result_sel_order;
+  logic                              run_sel;
 
   czf_regs_fv u_fv (
       .clk                   (clk),
@@ -38,10 +42,14 @@ module czf_regs_fv_tb;
       .result_cycles_dispatch('0),
       .result_slot_delay     ('0),
       .result_limited        (result_limited),
+      .result_sel_users      (result_sel_users),
+      .result_sel_streams    (result_sel_streams),
+      .result_sel_order      (result_sel_order),
       .busy                  (1'b0),
       .reads_owed            (1'b0),
       .run_layouts           ('0),
       .run_slots             ('0),
+      .run_sel               (run_sel),
       .slot_skipped          (1'b0),
       .weight_saturated      (1'b0),
       .group_singular        (1'b0),
@@ -83,8 +91,12 @@ module czf_regs_fv_tb;
     choice = $urandom_range(0, 99);
     pwrite <= 1'b1;
     pwdata <= $urandom();
-    if (choice < 20) begin
+    if (choice < 14) begin
       paddr <= REG_JOB_ID;
+    end else if (choice < 17) begin
+      paddr <= REG_JOB_MODE;
+    end else if (choice < 20) begin
+      paddr <= REG_JOB_SEL;
     end else if (choice < 45) begin
       paddr <= REG_DOORBELL;
     end else if (choice < 50) begin
@@ -98,9 +110,15 @@ module czf_regs_fv_tb;
     end else if (choice < 82) begin
       paddr  <= REG_RESULT_INFO;
       pwrite <= 1'b0;
-    end else if (choice < 87) begin
+    end else if (choice < 85) begin
       paddr  <= REG_RESULT_LIMITED;
       pwrite <= 1'b0;
+    end else if (choice < 87) begin
+      paddr  <= REG_RESULT_SEL + APB_ADDR_W'(4 * $urandom_range(0, 2));
+      pwrite <= 1'b0;
+    end else if (choice < 89) begin
+      paddr  <= SEL_CAND_BASE + APB_ADDR_W'(4 * $urandom_range(0, 4 * NCAND + NSAMPLE + 3));
+      pwrite <= 1'($urandom_range(0, 1));
     end else if (choice < 90) begin
       paddr  <= REG_JOB_ANT_LIMIT + APB_ADDR_W'(4 * $urandom_range(0, NANT - 1));
       pwrite <= 1'($urandom_range(0, 1));
@@ -151,10 +169,14 @@ module czf_regs_fv_tb;
       rst_n <= 1'b1;
       if ($urandom_range(0, 1999) == 0) reset_left <= $urandom_range(1, 3);
     end
-    pop            <= u_fv.jobq.head_valid && $urandom_range(0, 5) == 0;
-    result_push    <= u_fv.jobq.result_space && $urandom_range(0, 4) == 0;
-    result_id      <= 8'($urandom());
-    result_limited <= NGROUPS_W'($urandom());
+    pop                <= u_fv.jobq.head_valid && $urandom_range(0, 5) == 0;
+    result_push        <= u_fv.jobq.result_space && $urandom_range(0, 4) == 0;
+    result_id          <= 8'($urandom());
+    result_limited     <= NGROUPS_W'($urandom());
+    result_sel_users   <= COUNT8_W'($urandom());
+    result_sel_streams <= COUNT8_W'($urandom());
+    result_sel_order   <= {$urandom(), $urandom()};
+    if ($urandom_range(0, 49) == 0) run_sel <= !run_sel;
   end
 
   // EVENTS SEEN
@@ -165,6 +187,9 @@ module czf_regs_fv_tb;
   int limited_reads;
   int table_reads;
   int refused_reads;
+  int sel_reads;
+  int sel_refused;
+  int sel_heads;
 
   always @(posedge clk) begin
     if (u_fv.check) begin
@@ -177,41 +202,60 @@ module czf_regs_fv_tb;
         table_reads <= table_reads + 1;
       end
       if (u_fv.pready && !pwrite && u_fv.pslverr) refused_reads <= refused_reads + 1;
+      if ((u_fv.read_sel || u_fv.read_order0 || u_fv.read_order1) &&
+          u_fv.start_result_count != '0) begin
+        sel_reads <= sel_reads + 1;
+      end
+      if (u_fv.access_start && pwrite && u_fv.sel_mapped && u_fv.sel_locked) begin
+        sel_refused <= sel_refused + 1;
+      end
+      if (pop && u_fv.jobq.head.sel) sel_heads <= sel_heads + 1;
     end
   end
 
   initial begin
-    clk            = 1'b0;
-    rst_n          = 1'b0;
-    paddr          = '0;
-    psel           = 1'b0;
-    penable        = 1'b0;
-    pwrite         = 1'b0;
-    pwdata         = '0;
-    tsf            = '0;
-    pop            = 1'b0;
-    result_push    = 1'b0;
-    result_id      = '0;
-    result_limited = '0;
-    bus            = BUS_IDLE;
-    gap            = 2;
-    cycle          = 0;
-    reset_left     = 3;
-    doorbells      = 0;
-    refused        = 0;
-    pops           = 0;
-    result_reads   = 0;
-    limited_reads  = 0;
-    table_reads    = 0;
-    refused_reads  = 0;
+    clk                = 1'b0;
+    rst_n              = 1'b0;
+    paddr              = '0;
+    psel               = 1'b0;
+    penable            = 1'b0;
+    pwrite             = 1'b0;
+    pwdata             = '0;
+    tsf                = '0;
+    pop                = 1'b0;
+    result_push        = 1'b0;
+    result_id          = '0;
+    result_limited     = '0;
+    result_sel_users   = '0;
+    result_sel_streams = '0;
+    result_sel_order   = '0;
+    run_sel            = 1'b0;
+    bus                = BUS_IDLE;
+    gap                = 2;
+    cycle              = 0;
+    reset_left         = 3;
+    doorbells          = 0;
+    refused            = 0;
+    pops               = 0;
+    result_reads       = 0;
+    limited_reads      = 0;
+    table_reads        = 0;
+    refused_reads      = 0;
+    sel_reads          = 0;
+    sel_refused        = 0;
+    sel_heads          = 0;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
     wait (cycle == cycles);
     $display("czf_regs_fv_tb: %0d cycles, %0d doorbells, %0d refused, %0d pops, %0d result reads",
              cycles, doorbells, refused, pops, result_reads);
     $display("czf_regs_fv_tb: %0d table reads, %0d refused reads, %0d RESULT_LIMITED reads",
              table_reads, refused_reads, limited_reads);
+    $display(
+        "czf_regs_fv_tb: %0d selection result reads, %0d refused table writes, %0d selection jobs taken",
+        sel_reads, sel_refused, sel_heads);
     if (doorbells == 0 || refused == 0 || pops == 0 || result_reads == 0 || table_reads == 0 ||
-        refused_reads == 0 || limited_reads == 0) begin
+        refused_reads == 0 || limited_reads == 0 || sel_reads == 0 || sel_refused == 0 ||
+        sel_heads == 0) begin
       $error("stimulus left an event unexercised");
     end
     $finish;
