@@ -43,10 +43,14 @@ module czf_regs_eq
     input  logic        [         31:0] jobq_result_cycles_dispatch,
     input  logic        [         31:0] jobq_result_slot_delay,
     input  logic        [NGROUPS_W-1:0] jobq_result_limited,
+    input  logic        [ COUNT8_W-1:0] jobq_result_sel_users,
+    input  logic        [ COUNT8_W-1:0] jobq_result_sel_streams,
+    input  logic [NUSER-1:0][CAND_W-1:0] jobq_result_sel_order,
     input  logic                        jobq_busy,
     input  logic                        jobq_reads_owed,
     input  logic        [  NLAYOUT-1:0] jobq_run_layouts,
     input  logic        [    NSLOT-1:0] jobq_run_slots,
+    input  logic                        jobq_run_sel,
     output logic        [  NLAYOUT-1:0] jobq_layout_overlong,
     input  logic                        jobq_slot_skipped,
     input  logic                        jobq_weight_saturated,
@@ -80,7 +84,10 @@ module czf_regs_eq
     input  logic                     seqctl_tone_range,
     input  logic                     seqctl_tone_sat,
     input  logic                     seqctl_txv_refused,
-    input  logic                     seqctl_active_write
+    input  logic                     seqctl_active_write,
+
+    // Selection table
+    output sel_table_t                seltab_entries
 );
 
   // INTERFACES
@@ -88,6 +95,7 @@ module czf_regs_eq
   czf_desc_if desc ();
   czf_tmap_if tmap ();
   czf_seqctl_if seqctl ();
+  czf_seltab_if seltab ();
 
   assign jobq.pop                    = jobq_pop;
   assign jobq.result_push            = jobq_result_push;
@@ -101,10 +109,14 @@ module czf_regs_eq
   assign jobq.result_cycles_dispatch = jobq_result_cycles_dispatch;
   assign jobq.result_slot_delay      = jobq_result_slot_delay;
   assign jobq.result_limited         = jobq_result_limited;
+  assign jobq.result_sel_users       = jobq_result_sel_users;
+  assign jobq.result_sel_streams     = jobq_result_sel_streams;
+  assign jobq.result_sel_order       = jobq_result_sel_order;
   assign jobq.busy                   = jobq_busy;
   assign jobq.reads_owed             = jobq_reads_owed;
   assign jobq.run_layouts            = jobq_run_layouts;
   assign jobq.run_slots              = jobq_run_slots;
+  assign jobq.run_sel                = jobq_run_sel;
   assign jobq.slot_skipped           = jobq_slot_skipped;
   assign jobq.weight_saturated       = jobq_weight_saturated;
   assign jobq.group_singular         = jobq_group_singular;
@@ -143,6 +155,7 @@ module czf_regs_eq
   assign seqctl_release_bank  = seqctl.release_bank;
   assign seqctl_csi_max_age   = seqctl.csi_max_age;
   assign seqctl_tone_shift    = seqctl.tone_shift;
+  assign seltab_entries       = seltab.entries;
 
   // QUEUE HEAD
   // The user addresses leave on a port of their own, because the proof compares them only for a
@@ -171,7 +184,8 @@ module czf_regs_eq
       .jobq   (jobq),
       .desc   (desc),
       .tmap   (tmap),
-      .seqctl (seqctl)
+      .seqctl (seqctl),
+      .seltab (seltab)
   );
 
 endmodule

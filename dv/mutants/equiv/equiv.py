@@ -27,8 +27,9 @@ UNITS = {
     "regs": ("czf_regs_eq", [
         "rtl/czf_pkg.sv", "rtl/ram/czf_ram_pkg.sv", "rtl/if/czf_jobq_if.sv",
         "rtl/if/czf_desc_if.sv", "rtl/if/czf_tmap_if.sv", "rtl/if/czf_seqctl_if.sv",
-        "dv/mutants/equiv/czf_ram_1p_eq.sv", "dv/mutants/equiv/czf_ram_1r1w_eq.sv",
-        "rtl/czf_regs_tables.sv", "rtl/czf_regs_jobs.sv", "rtl/czf_regs.sv",
+        "rtl/if/czf_seltab_if.sv", "dv/mutants/equiv/czf_ram_1p_eq.sv",
+        "dv/mutants/equiv/czf_ram_1r1w_eq.sv", "rtl/czf_regs_tables.sv", "rtl/czf_regs_sel.sv",
+        "rtl/czf_regs_jobs.sv", "rtl/czf_regs.sv",
         "dv/mutants/equiv/czf_regs_eq.sv"]),
     "wprod": ("czf_wprod_out_eq", [
         "rtl/czf_pkg.sv", "rtl/ram/czf_ram_pkg.sv", "rtl/arith/czf_fp_pkg.sv",
