@@ -2,15 +2,17 @@
 module czf_jobctl
   import czf_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic              [TSF_W-1:0] tsf,
-          czf_jobq_if.jobctl             jobq,
-          czf_jobcfg_if.ctl              cfg,
-          czf_rd_if.jobctl               rd,
-          czf_bank_if.jobctl             bank,
-          czf_desc_if.mon                desc,
-          czf_wwrite_if.mon              wwrite
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                [TSF_W-1:0] tsf,
+          czf_jobq_if.jobctl               jobq,
+          czf_jobcfg_if.ctl                cfg,
+          czf_rd_if.jobctl                 rd,
+          czf_bank_if.jobctl               bank,
+          czf_desc_if.mon                  desc,
+          czf_wwrite_if.mon                wwrite,
+          czf_seltab_if.jobctl             tab,
+          czf_sel_if.ctl                   sel
 );
 
   localparam int TIMER_W = 10;
@@ -45,16 +47,32 @@ module czf_jobctl
   // TAKE
   logic   take;
   logic   flushed_take;
+  logic   sel_take;
 
   assign take         = (state == ST_IDLE) && jobq.head_valid && rd.idle;
   assign flushed_take = take && jobq.head_flushed;
+  assign sel_take     = take && !jobq.head_flushed && jobq.head.sel;
   assign jobq.pop     = take;
+
+  // SELECTION JOBS
+  // A pass of a selection job runs as a granted sounding job with its own job word, and the first
+  // pass starts in ST_GRANT without a request.
+  logic                      sel_first_pass;
+  logic                      sel_pass_begin;
+  job_t                      sel_pass_job;
+  logic                      sel_check_done;
+  job_status_e               sel_status;
+  logic        [GROUP_W-1:0] sel_last_sample;
+  logic                      sel_done;
+  logic        [NLAYOUT-1:0] sel_head_layouts;
+  logic                      stale;
+  logic                      flush;
 
   // The job registers follow the queue head for as long as the engine is idle, so the take decision
   // (late, through rd.idle) steers no load enable. The job itself is only taken from a valid head,
   // because the slots of an empty queue are never written and the units read cfg.job between jobs.
-  logic [TSF_W-1:0] tsf_taken;
-  logic [     31:0] max_age;
+  logic        [  TSF_W-1:0] tsf_taken;
+  logic        [       31:0] max_age;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -63,6 +81,8 @@ module czf_jobctl
       if (jobq.head_valid) job <= jobq.head;
     end else if (bank.disp_grant && (state == ST_GRANT)) begin
       job.bank <= bank.grant_bank;
+    end else if (sel_pass_begin) begin
+      job <= sel_pass_job;
     end
   end
 
@@ -158,7 +178,6 @@ module czf_jobctl
   // Stage 3, bits each report needs, partial pair sums and the age compare
   logic [NUSER-1:0][REPORT_BITS_W-1:0] report_bits;
   logic [      3:0][   PAIR_SUM_W-1:0] pair_partial;
-  logic                                stale;
 
   always_ff @(posedge clk) begin
     for (int u = 0; u < NUSER; u++) begin
@@ -186,21 +205,24 @@ module czf_jobctl
   end
 
   // Stage 5, status in priority order
+  job_status_e sound_status;
   job_status_e check_status;
   logic        check_fail;
 
   always_comb begin
-    check_status = JOB_OK;
-    if (mode_bad) check_status = JOB_BAD_MODE;
-    else if (layout_bad || (pair_total > PAIR_SUM_W'(job.period))) check_status = JOB_BAD_LAYOUT;
-    else if (|user_short) check_status = JOB_SHORT_REPORT;
-    else if (stale) check_status = JOB_STALE;
+    sound_status = JOB_OK;
+    if (mode_bad) sound_status = JOB_BAD_MODE;
+    else if (layout_bad || (pair_total > PAIR_SUM_W'(job.period))) sound_status = JOB_BAD_LAYOUT;
+    else if (|user_short) sound_status = JOB_SHORT_REPORT;
+    else if (stale) sound_status = JOB_STALE;
   end
-  assign check_fail = (check_status != JOB_OK);
+  assign check_status = job.sel ? sel_status : sound_status;
+  assign check_fail   = (check_status != JOB_OK);
 
   logic [CHECK_STEP_W-1:0] check_step;
   logic                    check_done;
-  assign check_done = (state == ST_CHECK) && (check_step == CHECK_STEP_W'(CHECK_STEPS - 1));
+  assign check_done = job.sel ? sel_check_done :
+      ((state == ST_CHECK) && (check_step == CHECK_STEP_W'(CHECK_STEPS - 1)));
 
   // GROUP-SLOT SCHEDULE
   logic [TIMER_W-1:0] slot_timer;
@@ -226,6 +248,7 @@ module czf_jobctl
   // JOB END CONDITIONS
   logic        granted;
   logic        grant_now;
+  logic        run_begin;
   logic        run_error;
   logic        run_abort;
   logic        last_write;
@@ -233,12 +256,13 @@ module czf_jobctl
   job_status_e finish_status;
 
   assign grant_now = (state == ST_GRANT) && bank.disp_grant;
+  assign run_begin = grant_now || sel_pass_begin;
   assign run_error = (state == ST_RUN) && rd.error;
   assign run_abort = jobq.abort_job &&
       ((state == ST_CHECK) || (state == ST_GRANT) || (state == ST_RUN));
   assign last_write = (state == ST_RUN) && tokens_done && wwrite.valid && wwrite.last &&
       (wwrite.bank == job.bank);
-  assign finish = run_error || run_abort || last_write;
+  assign finish = run_error || run_abort || last_write || sel_done;
 
   always_comb begin
     finish_status = JOB_OK;
@@ -249,7 +273,6 @@ module czf_jobctl
   // STATE
   job_status_e       status;
   logic              job_end;
-  logic              flush;
   logic              start;
   logic              push;
 
@@ -259,6 +282,7 @@ module czf_jobctl
   // aborted run still takes an error that arrives while its push is held, and ends AXI_ERROR.
   logic              run_aborted;
   logic              late_error;
+  logic              dispatched;  // granted, or a selection job's first pass started
 
   assign late_error = (state == ST_END) && run_aborted && (push_hold != '0) && rd.error;
 
@@ -271,6 +295,7 @@ module czf_jobctl
       push_hold   <= '0;
       run_aborted <= 1'b0;
       granted     <= 1'b0;
+      dispatched  <= 1'b0;
       check_step  <= '0;
       job_end     <= 1'b0;
       flush       <= 1'b0;
@@ -283,6 +308,7 @@ module czf_jobctl
       unique case (state)
         ST_IDLE: begin
           granted     <= 1'b0;
+          dispatched  <= 1'b0;
           check_step  <= '0;
           push_hold   <= '0;
           run_aborted <= 1'b0;
@@ -307,16 +333,18 @@ module czf_jobctl
         end
 
         // A grant in the cycle of an abort has already moved the shadow to WRITING, so the job
-        // ends through job_end to give the bank back.
+        // ends through job_end to give the bank back. A selection job's first pass has started
+        // the selection unit in that cycle, which the flush stops.
         ST_GRANT: begin
           if (grant_now) granted <= 1'b1;
+          if (run_begin) dispatched <= 1'b1;
           if (run_abort) begin
             state     <= ST_END;
             status    <= JOB_ABORTED;
             push_hold <= 2'(ABORT_HOLD);
             job_end   <= grant_now;
-            flush     <= grant_now;
-          end else if (grant_now) begin
+            flush     <= run_begin;
+          end else if (run_begin) begin
             state <= ST_RUN;
             start <= 1'b1;
           end
@@ -328,8 +356,10 @@ module czf_jobctl
             status      <= finish_status;
             push_hold   <= (finish_status == JOB_ABORTED) ? 2'(ABORT_HOLD) : '0;
             run_aborted <= (finish_status == JOB_ABORTED);
-            job_end     <= 1'b1;
+            job_end     <= !job.sel;
             flush       <= (finish_status != JOB_OK);
+          end else if (sel_pass_begin) begin
+            start <= 1'b1;
           end
         end
 
@@ -358,7 +388,7 @@ module czf_jobctl
 
   always_ff @(posedge clk) begin
     if (!rst_n) hdr_owed <= 1'b0;
-    else if (grant_now) hdr_owed <= 1'b1;
+    else if (run_begin) hdr_owed <= 1'b1;
     else if (hdr_token || (state != ST_RUN)) hdr_owed <= 1'b0;
   end
 
@@ -370,7 +400,7 @@ module czf_jobctl
       slot_timer  <= '0;
       next_group  <= '0;
       tokens_done <= 1'b0;
-    end else if (grant_now) begin
+    end else if (run_begin) begin
       slot_timer  <= TIMER_W'(T0 - 1);
       next_group  <= '0;
       tokens_done <= 1'b0;
@@ -387,7 +417,7 @@ module czf_jobctl
 
   always_ff @(posedge clk) begin
     if (!rst_n) last_group <= '0;
-    else if (check_done) last_group <= GROUP_W'(job.ngroups - 1'b1);
+    else if (check_done) last_group <= job.sel ? sel_last_sample : GROUP_W'(job.ngroups - 1'b1);
   end
 
   // JOB STATISTICS
@@ -401,7 +431,7 @@ module czf_jobctl
   logic                  overflow_now;
 
   assign overflow_now = cfg.givens_overflow || cfg.gram_overflow || cfg.gj_overflow ||
-      cfg.wprod_overflow;
+      cfg.wprod_overflow || (job.sel && sel.overflow);
 
   // Both cycle counts hold what they would report if the result were pushed in this cycle, which
   // is the distance to the cycle in which irq first rises.
@@ -419,8 +449,8 @@ module czf_jobctl
       else doorbell_cycles <= doorbell_cycles + 1'b1;
 
       if (state == ST_IDLE) dispatch_cycles <= '0;
-      else if (grant_now) dispatch_cycles <= IRQ_DELAY + 1'b1;
-      else if (granted) dispatch_cycles <= dispatch_cycles + 1'b1;
+      else if (run_begin && (state == ST_GRANT)) dispatch_cycles <= IRQ_DELAY + 1'b1;
+      else if (dispatched) dispatch_cycles <= dispatch_cycles + 1'b1;
 
       if (state == ST_IDLE) begin
         slot_delay <= '0;
@@ -472,6 +502,7 @@ module czf_jobctl
   logic [NLAYOUT-1:0] head_layouts;
   logic [NLAYOUT-1:0] run_layouts;
   logic [  NSLOT-1:0] run_slots;
+  logic               run_sel;
   logic [  NSLOT-1:0] linger_slots;
   logic [        1:0] linger_count;
 
@@ -486,17 +517,29 @@ module czf_jobctl
     if (!rst_n) begin
       run_layouts  <= '0;
       run_slots    <= '0;
+      run_sel      <= 1'b0;
       linger_slots <= '0;
       linger_count <= '0;
     end else begin
       if (linger_count != '0) linger_count <= linger_count - 1'b1;
-      // While idle these copy the head, which the queue locks anyway.
+      // While idle these copy the head, which the queue locks anyway. A selection job names the
+      // layouts of its candidates and no tone-map slot.
       if (state == ST_IDLE) begin
-        run_layouts <= jobq.head_valid ? head_layouts : '0;
-        run_slots   <= jobq.head_valid ? (NSLOT'(1) << jobq.head.tmap_slot) : '0;
+        run_sel <= jobq.head_valid && jobq.head.sel;
+        if (!jobq.head_valid) begin
+          run_layouts <= '0;
+          run_slots   <= '0;
+        end else if (jobq.head.sel) begin
+          run_layouts <= sel_head_layouts;
+          run_slots   <= '0;
+        end else begin
+          run_layouts <= head_layouts;
+          run_slots   <= NSLOT'(1) << jobq.head.tmap_slot;
+        end
       end else if (push) begin
         run_layouts <= '0;
         run_slots   <= '0;
+        run_sel     <= 1'b0;
         if (granted && (status == JOB_OK)) begin
           linger_slots <= run_slots;
           linger_count <= 2'(LINGER_CYCLES);
@@ -506,6 +549,7 @@ module czf_jobctl
   end
 
   assign jobq.run_layouts            = run_layouts;
+  assign jobq.run_sel                = run_sel;
   assign jobq.run_slots              = run_slots | ((linger_count != '0) ? linger_slots : '0);
 
   // OUTPUTS
@@ -515,7 +559,7 @@ module czf_jobctl
   assign jobq.result_push            = push;
   assign jobq.result_id              = job.id;
   assign jobq.result_status          = status;
-  assign jobq.result_bank            = job.bank;
+  assign jobq.result_bank            = job.bank && !job.sel;
   assign jobq.result_overflow        = overflow;
   assign jobq.result_singular        = singular;
   assign jobq.result_weight_sat      = weight_sat;
@@ -528,7 +572,7 @@ module czf_jobctl
   assign cfg.start                   = start;
   assign cfg.flush                   = flush;
 
-  assign bank.disp_req               = (state == ST_GRANT);
+  assign bank.disp_req               = (state == ST_GRANT) && !job.sel;
   assign bank.job_end                = job_end;
   assign bank.job_ok                 = (status == JOB_OK);
   assign bank.job_bank               = job.bank;
@@ -548,5 +592,44 @@ module czf_jobctl
     bank.job_meta.tmap_slot    = job.tmap_slot;
     bank.job_meta.su           = job.su;
   end
+
+  // A selection job that ends OK reports the choice, and every other job zero.
+  always_comb begin
+    jobq.result_sel_users   = '0;
+    jobq.result_sel_streams = '0;
+    jobq.result_sel_order   = '0;
+    if (job.sel && (status == JOB_OK)) begin
+      jobq.result_sel_users   = sel.chosen_users;
+      jobq.result_sel_streams = sel.chosen_streams;
+      jobq.result_sel_order   = sel.order;
+    end
+  end
+
+  // SELECTION PART
+  czf_jobctl_sel u_sel (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job            (job),
+      .take           (sel_take),
+      .checking       (state == ST_CHECK),
+      .running        ((state == ST_RUN) && job.sel),
+      .stale          (stale),
+      .flush          (flush && job.sel),
+      .layout_cfg     (desc.layout_cfg),
+      .layout_overlong(jobq.layout_overlong),
+      .head_cands_m1  (jobq.head.sel_job.cands_m1),
+      .head_layouts   (sel_head_layouts),
+      .check_done     (sel_check_done),
+      .check_status   (sel_status),
+      .first_pass     (sel_first_pass),
+      .pass_begin     (sel_pass_begin),
+      .pass_job       (sel_pass_job),
+      .last_sample    (sel_last_sample),
+      .done           (sel_done),
+      .tab            (tab),
+      .sel            (sel)
+  );
+
+  assign sel_first_pass = (state == ST_GRANT) && job.sel;
 
 endmodule

@@ -41,6 +41,7 @@ rtl/ram/czf_ram_1r1w.sv
 rtl/czf_regs_jobs.sv
 rtl/czf_regs_tables.sv
 rtl/czf_regs.sv
+rtl/czf_jobctl_sel.sv
 rtl/czf_jobctl.sv
 rtl/czf_rdma_plan.sv
 rtl/czf_rdma_issue.sv
