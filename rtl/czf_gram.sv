@@ -56,7 +56,10 @@ module czf_gram
   endfunction
 
   // H ROWS
-  // Row k of H is the conjugate of stream k's column, with antennas at and above Nt zeroed.
+  // Row k of H is the conjugate of stream k's column, with antennas at and above Nt zeroed. The
+  // passes of a selection job send their columns and SNR codes to czf_sel only, so no G entry, no
+  // lambda and no weight follows from them.
+  logic                 sel_pass;
   logic                 row_valid;
   logic                 row_last;
   logic  [STREAM_W-1:0] row_stream;
@@ -65,9 +68,11 @@ module czf_gram
   logic                 row_grp_last;
   hrow_t                row_data;
 
+  assign sel_pass = cfg.job.sel;
+
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.flush) row_valid <= 1'b0;
-    else row_valid <= vcol.valid;
+    else row_valid <= vcol.valid && !sel_pass;
   end
 
   always_ff @(posedge clk) begin
@@ -150,7 +155,7 @@ module czf_gram
       .job_su    (cfg.job.su),
       .job_lambda(cfg.job.lambda),
       .job_done  (wwrite.valid && wwrite.last),
-      .snr_valid (snr.valid),
+      .snr_valid (snr.valid && !sel_pass),
       .snr_row   (snr.row),
       .snr_count (snr.count),
       .snr_code  (snr.code),
