@@ -71,6 +71,7 @@ module czf_top
     RST_UNPACK,
     RST_GIVENS,
     RST_GRAM,
+    RST_SEL,
     RST_GJ,
     RST_WPROD,
     RST_WMEM,
@@ -125,6 +126,8 @@ module czf_top
   czf_wread_if wread ();
   czf_wpair_if pair ();
   czf_tone_if tone ();
+  czf_seltab_if seltab ();
+  czf_sel_if sel_ctl ();
 
   // CONTROL
   czf_regs u_regs (
@@ -157,7 +160,9 @@ module czf_top
       .rd    (rd.jobctl),
       .bank  (bank.jobctl),
       .desc  (desc.mon),
-      .wwrite(wwrite.mon)
+      .wwrite(wwrite.mon),
+      .tab   (seltab.jobctl),
+      .sel   (sel_ctl.ctl)
   );
 
   // SOUNDING PATH
@@ -212,6 +217,15 @@ module czf_top
       .snr   (snr_codes.gram),
       .lambda(row_lambda.gram),
       .wwrite(wwrite.mon)
+  );
+
+  czf_sel u_sel (
+      .clk  (clk),
+      .rst_n(rst_n_unit[RST_SEL]),
+      .ctl  (sel_ctl.sel),
+      .tab  (seltab.sel),
+      .vcol (vcol.sel),
+      .snr  (snr_codes.sel)
   );
 
   czf_gj u_gj (
