@@ -11,26 +11,31 @@ module czf_jobctl_check
     input logic rst_n,
 
     // Queue and results
-    input logic                        head_valid,
-    input logic                        head_flushed,
-    input logic                        pop,
-    input logic                        abort_job,
-    input logic                        result_space,
-    input logic                        result_push,
-    input job_status_e                 result_status,
-    input logic        [         31:0] result_cycles_dispatch,
-    input logic                        busy,
-    input logic        [  NLAYOUT-1:0] run_layouts,
-    input logic        [    NSLOT-1:0] run_slots,
-    input logic        [  NLAYOUT-1:0] layout_overlong,
-    input layout_cfg_t [  NLAYOUT-1:0] layout_cfg,
-    input logic                        slot_skipped,
-    input logic                        result_bank,
-    input logic                        check_done,
-    input logic                        mode_bad,
-    input job_status_e                 check_status,
-    input logic                        ending,                  // result waiting for the push
-    input logic        [NGROUPS_W-1:0] result_limited,
+    input logic head_valid,
+    input logic head_flushed,
+    input logic head_sel,
+    input logic pop,
+    input logic abort_job,
+    input logic result_space,
+    input logic result_push,
+    input job_status_e result_status,
+    input logic [31:0] result_cycles_dispatch,
+    input logic busy,
+    input logic [NLAYOUT-1:0] run_layouts,
+    input logic [NSLOT-1:0] run_slots,
+    input logic [NLAYOUT-1:0] layout_overlong,
+    input layout_cfg_t [NLAYOUT-1:0] layout_cfg,
+    input logic slot_skipped,
+    input logic result_bank,
+    input logic check_done,
+    input logic mode_bad,
+    input job_status_e check_status,
+    input logic ending,  // result waiting for the push
+    input logic [NGROUPS_W-1:0] result_limited,
+    input logic run_sel,
+    input logic [COUNT8_W-1:0] result_sel_users,
+    input logic [COUNT8_W-1:0] result_sel_streams,
+    input logic [NUSER-1:0][CAND_W-1:0] result_sel_order,
 
     // Sounding units
     input job_t               job,
@@ -58,7 +63,25 @@ module czf_jobctl_check
     input logic               write_valid,
     input logic               write_bank,
     input logic [GROUP_W-1:0] write_addr,
-    input logic               write_last
+    input logic               write_last,
+
+    // Selection unit and table
+    // Only the candidates and samples of the table are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sel_table_t                                sel_table,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                      sel_start,
+    input logic                                      sel_flush,
+    input logic                                      sel_pass_start,
+    input logic       [      CAND_W-1:0]             sel_pass_first_cand,
+    input logic       [    COUNT8_W-1:0]             sel_pass_cands,
+    input logic       [SEL_STREAM_W-1:0]             sel_pass_first_stream,
+    input logic                                      sel_pass_stored,
+    input logic                                      sel_iterate,
+    input logic                                      sel_done,
+    input logic       [    COUNT8_W-1:0]             sel_chosen_users,
+    input logic       [    COUNT8_W-1:0]             sel_chosen_streams,
+    input logic       [       NUSER-1:0][CAND_W-1:0] sel_order
 );
 
   // START
@@ -97,8 +120,14 @@ module czf_jobctl_check
   logic                 slot_seen;
   logic                 slot_attempt;
   logic                 hdr_seen;
+  logic                 run_taken;  // a grant, or a pass of a selection job, starts the units
+
+  // A selection job is in the engine from its take, and its units run from its first pass.
+  logic                 sel_job;
+  logic                 sel_running;
 
   assign grant_taken = disp_grant && disp_req && !abort_job;
+  assign run_taken = grant_taken || (sel_pass_start && !abort_job);
   assign slot_attempt = tokens_open &&
       (since_slot == ((slot_seen ? 10'(job.period) : 10'(T0)) - 10'd1));
 
@@ -132,7 +161,7 @@ module czf_jobctl_check
         own_bank <= 1'b0;
       end
 
-      if (grant_taken) begin
+      if (run_taken) begin
         tokens_open   <= 1'b1;
         expected_grp  <= '0;
         tokens_issued <= '0;
@@ -151,7 +180,7 @@ module czf_jobctl_check
           tokens_issued <= tokens_issued + 1'b1;
           if (grp_last) tokens_open <= 1'b0;
         end
-        if (job_end) tokens_open <= 1'b0;
+        if (job_end || flush) tokens_open <= 1'b0;
       end
     end
   end
@@ -183,7 +212,7 @@ module czf_jobctl_check
   assert property (in_engine && flushed_job |-> !disp_req);
 
   a_no_grant_no_dispatch_count :
-  assert property (result_push && !granted_job |-> result_cycles_dispatch == '0);
+  assert property (result_push && !granted_job && !sel_running |-> result_cycles_dispatch == '0);
 
   a_no_grant_bank_zero :
   assert property (result_push && !granted_job |-> !result_bank);
@@ -195,10 +224,16 @@ module czf_jobctl_check
   always_comb begin
     job_layouts  = '0;
     job_overlong = '0;
-    for (int u = 0; u < NUSER; u++) begin
-      if (COUNT8_W'(u) < job.users) begin
-        job_layouts[job.layout[u]]  = 1'b1;
-        job_overlong[job.layout[u]] = layout_overlong[job.layout[u]];
+    if (sel_job) begin
+      for (int c = 0; c < NCAND; c++) begin
+        if (CAND_W'(c) <= job.sel_job.cands_m1) job_layouts[sel_table.cand[c].layout] = 1'b1;
+      end
+    end else begin
+      for (int u = 0; u < NUSER; u++) begin
+        if (COUNT8_W'(u) < job.users) begin
+          job_layouts[job.layout[u]]  = 1'b1;
+          job_overlong[job.layout[u]] = layout_overlong[job.layout[u]];
+        end
       end
     end
   end
@@ -208,7 +243,7 @@ module czf_jobctl_check
                    (job_layouts != '0));
 
   a_slot_locked_in_engine :
-  assert property (in_engine |-> run_slots[job.tmap_slot]);
+  assert property (in_engine && !sel_job |-> run_slots[job.tmap_slot]);
 
   // DISPATCH CHECKS
   a_check_no_early_request :
@@ -218,11 +253,11 @@ module czf_jobctl_check
   assert property (pop && !head_flushed ##1 (!abort_job) [* 1: CHECK_LAT - 1] |-> !result_push);
 
   a_check_latency :
-  assert property (pop && !head_flushed ##1 (!abort_job) [* CHECK_LAT - 1] |=>
+  assert property (pop && !head_flushed && !head_sel ##1 (!abort_job) [* CHECK_LAT - 1] |=>
                    (disp_req || result_push || !result_space) && !(disp_req && result_push));
 
   a_check_overlong :
-  assert property (check_done && !mode_bad && (job_overlong != '0) |->
+  assert property (check_done && !job.sel && !mode_bad && (job_overlong != '0) |->
                    check_status == JOB_BAD_LAYOUT);
 
   // An MMSE job that is not SU needs valid SNR codes inside every user's header.
@@ -246,7 +281,8 @@ module czf_jobctl_check
   end
 
   a_check_snr_codes :
-  assert property (check_done && !mode_bad && snr_bad |-> check_status == JOB_BAD_LAYOUT);
+  assert property (check_done && !job.sel && !mode_bad && snr_bad |->
+                   check_status == JOB_BAD_LAYOUT);
 
   // A limited job fails BAD_MODE, and is never granted, when an antenna of its mask has a limit
   // with the sign set or a zero exponent. Limits outside the mask do not count.
@@ -255,7 +291,7 @@ module czf_jobctl_check
   always_comb begin
     limit_bad = 1'b0;
     for (int p = 0; p < NANT; p++) begin
-      if (job.limit && job.ant_mask[p] &&
+      if (job.limit && !job.sel && job.ant_mask[p] &&
           (job.ant_limit[p][FP_W-1] || (job.ant_limit[p][FP_W-2-:FP_EXP_W] == '0))) begin
         limit_bad = 1'b1;
       end
@@ -279,10 +315,10 @@ module czf_jobctl_check
   assert property (disp_req && disp_grant |=> !disp_req);
 
   a_start_after_grant :
-  assert property (grant_taken |=> start);
+  assert property (run_taken |=> start);
 
   a_start_only_after_grant :
-  assert property (disable iff (!settled[1]) start |-> $past(grant_taken));
+  assert property (disable iff (!settled[1]) start |-> $past(run_taken));
 
   a_job_bank_is_grant :
   assert property (grant_taken |=> job.bank == $past(grant_bank));
@@ -359,7 +395,7 @@ module czf_jobctl_check
   assert property (job_end |-> own_bank && (job_bank == owned_bank));
 
   a_flush_with_failed_end :
-  assert property (flush |-> job_end && !job_ok);
+  assert property (flush |-> (job_end && !job_ok) || sel_job);
 
   a_done_latency :
   assert property (own_bank && !tokens_open && write_valid && write_last &&
@@ -383,11 +419,12 @@ module czf_jobctl_check
                    ##1 job_end && !job_ok && flush && (result_status == JOB_ABORTED));
 
   a_abort_latency :
-  assert property (in_engine && !ending && abort_job && !(own_bank && rd_error) |->
+  assert property (in_engine && !ending && abort_job && !((own_bank || sel_running) && rd_error) |->
                    ##1 !result_push ##1 (!result_push || (result_status == JOB_AXI_ERROR)));
 
   a_abort_push :
-  assert property (in_engine && !ending && abort_job && !(own_bank && rd_error) ##1 !rd_error
+  assert property (in_engine && !ending && abort_job && !((own_bank || sel_running) && rd_error)
+                   ##1 !rd_error
                    |-> ##(ABORT_LAT - 1) (result_space -> result_push));
 
   // An error beat in or before the cycle of the abort write reaches rd_error while the push is
@@ -395,6 +432,227 @@ module czf_jobctl_check
   a_late_error :
   assert property (ending && !result_push && (result_status == JOB_ABORTED) && rd_error |->
                    ##1 (result_status == JOB_AXI_ERROR) && (result_space -> result_push));
+
+  // SELECTION JOBS
+  // The expected passes come from the table by the packing rule: a pass takes the next candidate
+  // while it holds fewer than eight and its streams stay within eight.
+  localparam int SEL_COUNT_W = 8;
+
+  logic [  COUNT8_W-1:0]                   exp_passes;
+  logic [MAX_PASSES-1:0][      CAND_W-1:0] exp_first_cand;
+  logic [MAX_PASSES-1:0][    COUNT8_W-1:0] exp_cands;
+  logic [MAX_PASSES-1:0][    COUNT8_W-1:0] exp_streams;
+  logic [MAX_PASSES-1:0][SEL_STREAM_W-1:0] exp_first_stream;
+
+  always_comb begin
+    int passes;
+    int users;
+    int streams;
+    int total;
+    passes           = 0;
+    users            = 0;
+    streams          = 0;
+    total            = 0;
+    exp_first_cand   = '0;
+    exp_cands        = '0;
+    exp_streams      = '0;
+    exp_first_stream = '0;
+    for (int c = 0; c < NCAND; c++) begin
+      if (CAND_W'(c) <= job.sel_job.cands_m1) begin
+        if ((c == 0) || (users == NUSER) || (streams + int'(sel_table.cand[c].nc) > NSTREAM)) begin
+          if (passes < MAX_PASSES) begin
+            exp_first_cand[passes]   = CAND_W'(c);
+            exp_first_stream[passes] = SEL_STREAM_W'(total);
+          end
+          passes  = passes + 1;
+          users   = 0;
+          streams = 0;
+        end
+        users   = users + 1;
+        streams = streams + int'(sel_table.cand[c].nc);
+        total   = total + int'(sel_table.cand[c].nc);
+        if (passes <= MAX_PASSES) begin
+          exp_cands[passes-1]   = COUNT8_W'(users);
+          exp_streams[passes-1] = COUNT8_W'(streams);
+        end
+      end
+    end
+    exp_passes = COUNT8_W'(passes);
+  end
+
+  logic [SEL_COUNT_W-1:0] since_take;
+  logic [SEL_COUNT_W-1:0] sel_check_end;
+  logic                   abort_seen;
+  logic [   COUNT8_W-1:0] passes_started;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [   COUNT8_W-1:0] pass_now;  // pass running, or the last one
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   iterating;
+  logic                   stored_before;
+
+  assign sel_check_end = SEL_COUNT_W'(SEL_CHECK_BASE) + SEL_COUNT_W'(job.sel_job.cands_m1) + 1'b1;
+  assign pass_now = passes_started - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sel_job        <= 1'b0;
+      sel_running    <= 1'b0;
+      since_take     <= '0;
+      abort_seen     <= 1'b0;
+      passes_started <= '0;
+      iterating      <= 1'b0;
+      stored_before  <= 1'b0;
+    end else begin
+      stored_before <= sel_pass_stored;
+      if (since_take != '1) since_take <= since_take + 1'b1;
+      if (abort_job && in_engine && !ending) abort_seen <= 1'b1;
+      if (sel_start) sel_running <= 1'b1;
+      if (sel_pass_start) passes_started <= passes_started + 1'b1;
+      if (sel_iterate) iterating <= 1'b1;
+      if (pop) begin
+        sel_job        <= head_sel && !head_flushed;
+        sel_running    <= 1'b0;
+        since_take     <= SEL_COUNT_W'(1);
+        abort_seen     <= 1'b0;
+        passes_started <= '0;
+        iterating      <= 1'b0;
+      end else if (result_push) begin
+        sel_job     <= 1'b0;
+        sel_running <= 1'b0;
+      end
+    end
+  end
+
+  // A selection job never touches a bank, the dispatch request or the weight memory.
+  a_sel_no_bank_end :
+  assert property (in_engine && sel_job |-> !job_end);
+
+  a_sel_no_request :
+  assert property (in_engine && sel_job |-> !disp_req);
+
+  a_sel_no_weight_write :
+  assert property (in_engine && sel_job |-> !write_valid);
+
+  a_sel_run_flag :
+  assert property (in_engine |-> run_sel == sel_job);
+
+  a_sel_job_word :
+  assert property (in_engine && sel_job |-> job.sel);
+
+  // Checks take 8 + C cycles to the first pass or to the push of a failing job.
+  a_sel_check_quiet :
+  assert property (in_engine && sel_job && (since_take < sel_check_end) && !abort_seen |->
+                   !sel_start && !result_push);
+
+  a_sel_check_latency :
+  assert property (in_engine && sel_job && (since_take == sel_check_end) && !abort_seen |->
+                   (sel_start || result_push || !result_space) && !(sel_start && result_push));
+
+  a_sel_start_only_checked :
+  assert property (sel_start |-> in_engine && sel_job && (since_take == sel_check_end));
+
+  // Passes in order, each on an idle reader, at most seven, with the fields of the packing rule
+  a_sel_start_first_pass :
+  assert property (sel_start |-> sel_pass_start && (passes_started == '0));
+
+  a_sel_pass_in_job :
+  assert property (sel_pass_start |-> in_engine && sel_job && !ending && !iterating);
+
+  a_sel_pass_reader_idle :
+  assert property (sel_pass_start |-> rd_idle);
+
+  a_sel_pass_count :
+  assert property (sel_pass_start |-> (passes_started < COUNT8_W'(MAX_PASSES)) &&
+                   (passes_started < exp_passes));
+
+  a_sel_pass_fields :
+  assert property (sel_pass_start |->
+                   (sel_pass_first_cand == exp_first_cand[passes_started[2:0]]) &&
+                   (sel_pass_cands == exp_cands[passes_started[2:0]]) &&
+                   (sel_pass_first_stream == exp_first_stream[passes_started[2:0]]));
+
+  a_sel_pass_after_stored :
+  assert property (disable iff (!settled[1]) sel_pass_start && (passes_started != '0) |->
+                   stored_before);
+
+  a_sel_next_pass :
+  assert property (sel_running && !ending && sel_pass_stored && !abort_job && !rd_error &&
+                   (passes_started < exp_passes) |=> sel_pass_start && !sel_iterate);
+
+  a_sel_iterate :
+  assert property (sel_running && !ending && sel_pass_stored && !abort_job && !rd_error &&
+                   (passes_started == exp_passes) |=> sel_iterate && !sel_pass_start);
+
+  a_sel_iterate_after_last :
+  assert property (disable iff (!settled[1]) sel_iterate |->
+                   stored_before && (passes_started == exp_passes) && !iterating);
+
+  // The job word of a pass, read from its start on
+  logic [CAND_W-1:0] word_cand;
+  logic              word_ok;
+
+  always_comb begin
+    int stream;
+    word_ok = job.sel && !job.su && !job.frobenius && !job.limit &&
+        (job.mmse == job.sel_job.snr) && (job.users == exp_cands[pass_now[2:0]]) &&
+        (job.k == exp_streams[pass_now[2:0]]) && (job.period == PERIOD_W'({job.k, 3'b000})) &&
+        (job.ngroups == NGROUPS_W'(sel_table.sample[job.sel_job.samples_m1]) + 1'b1);
+    stream = 0;
+    word_cand = '0;
+    for (int u = 0; u < NUSER; u++) begin
+      if (COUNT8_W'(u) < job.users) begin
+        word_cand = exp_first_cand[pass_now[2:0]] + CAND_W'(u);
+        word_ok = word_ok && (job.addr[u] == sel_table.cand[word_cand].addr) &&
+            (job.len[u] == sel_table.cand[word_cand].len) &&
+            (job.layout[u] == sel_table.cand[word_cand].layout) &&
+            (job.nc[u] == sel_table.cand[word_cand].nc) &&
+            (job.first_stream[u] == STREAM_W'(stream));
+        stream = stream + int'(job.nc[u]);
+      end
+    end
+  end
+
+  a_sel_pass_word :
+  assert property (start && sel_job |-> word_ok);
+
+  a_sel_job_stable :
+  assert property (disable iff (!settled[1]) in_engine && sel_job && $past(
+      in_engine
+  ) && !$past(
+      sel_pass_start
+  ) |-> $stable(
+      job
+  ));
+
+  // End, errors and aborts
+  a_sel_done_push :
+  assert property (sel_running && !ending && iterating && sel_done && !abort_job && !rd_error |=>
+                   ending && (result_status == JOB_OK) && (result_space -> result_push));
+
+  a_sel_error :
+  assert property (sel_running && !ending && rd_error |=>
+                   flush && sel_flush && !job_end && (result_status == JOB_AXI_ERROR) &&
+                   (result_space -> result_push));
+
+  a_sel_abort :
+  assert property (sel_running && !ending && abort_job && !rd_error |=>
+                   flush && sel_flush && !job_end && (result_status == JOB_ABORTED));
+
+  a_sel_flush_only_sel :
+  assert property (sel_flush |-> flush && sel_job);
+
+  a_sel_results :
+  assert property (result_push && sel_job && (result_status == JOB_OK) |->
+                   (result_sel_users == sel_chosen_users) &&
+                   (result_sel_streams == sel_chosen_streams) && (result_sel_order == sel_order));
+
+  a_sel_results_zero :
+  assert property (result_push && !(sel_job && (result_status == JOB_OK)) |->
+                   (result_sel_users == '0) && (result_sel_streams == '0) &&
+                   (result_sel_order == '0));
+
+  a_sel_ok_after_done :
+  assert property (result_push && sel_job && (result_status == JOB_OK) |-> iterating);
 
 endmodule
 
@@ -405,6 +663,7 @@ bind czf_jobctl czf_jobctl_check #(
     .rst_n                 (rst_n),
     .head_valid            (jobq.head_valid),
     .head_flushed          (jobq.head_flushed),
+    .head_sel              (jobq.head.sel),
     .pop                   (jobq.pop),
     .abort_job             (jobq.abort_job),
     .result_space          (jobq.result_space),
@@ -423,6 +682,10 @@ bind czf_jobctl czf_jobctl_check #(
     .check_status          (check_status),
     .ending                (state == ST_END),
     .result_limited        (jobq.result_limited),
+    .run_sel               (jobq.run_sel),
+    .result_sel_users      (jobq.result_sel_users),
+    .result_sel_streams    (jobq.result_sel_streams),
+    .result_sel_order      (jobq.result_sel_order),
     .job                   (cfg.job),
     .start                 (cfg.start),
     .flush                 (cfg.flush),
@@ -446,5 +709,18 @@ bind czf_jobctl czf_jobctl_check #(
     .write_valid           (wwrite.valid),
     .write_bank            (wwrite.bank),
     .write_addr            (wwrite.addr),
-    .write_last            (wwrite.last)
+    .write_last            (wwrite.last),
+    .sel_table             (tab.entries),
+    .sel_start             (sel.start),
+    .sel_flush             (sel.flush),
+    .sel_pass_start        (sel.pass_start),
+    .sel_pass_first_cand   (sel.pass_first_cand),
+    .sel_pass_cands        (sel.pass_cands),
+    .sel_pass_first_stream (sel.pass_first_stream),
+    .sel_pass_stored       (sel.pass_stored),
+    .sel_iterate           (sel.iterate),
+    .sel_done              (sel.done),
+    .sel_chosen_users      (sel.chosen_users),
+    .sel_chosen_streams    (sel.chosen_streams),
+    .sel_order             (sel.order)
 );
