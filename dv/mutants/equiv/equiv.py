@@ -23,6 +23,7 @@ UNITS = {
     "jobctl": ("czf_jobctl_eq", [
         "rtl/czf_pkg.sv", "rtl/if/czf_jobq_if.sv", "rtl/if/czf_jobcfg_if.sv", "rtl/if/czf_rd_if.sv",
         "rtl/if/czf_bank_if.sv", "rtl/if/czf_desc_if.sv", "rtl/if/czf_wwrite_if.sv",
+        "rtl/if/czf_seltab_if.sv", "rtl/if/czf_sel_if.sv", "rtl/czf_jobctl_sel.sv",
         "rtl/czf_jobctl.sv", "dv/mutants/equiv/czf_jobctl_eq.sv"]),
     "regs": ("czf_regs_eq", [
         "rtl/czf_pkg.sv", "rtl/ram/czf_ram_pkg.sv", "rtl/if/czf_jobq_if.sv",
@@ -49,7 +50,8 @@ UNITS = {
 RESULT_FIELDS = ["jobq_result_id", "jobq_result_status", "jobq_result_bank",
                  "jobq_result_overflow", "jobq_result_singular", "jobq_result_weight_sat",
                  "jobq_result_cycles_doorbell", "jobq_result_cycles_dispatch",
-                 "jobq_result_slot_delay", "jobq_result_limited"]
+                 "jobq_result_slot_delay", "jobq_result_limited", "jobq_result_sel_users",
+                 "jobq_result_sel_streams", "jobq_result_sel_order"]
 QUALIFIERS = {
     "jobctl": ([], {field: "\\gold.jobq_result_push " for field in RESULT_FIELDS}),
     "regs": ([
