@@ -17,6 +17,12 @@ apart (czf_givens sends one column every eight cycles). Each column is conjugate
 antennas and registered, then written in the same cycle into the H skew buffer and into a small
 RAM of the current group's rows.
 
+While ``cfg.job.sel`` is set, in the passes of a selection job, the unit ignores every column and
+every SNR item. The same beats reach czf_sel, which stores the sample groups. No row is written,
+so no G entry, no λ and nothing further down the weight path follows, and no weight word is
+written. The job word of a pass stays in place from its start to the start of the next job, so
+the gate covers every beat of the pass.
+
 .. list-table:: czf_vcol_if
    :header-rows: 1
    :widths: 18 10 72

@@ -1,10 +1,12 @@
 czf_jobctl
 ==========
 
-czf_jobctl runs one sounding job at a time. It takes the head of the job queue, checks it in a
-fixed number of cycles, asks czf_seq for the shadow bank, starts the header step, issues the group
-tokens on the slot grid, ends the job on its last weight write, on an error beat or on an abort, and pushes the
-result into the FIFO in czf_regs.
+czf_jobctl runs one job at a time. It takes the head of the job queue, checks it in a fixed number
+of cycles, asks czf_seq for the shadow bank, starts the header step, issues the group tokens on the
+slot grid, ends the job on its last weight write, on an error beat or on an abort, and pushes the
+result into the FIFO in czf_regs. A selection job runs the same schedule once for each of its
+passes, without a bank, and ends when czf_sel has made its choice. Its checks, passes and job words
+sit in the part czf_jobctl_sel (section Selection jobs).
 
 States
 ------
@@ -22,11 +24,12 @@ States
      - dispatch check pipeline
      - the status is decided (``CHECK_LAT`` after the take) or an abort arrives
    * - GRANT
-     - ``bank.disp_req`` high
-     - ``bank.disp_grant`` or an abort
+     - ``bank.disp_req`` high, or the first pass of a selection job
+     - ``bank.disp_grant``, after one cycle for a selection job, or an abort
    * - RUN
-     - ``cfg.start``, header token, slot grid, statistics
-     - last weight write, ``rd.error`` or an abort
+     - ``cfg.start``, header token, slot grid, statistics, and the passes and iterations of a
+       selection job
+     - last weight write, ``sel.done``, ``rd.error`` or an abort
    * - END
      - result offered to the FIFO
      - the push
@@ -179,10 +182,120 @@ Timing constants
 A failing job that finds the engine idle is pushed ``1 + CHECK_LAT = 7`` cycles after its doorbell
 and reports ``RESULT_CYCLES_DOORBELL = 9``. A flushed job is pushed one cycle after its take.
 
+A selection job that fails its checks is pushed ``SEL_CHECK_LAT = 8 + C`` cycles after its take,
+and one that passes starts its first pass then, in GRANT.
+
 The hold of an abort's push is the number of cycles that czf_rdma takes from a beat to
 ``rd.error`` (``ABORT_HOLD`` = 2), so both causes give one ``ERR_LAT``. czf_jobctl relies on
 czf_seq giving ``disp_grant`` only in a cycle in which ``disp_req`` is high, because an abort can
 lower ``disp_req`` at any time.
+
+Selection jobs
+--------------
+
+A selection job (``job.sel``, with its parameters in ``job.sel_job``) is taken like any other job,
+but it needs no grant and writes no weights. It never raises ``bank.disp_req``, ``bank.job_end`` or
+a weight write, whatever its ending, and it locks no tone-map slot. ``jobq.run_layouts`` holds the
+layouts of candidates 0 to ``C - 1`` and ``jobq.run_sel`` is high through its push. Both follow the
+queue head while the engine is idle, so they are set from the cycle after the take at the latest.
+The candidates come from ``tab.entries``, which czf_regs holds still while the job is queued or
+running.
+
+The part czf_jobctl_sel reads the table through one candidate port, ``tab.entries.cand[i]`` for a
+walk index ``i``. A walk reads one candidate a cycle. The checks make one walk over all
+candidates, and after each pass starts a second walk fills the job word of the next pass.
+
+Checks
+~~~~~~
+
+Each candidate passes through a five-stage pipeline behind the walk, and the flags of every stage
+are sticky from the take. The job-wide values are recomputed every cycle from the held job and
+the table, as in the sounding checks.
+
+.. list-table:: Candidate ``c`` read by the walk in cycle ``t + 1 + c``
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - t
+     - take
+   * - t + 1
+     - walk reads candidate 0, job-wide mode flags and ``s_last`` registered (SU, mask zero,
+       ``K_LIMIT > Nt``, samples not increasing, ``SEL_ALPHA2`` and ``SEL_MIN_METRIC``)
+   * - t + 2 + c
+     - candidate registered, pass packing, stream count, ``Nc(c) > Nt``
+   * - t + 3 + c
+     - layout registers looked up
+   * - t + 4 + c
+     - ``(s_last + 1) * GROUP_BITS``, layout limits, field-bit flag, SNR rule, field pairs added
+       to the pass, and the pass before compared with its ``P`` when this candidate opens a new one
+   * - t + 5 + c
+     - ``HEADER_BITS + product``, and the last pass compared with its ``P``
+   * - t + 6 + c
+     - ``8 * SEL_LEN < bits``
+   * - t + 7 + C
+     - status in priority order, with ``N > 32`` and ``STALE`` from the sounding pipeline
+   * - t + 8 + C
+     - result push of a failing job, or pass 0 starts (GRANT)
+
+``STALE`` uses the age compare of the sounding checks, which is settled by then. The SNR rule is
+that of an MMSE job and applies when SNR weighting is set.
+
+Passes
+~~~~~~
+
+A walk packs candidates in index order. A candidate opens a new pass when it is the walk's first,
+when the open pass holds eight candidates, or when its streams would take the pass above eight.
+With ``N <= 32`` this gives at most six passes, within the seven that the specification allows,
+because every pass but the last holds at least five streams and the last two together at least
+nine.
+
+A walk fills the users of one pass into a staging word, from its first candidate up to the one
+that opens the next pass, where it records the index and global stream for the next walk. The
+checks' walk fills pass 0. When a pass starts and is not the last, a walk from the recorded index
+fills the next one, at least ``T0`` cycles before it is needed.
+
+.. list-table:: Job word of a pass
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``users``, ``addr``, ``len``, ``layout``, ``nc``, ``first_stream``
+     - the pass's candidates in order, streams counted from 0 in the pass
+   * - ``k``, ``period``
+     - the pass's streams and ``8K``
+   * - ``ngroups``
+     - ``s_last + 1``
+   * - ``mmse``
+     - the SNR weighting bit
+   * - ``su``, ``frobenius``, ``limit``, ``bank``
+     - clear
+   * - ``sel``, ``sel_job``, ``ant_mask``, ``nt``, ``tsf``, ``id``
+     - those of the selection job
+
+The word is loaded into the job registers in the pass's first cycle, which plays the role of a
+grant. In that cycle the slot timer is loaded with ``T0 - 1`` and the header token is owed, and
+``cfg.start`` follows in the next cycle, exactly as after a grant. Pass 0 starts in GRANT, with
+``sel.start``, and every later pass in RUN in the cycle after ``sel.pass_stored``. Each pass start
+gives ``sel.pass_start`` with the pass's first candidate, candidate count and first global stream.
+The last pass's ``sel.pass_stored`` is followed by ``sel.iterate``, and ``sel.done`` in the
+iterations ends the job ``OK`` with the push in the next cycle. Between the last token of a pass
+and the next start the slot grid is idle, since ``tokens_done`` is set.
+
+Results and errors
+~~~~~~~~~~~~~~~~~~
+
+A selection job that ends ``OK`` reports ``sel.chosen_users``, ``sel.chosen_streams`` and
+``sel.order``, and every other job zero. The bank is 0, and the singular, saturation and limited
+counts stay zero because no G entry reaches czf_gj. The skipped slots of every pass are counted,
+and the dispatch count runs from the start of pass 0. The overflow flag also takes
+``sel.overflow``.
+
+An error beat or an abort in a pass or in the iterations ends the job as for a sounding job, with
+``cfg.flush`` (which czf_sel also takes as ``sel.flush``) and the push ``ERR_LAT`` after the cause,
+but without ``job_end``. An abort in the cycle in which pass 0 starts ends the job the same way,
+because czf_sel has already seen ``sel.start``. An abort in the checks ends it with no flush, as
+for a sounding job.
 
 Checker
 -------
@@ -215,8 +328,22 @@ czf_jobctl_check is bound into czf_jobctl. It asserts:
   exactly in a slot with data ready (and for group 0 the header step done), groups in order with
   correct first and last flags, and no token outside a running job;
 * a slot without a token is counted as skipped in the next cycle, and no other cycle is;
-* ``job_end`` once for each grant and on the granted bank, ``cfg.flush`` only with a failed end,
+* ``job_end`` once for each grant and on the granted bank, ``cfg.flush`` only with a failed end
+  or in a selection job,
   the last write at address ``Ngroups - 1`` and only after every token, ``job_end`` with ``job_ok``
   one cycle after the last write, ``job_end``, flush and push one cycle after ``rd.error`` with
   ``AXI_ERROR``, ``job_end`` and flush one cycle after an abort with ``ABORTED``, and the push of an
-  aborted job exactly three cycles after the abort unless the FIFO is full.
+  aborted job exactly three cycles after the abort unless the FIFO is full;
+* for a selection job: no ``job_end``, no ``disp_req`` and no weight write while it is in the
+  engine, ``run_sel`` high exactly then, its candidates' layouts locked, no push and no
+  ``sel.start`` before ``8 + C`` cycles after the take and one of them then (unless aborted);
+* passes in order, each on an idle reader, at most seven, each with the first candidate,
+  candidate count and first stream that the checker's own packing of the table gives, and a job
+  word at ``cfg.start`` with those users, ``K``, ``P = 8K``, ``Ngroups = s_last + 1``, MMSE equal
+  to SNR weighting and SU, Frobenius and limit clear;
+* each later pass, or ``sel.iterate`` after the last, exactly one cycle after ``sel.pass_stored``,
+  the job word stable between pass starts, the push with ``OK`` one cycle after ``sel.done``, and
+  ``cfg.flush`` with ``sel.flush`` one cycle after an error beat or an abort in a pass or in the
+  iterations;
+* the choice of ``sel`` in the result of a selection job that ends ``OK``, and zero in every other
+  result.
