@@ -63,7 +63,7 @@ lint-format:
 # Every generated table is written again by its script into the build folder and must equal the
 # committed file. A missing script, a script that fails and any difference all fail the check.
 TABLE_GENERATORS := rtl/gen/gen_sincos_rom.py:rtl/czf_sincos_rom.sv \
-  rtl/gen/gen_snr_rom.py:rtl/czf_snr_rom.sv
+  rtl/gen/gen_snr_rom.py:rtl/czf_snr_rom.sv rtl/gen/gen_snr_pow_rom.py:rtl/czf_snr_pow_rom.sv
 # Scripts that write a folder, each with the committed tables it writes there. A listed table that
 # the script no longer writes, and a file that it writes beyond the list, also fail.
 TABLE_FOLDER_GENERATORS := \

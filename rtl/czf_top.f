@@ -56,6 +56,12 @@ rtl/czf_givens_collect.sv
 rtl/czf_givens.sv
 rtl/czf_gram_lambda.sv
 rtl/czf_gram.sv
+rtl/czf_snr_pow_rom.sv
+rtl/czf_sel_load.sv
+rtl/czf_sel_proj.sv
+rtl/czf_sel_metric.sv
+rtl/czf_sel_ctl.sv
+rtl/czf_sel.sv
 rtl/czf_gj_pe.sv
 rtl/czf_gj_pivot.sv
 rtl/czf_gj_load.sv

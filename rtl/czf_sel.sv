@@ -1,0 +1,230 @@
+// Semi-orthogonal user selection over the rows that the passes of a selection job store.
+module czf_sel
+  import czf_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+          czf_sel_if.sel    ctl,
+          czf_seltab_if.sel tab,
+          czf_vcol_if.sel   vcol,
+          czf_snr_if.sel    snr
+);
+
+  localparam int ROW_W = $bits(cfp_t) * NANT;
+  localparam int NORM_READ_GAP = 44;
+
+  // The candidates of a pass are for the checker, since the first stream places its rows.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  CAND_W-1:0] pass_first_cand;
+  logic [COUNT8_W-1:0] pass_cands;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pass_first_cand = ctl.pass_first_cand;
+  assign pass_cands      = ctl.pass_cands;
+
+  // CANDIDATE STREAMS
+  logic [NCAND-1:0][2:0] nc;
+
+  always_comb begin
+    for (int c = 0; c < NCAND; c++) nc[c] = tab.entries.cand[c].nc;
+  end
+
+  // LOAD
+  logic                                   load_we;
+  logic [  SEL_ROW_W-1:0]                 load_waddr;
+  cfp_t [       NANT-1:0]                 load_wdata;
+  logic [SEL_STREAMS-1:0][SNR_CODE_W-1:0] codes;
+
+  czf_sel_load u_load (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (ctl.start),
+      .flush            (ctl.flush),
+      .pass_start       (ctl.pass_start),
+      .pass_first_stream(ctl.pass_first_stream),
+      .samples_m1       (ctl.job.samples_m1),
+      .sample           (tab.entries.sample),
+      .pass_stored      (ctl.pass_stored),
+      .vcol_valid       (vcol.valid),
+      .vcol_grp         (vcol.grp),
+      .vcol_stream      (vcol.stream),
+      .vcol_last        (vcol.last),
+      .vcol_data        (vcol.data),
+      .snr_valid        (snr.valid),
+      .snr_row          (snr.row),
+      .snr_count        (snr.count),
+      .snr_code         (snr.code),
+      .codes            (codes),
+      .we               (load_we),
+      .waddr            (load_waddr),
+      .wdata            (load_wdata)
+  );
+
+  // CONTROL
+  logic [ SEL_STREAMS-1:0][CAND_W-1:0] stream_cand;
+  logic [ SEL_STREAMS-1:0][       1:0] stream_index;
+  logic [ SEL_STREAMS-1:0]             stream_last;
+  logic                                rd_en;
+  logic [SEL_STREAM_W-1:0]             rd_stream;
+  logic [    SAMPLE_W-1:0]             rd_sample;
+  logic                                rd_last_sample;
+  logic                                rd_project;
+  logic                                rd_energy;
+  logic                                rd_metric;
+  logic                                rd_e0;
+  logic                                rd_drop;
+  logic                                rd_norm;
+  logic                                rd_scale;
+  logic                                cand_valid;
+  logic [      CAND_W-1:0]             cand;
+  fp_t                                 cand_metric;
+  logic                                cand_tested;
+  logic                                cand_drop_any;
+  logic                                cand_drop_all;
+  logic                                floor_event;
+
+  czf_sel_ctl #(
+      .NORM_READ_GAP(NORM_READ_GAP)
+  ) u_ctl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (ctl.start),
+      .flush         (ctl.flush),
+      .iterate       (ctl.iterate),
+      .cands_m1      (ctl.job.cands_m1),
+      .samples_m1    (ctl.job.samples_m1),
+      .users_m1      (ctl.job.users_m1),
+      .streams_m1    (ctl.job.streams_m1),
+      .nc            (nc),
+      .min_metric    (tab.entries.min_metric),
+      .done          (ctl.done),
+      .chosen_users  (ctl.chosen_users),
+      .chosen_streams(ctl.chosen_streams),
+      .order         (ctl.order),
+      .stream_cand   (stream_cand),
+      .stream_index  (stream_index),
+      .stream_last   (stream_last),
+      .rd_en         (rd_en),
+      .rd_stream     (rd_stream),
+      .rd_sample     (rd_sample),
+      .rd_last_sample(rd_last_sample),
+      .rd_project    (rd_project),
+      .rd_energy     (rd_energy),
+      .rd_metric     (rd_metric),
+      .rd_e0         (rd_e0),
+      .rd_drop       (rd_drop),
+      .rd_norm       (rd_norm),
+      .rd_scale      (rd_scale),
+      .cand_valid    (cand_valid),
+      .cand          (cand),
+      .cand_metric   (cand_metric),
+      .cand_tested   (cand_tested),
+      .cand_drop_any (cand_drop_any),
+      .cand_drop_all (cand_drop_all),
+      .floor_event   (floor_event)
+  );
+
+  // ROW STORE
+  // Row stream * 16 + sample. The passes write it through the load path and the iterations
+  // through the projection, never both in one cycle.
+  logic                 proj_we;
+  logic [SEL_ROW_W-1:0] proj_waddr;
+  cfp_t [     NANT-1:0] proj_wdata;
+  logic                 store_we;
+  logic [SEL_ROW_W-1:0] store_waddr;
+  logic [    ROW_W-1:0] store_wdata;
+  logic [    ROW_W-1:0] store_rdata;
+
+  assign store_we    = load_we || proj_we;
+  assign store_waddr = proj_we ? proj_waddr : load_waddr;
+  assign store_wdata = proj_we ? proj_wdata : load_wdata;
+
+  czf_ram_1r1w #(
+      .DEPTH(SEL_ROWS),
+      .WIDTH(ROW_W)
+  ) u_rows (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .re   (rd_en),
+      .raddr({rd_stream, rd_sample}),
+      .rdata(store_rdata),
+      .we   (store_we),
+      .waddr(store_waddr),
+      .wdata(store_wdata)
+  );
+
+  // PROJECTION
+  logic                    energy_valid;
+  fp_t                     energy;
+  logic [SEL_STREAM_W-1:0] energy_stream;
+  logic [    SAMPLE_W-1:0] energy_sample;
+  logic                    energy_last_sample;
+  logic                    energy_e0;
+  logic                    energy_drop;
+  logic                    proj_overflow;
+  logic                    metric_overflow;
+
+  czf_sel_proj #(
+      .NORM_READ_GAP(NORM_READ_GAP)
+  ) u_proj (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (ctl.start),
+      .flush             (ctl.flush),
+      .rd_en             (rd_en),
+      .rd_stream         (rd_stream),
+      .rd_sample         (rd_sample),
+      .rd_last_sample    (rd_last_sample),
+      .rd_project        (rd_project),
+      .rd_energy         (rd_energy),
+      .rd_metric         (rd_metric),
+      .rd_e0             (rd_e0),
+      .rd_drop           (rd_drop),
+      .rd_norm           (rd_norm),
+      .rd_scale          (rd_scale),
+      .rdata             (store_rdata),
+      .we                (proj_we),
+      .waddr             (proj_waddr),
+      .wdata             (proj_wdata),
+      .energy_valid      (energy_valid),
+      .energy            (energy),
+      .energy_stream     (energy_stream),
+      .energy_sample     (energy_sample),
+      .energy_last_sample(energy_last_sample),
+      .energy_e0         (energy_e0),
+      .energy_drop       (energy_drop),
+      .floor_event       (floor_event),
+      .overflow          (proj_overflow)
+  );
+
+  // METRICS
+  czf_sel_metric u_metric (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (ctl.start),
+      .flush             (ctl.flush),
+      .snr_weighting     (ctl.job.snr),
+      .alpha2            (tab.entries.alpha2),
+      .codes             (codes),
+      .stream_cand       (stream_cand),
+      .stream_index      (stream_index),
+      .stream_last       (stream_last),
+      .energy_valid      (energy_valid),
+      .energy            (energy),
+      .energy_stream     (energy_stream),
+      .energy_sample     (energy_sample),
+      .energy_last_sample(energy_last_sample),
+      .energy_e0         (energy_e0),
+      .energy_drop       (energy_drop),
+      .cand_valid        (cand_valid),
+      .cand              (cand),
+      .cand_metric       (cand_metric),
+      .cand_tested       (cand_tested),
+      .cand_drop_any     (cand_drop_any),
+      .cand_drop_all     (cand_drop_all),
+      .overflow          (metric_overflow)
+  );
+
+  assign ctl.overflow = proj_overflow || metric_overflow;
+
+endmodule
