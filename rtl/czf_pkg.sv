@@ -34,7 +34,6 @@ package czf_pkg;
   localparam int SEL_STREAM_W = 5;
   localparam int SEL_ROWS = SEL_STREAMS * NSAMPLE;  // row store, stream * 16 + sample
   localparam int SEL_ROW_W = 9;
-  localparam int MAX_PASSES = 6;
 
   // BUS WIDTHS
   localparam int APB_ADDR_W = 18;
@@ -236,7 +235,6 @@ package czf_pkg;
   localparam int SEL_METRIC_CUT = 8;  // fraction bits cleared for the argmax
   // Selection step times, cycles
   localparam int SEL_CHECK_BASE = 8;  // take to the first pass, plus one a candidate
-  localparam int SEL_STORE_BASE = 104;  // slot of the last sample to the next pass, plus 2P
   localparam int SEL_ARGMAX_BASE = 8;  // argmax, plus one a candidate
   localparam int SEL_NORM_BASE = 64;  // normalization, plus one a sample
   localparam int SEL_PASS_BASE = 64;  // pass, plus one a row
