@@ -437,6 +437,7 @@ module czf_jobctl_check
   // The expected passes come from the table by the packing rule: a pass takes the next candidate
   // while it holds fewer than eight and its streams stay within eight.
   localparam int SEL_COUNT_W = 8;
+  localparam int MAX_PASSES = 6;  // 32 streams, at least five in every pass but the last
 
   logic [  COUNT8_W-1:0]                   exp_passes;
   logic [MAX_PASSES-1:0][      CAND_W-1:0] exp_first_cand;
