@@ -211,24 +211,24 @@ package czf_pkg;
   // SELECTION
   // JOB_SEL as queued. The counts are stored minus one, as written.
   typedef struct packed {
-    logic                    snr;          // SNR weighting
-    logic [STREAM_W-1:0]     streams_m1;   // K_LIMIT - 1
-    logic [USER_W-1:0]       users_m1;     // U_LIMIT - 1
-    logic [SAMPLE_W-1:0]     samples_m1;
-    logic [CAND_W-1:0]       cands_m1;
+    logic                snr;         // SNR weighting
+    logic [STREAM_W-1:0] streams_m1;  // K_LIMIT - 1
+    logic [USER_W-1:0]   users_m1;    // U_LIMIT - 1
+    logic [SAMPLE_W-1:0] samples_m1;
+    logic [CAND_W-1:0]   cands_m1;
   } sel_job_t;
   typedef struct packed {
     logic [AXI_ADDR_W-1:0]   addr;
     logic [REPORT_LEN_W-1:0] len;
     logic [LAYOUT_W-1:0]     layout;
-    logic [2:0]              nc;           // 1..4
+    logic [2:0]              nc;      // 1..4
   } sel_cand_t;
   // The selection table, locked while a selection job is queued or running.
   typedef struct packed {
-    sel_cand_t [NCAND-1:0]              cand;
-    logic      [NSAMPLE-1:0][GROUP_W-1:0] sample;
-    fp_t                                alpha2;
-    fp_t                                min_metric;
+    sel_cand_t [NCAND-1:0]                   cand;
+    logic [NSAMPLE-1:0][GROUP_W-1:0] sample;
+    fp_t                                     alpha2;
+    fp_t                                     min_metric;
   } sel_table_t;
   localparam fp_t SEL_ALPHA2_RESET = {1'b0, 8'd126, 16'd0};  // 0.5
   localparam fp_t SEL_Q_FLOOR = {1'b0, 8'd107, 16'd0};  // 2^-20

@@ -6,51 +6,51 @@ interface czf_jobq_if;
   localparam int SINGULAR_W = NGROUPS_W;
 
   // Queue head
-  logic                         head_valid;
-  logic                         head_flushed;  // marked by CTRL.FLUSH while queued
-  job_t                         head;
-  logic        [   COUNT_W-1:0] head_stamp;  // cycle of the doorbell access
-  logic                         pop;
+  logic head_valid;
+  logic head_flushed;  // marked by CTRL.FLUSH while queued
+  job_t head;
+  logic [COUNT_W-1:0] head_stamp;  // cycle of the doorbell access
+  logic pop;
 
   // Shared time base and limits
-  logic        [   COUNT_W-1:0] cycle;  // free-running cycle count
-  logic        [          31:0] csi_max_age;
+  logic [COUNT_W-1:0] cycle;  // free-running cycle count
+  logic [31:0] csi_max_age;
 
   // Commands
-  logic                         abort_job;  // high in the CTRL.ABORT write cycle
+  logic abort_job;  // high in the CTRL.ABORT write cycle
 
   // Result push
-  logic                         result_space;  // result FIFO has a free entry this cycle
-  logic                         result_push;
-  logic        [           7:0] result_id;
-  job_status_e                  result_status;
-  logic                         result_bank;
-  logic                         result_overflow;
-  logic        [SINGULAR_W-1:0] result_singular;
-  logic        [   COUNT_W-1:0] result_weight_sat;
-  logic        [   COUNT_W-1:0] result_cycles_doorbell;
-  logic        [   COUNT_W-1:0] result_cycles_dispatch;
-  logic        [   COUNT_W-1:0] result_slot_delay;
-  logic        [SINGULAR_W-1:0] result_limited;
-  logic        [  COUNT8_W-1:0] result_sel_users;  // zero but for a selection job ending OK
-  logic        [  COUNT8_W-1:0] result_sel_streams;
-  logic        [NUSER-1:0][CAND_W-1:0] result_sel_order;
+  logic result_space;  // result FIFO has a free entry this cycle
+  logic result_push;
+  logic [7:0] result_id;
+  job_status_e result_status;
+  logic result_bank;
+  logic result_overflow;
+  logic [SINGULAR_W-1:0] result_singular;
+  logic [COUNT_W-1:0] result_weight_sat;
+  logic [COUNT_W-1:0] result_cycles_doorbell;
+  logic [COUNT_W-1:0] result_cycles_dispatch;
+  logic [COUNT_W-1:0] result_slot_delay;
+  logic [SINGULAR_W-1:0] result_limited;
+  logic [COUNT8_W-1:0] result_sel_users;  // zero but for a selection job ending OK
+  logic [COUNT8_W-1:0] result_sel_streams;
+  logic [NUSER-1:0][CAND_W-1:0] result_sel_order;
 
   // Engine status
-  logic                         busy;
-  logic                         reads_owed;
-  logic        [   NLAYOUT-1:0] run_layouts;  // layouts named by the job in the engine
-  logic        [     NSLOT-1:0] run_slots;  // tone-map slot named by the job in the engine
-  logic                         run_sel;  // a selection job is in the engine
+  logic busy;
+  logic reads_owed;
+  logic [NLAYOUT-1:0] run_layouts;  // layouts named by the job in the engine
+  logic [NSLOT-1:0] run_slots;  // tone-map slot named by the job in the engine
+  logic run_sel;  // a selection job is in the engine
 
   // Layouts whose field widths add up to more than their group bits
-  logic        [   NLAYOUT-1:0] layout_overlong;
+  logic [NLAYOUT-1:0] layout_overlong;
 
   // Events, one-cycle pulses
-  logic                         slot_skipped;
-  logic                         weight_saturated;
-  logic                         group_singular;
-  logic                         axi_error;
+  logic slot_skipped;
+  logic weight_saturated;
+  logic group_singular;
+  logic axi_error;
 
   modport regs(
       output head_valid,
