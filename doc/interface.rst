@@ -959,13 +959,16 @@ The selection starts with no candidate chosen or dropped. Each iteration runs th
 3. *Drop test.* The last pass of step 2 forms ``M_after(c, j)`` for every active candidate, and
    ``M_before(c, j)`` is its ``M(c, j)`` from before the iteration. Candidate ``c`` is dropped
    when, for any ``j < Nc(c)``,
-   ``add(M_before(c, j), neg(M_after(c, j))) >= mul(SEL_ALPHA2, E0(c, j))``. Every other active
-   candidate keeps ``M(c, j) = M_after(c, j)``.
+   ``add(M_before(c, j), neg(M_after(c, j))) >= mul(SEL_ALPHA2, E0(c, j))`` or
+   ``M_after(c, j) < mul(2^-20, E0(c, j))``. Every other active candidate keeps
+   ``M(c, j) = M_after(c, j)``.
 
 The test is per stream, so a candidate that repeats one chosen stream is dropped even when its
-other streams are new. ``SEL_ALPHA2`` is below 1.0, so an exact twin of a chosen candidate is
-always dropped. With single-stream candidates the test is the classical one,
-``|h g*^H| / (||h|| ||g*||) >= α``. The truncation in the argmax makes candidates whose metrics
+other streams are new. With single-stream candidates the first condition is the classical test
+``|h g*^H| / (||h|| ||g*||) >= α``. It alone would keep a twin of the candidate just chosen when
+earlier choices had already taken more than ``1 - α²`` of the twin's energy, and the twin would
+then compete with the rounding noise of its residual. The second condition drops every stream
+whose residual is that small, so an exact twin of a chosen candidate is always dropped. The truncation in the argmax makes candidates whose metrics
 differ only by rounding tie, so that the lowest index wins them. A normalization whose residual is
 below the floor leaves that stream's direction out of the projection, because such a row is the
 rounding noise of a direction already in the span.
