@@ -13,7 +13,7 @@ MAX_STREAMS = 32
 MAX_CANDIDATE_STREAMS = 4
 PASS_CANDIDATES = 8
 PASS_STREAMS = 8
-MAX_PASSES = 7
+MAX_PASSES = 6
 
 # TIME
 SEL_CHECK_BASE = 8  # SEL_CHECK_LAT = 8 + C
@@ -27,6 +27,7 @@ PROJECTION_BASE = 64
 # RULE
 ALPHA2_RESET = 126 << fp.FRAC_BITS  # 0.5
 FLOOR_EXPONENT = 107  # 2^-20
+RESIDUAL_FLOOR = FLOOR_EXPONENT << fp.FRAC_BITS  # 2^-20, a stream's residual against its E0
 CUT_MASK = fp.FP_MASK & ~0xFF
 
 # Stop reasons of the last iteration.
@@ -496,8 +497,9 @@ def select_rows(rows, nc, weights, u_limit, k_limit, alpha2, min_metric):
         before = metric[chosen_rows]
         loss, o1 = fp.add(before, fp.neg(after))
         bound, o2 = fp.mul(alpha2, e0[chosen_rows])
-        overflow |= bool(((o | o1 | o2) & mask).any())
-        hit = (fp.to_float(loss) >= fp.to_float(bound)) & mask
+        floor, o3 = fp.mul(np.int64(RESIDUAL_FLOOR), e0[chosen_rows])
+        overflow |= bool(((o | o1 | o2 | o3) & mask).any())
+        hit = ((fp.to_float(loss) >= fp.to_float(bound)) | (fp.to_float(after) < fp.to_float(floor))) & mask
         for row, c in enumerate(active):
             step.m_before[c] = [int(v) for v in before[row, :nc[c]]]
             step.m_after[c] = [int(v) for v in after[row, :nc[c]]]

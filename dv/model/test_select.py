@@ -74,7 +74,8 @@ def float_sus(rows, nc, weights, u_limit, k_limit, alpha2, min_metric):
         found = {}
         for c in active:
             loss = metric[c] - after[c]
-            hit = [j for j in range(nc[c]) if loss[j] >= alpha2 * e0[c, j]]
+            hit = [j for j in range(nc[c])
+                   if loss[j] >= alpha2 * e0[c, j] or after[c][j] < 2.0 ** -20 * e0[c, j]]
             for j in range(nc[c]):
                 if e0[c, j] > 0:
                     drop_margin = min(drop_margin, abs(loss[j] - alpha2 * e0[c, j]) / e0[c, j])
@@ -166,6 +167,24 @@ def test_exact_twin_dropped():
         # the twin is left with rounding noise only
         after = outcome.iterations[0].m_after[2][0]
         assert fp.to_float(after) < 2 ** -20 * fp.to_float(outcome.e0[2, 0])
+
+
+def test_twin_after_earlier_choices_dropped_by_the_residual_floor():
+    # Two earlier choices take 0.25 + 0.25 of the twins' 0.625 each, below alpha^2 E0 = 0.3125, so
+    # the loss test keeps the second twin when the first is chosen; its residual is rounding noise.
+    twin = np.array([0.5, 0.5, 0.25, 0.25, 0, 0, 0, 0], dtype=complex)
+    unit = np.eye(8, dtype=complex)
+    streams_of = [[np.stack([unit[0]] * 2)], [np.stack([unit[1]] * 2)], [np.stack([twin] * 2)],
+                  [np.stack([twin] * 2)]]
+    outcome, (order, drops, _) = run_both(streams_of, samples=2, u_limit=8, alpha2=HALF)
+    assert outcome.order == order == [0, 1, 2]
+    assert outcome.iterations[2].dropped.get(3) == [0]
+    assert drops[2].get(3) == [0]
+    before = fp.to_float(outcome.iterations[2].m_before[3][0])
+    after = fp.to_float(outcome.iterations[2].m_after[3][0])
+    e0 = fp.to_float(outcome.e0[3, 0])
+    assert before - after < 0.5 * e0 and after < 2 ** -20 * e0
+    assert outcome.stop == sel.STOP_NO_ACTIVE
 
 
 def test_repeated_stream_drops_four_stream_candidate():
