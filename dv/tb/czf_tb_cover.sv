@@ -120,7 +120,21 @@ module czf_tb_cover
     input logic [2:0] snr_count,
     input logic [MAX_NC-1:0][SNR_CODE_W-1:0] snr_code,
     input fp_t [NSTREAM-1:0] lambda,
-    input logic lambda_valid
+    input logic lambda_valid,
+
+    // Selection jobs
+    input sel_job_t       sel_job,
+    input logic           sel_start,
+    input logic           sel_pass_start,
+    input logic           sel_iterate,
+    input logic           sel_done,
+    input logic           sel_flush,
+    input logic     [1:0] sel_stop_reason,     // valid with sel_done
+    input logic           sel_floor,           // a normalization gave q = +0
+    input logic           sel_tie,             // a later active candidate tied at the argmax
+    input logic           sel_cut_tie,         // a tie whose uncut metrics differ
+    input logic           sel_drop,            // a candidate was dropped
+    input logic           sel_drop_partial     // some but not all of its streams met the test
 );
 
   default clocking cb @(posedge clk);
@@ -897,6 +911,76 @@ module czf_tb_cover
   cover property (apb_write_done && (apb_layout || apb_desc) && named_unused[access_layout]
                   && !named_used[access_layout]);
 
+  // SELECTION JOBS
+  localparam int SEL_TABLE_END = int'(REG_SEL_MIN_METRIC) + 4;
+
+  logic       sel_running;  // from start until done or flush
+  logic       sel_iterating;  // from iterate until done or flush
+  logic [2:0] sel_passes;  // passes started in the job
+
+  always_ff @(posedge clk) begin
+    if (!running) begin
+      sel_running   <= 1'b0;
+      sel_iterating <= 1'b0;
+      sel_passes    <= '0;
+    end else begin
+      if (sel_start) sel_running <= 1'b1;
+      else if (sel_done || sel_flush) sel_running <= 1'b0;
+      if (sel_iterate) sel_iterating <= 1'b1;
+      else if (sel_done || sel_flush) sel_iterating <= 1'b0;
+      if (sel_start) sel_passes <= 3'd1;
+      else if (sel_pass_start) sel_passes <= sel_passes + 3'd1;
+    end
+  end
+
+  logic sel_table_access;
+
+  assign sel_table_access = int'(paddr) >= int'(SEL_CAND_BASE) && int'(paddr) < SEL_TABLE_END;
+
+  covergroup cg_sel @(posedge clk);
+    passes: coverpoint sel_passes iff (running && sel_iterate) {
+      bins one = {1}; bins four = {4}; bins seven = {7};
+    }
+    stop: coverpoint sel_stop_reason iff (running && sel_done) {
+      bins none_active = {2'd0};
+      bins metric = {2'd1};
+      bins users = {2'd2};
+      bins none_after = {2'd3};
+    }
+  endgroup
+
+  cg_sel cg_sel_inst = new();
+
+  c_sel_floor :
+  cover property (running && sel_floor);
+
+  c_sel_tie :
+  cover property (running && sel_tie);
+
+  c_sel_cut_tie :
+  cover property (running && sel_cut_tie);
+
+  c_sel_drop :
+  cover property (running && sel_drop);
+
+  c_sel_drop_partial :
+  cover property (running && sel_drop && sel_drop_partial);
+
+  c_sel_snr :
+  cover property (running && sel_done && sel_job.snr);
+
+  c_sel_flush_pass :
+  cover property (running && sel_flush && sel_running && !sel_iterating);
+
+  c_sel_flush_iterate :
+  cover property (running && sel_flush && sel_iterating);
+
+  c_sel_bank_ready :
+  cover property (running && sel_running && (bank_state[0] == BANK_READY || bank_state[1] == BANK_READY));
+
+  c_sel_table_locked :
+  cover property (apb_done && apb_locked && sel_table_access && pwrite && pslverr);
+
   // RESET
   c_reset_mid_job :
   cover property ($fell(rst_n) && busy && running);
@@ -1026,5 +1110,17 @@ bind czf_top czf_tb_cover u_tb_cover (
     .snr_count        (snr_codes.count),
     .snr_code         (snr_codes.code),
     .lambda           (row_lambda.lambda),
-    .lambda_valid     (row_lambda.valid)
+    .lambda_valid     (row_lambda.valid),
+    .sel_job          (sel_ctl.job),
+    .sel_start        (sel_ctl.start),
+    .sel_pass_start   (sel_ctl.pass_start),
+    .sel_iterate      (sel_ctl.iterate),
+    .sel_done         (sel_ctl.done),
+    .sel_flush        (sel_ctl.flush),
+    .sel_stop_reason  (u_sel.u_ctl.stop_reason),
+    .sel_floor        (u_sel.u_ctl.event_floor),
+    .sel_tie          (u_sel.u_ctl.event_tie),
+    .sel_cut_tie      (u_sel.u_ctl.event_cut_tie),
+    .sel_drop         (u_sel.u_ctl.event_drop),
+    .sel_drop_partial (u_sel.u_ctl.event_drop_partial)
 );
