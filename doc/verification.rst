@@ -66,8 +66,8 @@ stays unhit until one is written.
      - ``make test-top-random`` and ``make test-top-random-sim``: ``ppdu_random_200``,
        ``ppdu_random_alpha_200``, ``job_u4s2_g1024``, ``ppdu_mode_switch``,
        ``reset_mid_job_ppdu``, ``reset_first_cycle``, ``err_slverr_mid_job``, ``err_abort_slow``,
-       ``interp_unwritten_next``, ``mmse_random_16`` and ``limit_random_16``, each from two random
-       starts
+       ``interp_unwritten_next``, ``mmse_random_16``, ``limit_random_16`` and ``sel_random_16``,
+       each from two random starts
      - none (cover points are sampled in the runs from zero)
    * - registers
      - Register map, reset values, read-only and write-one-to-clear registers, ``STATUS``
@@ -570,6 +570,87 @@ stays unhit until one is written.
        with every result and reads 0 with the FIFO empty
      - ``apb_read_timing``, ``limit_bad_mode``, ``limit_recovery``, every job case
      - line and branch of czf_regs
+   * - selection
+     - Candidates pack into passes in index order, at most eight candidates and eight streams a
+       pass: one candidate, one pass of eight, 32 one-stream candidates in four passes, mixed
+       streams packed unevenly, and the seven passes of the worst packing
+     - ``sel_one_candidate``, ``sel_one_pass``, ``sel_four_passes``, ``sel_mixed_nc``,
+       ``sel_seven_passes``, ``sel_random_16``
+     - ``cg_sel.passes``
+   * - selection
+     - A pass may hold more streams than Nt (eight one-stream candidates at Nt = 2)
+     - ``sel_k_above_nt``, ``sel_random_16``
+     - ``cg_sel.passes``
+   * - selection
+     - The rule bit for bit: orthogonal candidates all chosen and none dropped, an exact twin
+       dropped, a four-stream candidate dropped by the one stream that repeats a chosen
+       candidate, the largest ``SEL_ALPHA2`` below 1.0 accepted and 1.0 refused
+     - ``sel_rule_drops``; the generator checks each condition on the model's trace
+     - ``c_sel_drop``, ``c_sel_drop_partial``
+   * - selection
+     - The argmax takes the lowest index among equal ``cut(M)``, for exact twins and for metrics
+       that differ only in the cleared fraction bits, where the later candidate's metric is the
+       larger
+     - ``sel_rule_ties``; the generator also checks every argmax of every selection case against
+       the metrics of the model's trace
+     - ``c_sel_tie``, ``c_sel_cut_tie``
+   * - selection
+     - A residual below 2^-20 gives q = +0 for its sample, and the job goes on
+     - ``sel_rule_floor``
+     - ``c_sel_floor``
+   * - selection
+     - Every stop condition: no candidate active at an argmax, the metric at or below
+       ``SEL_MIN_METRIC`` (also -0, taken as 0), ``U_LIMIT`` users chosen, and no candidate active
+       after a choice; a job can end ``OK`` with no user chosen
+     - ``sel_stops``, ``sel_one_candidate``, ``sel_random_16``
+     - ``cg_sel.stop``
+   * - selection
+     - SNR weighting from ``JOB_SEL`` with the ``JOB_MODE`` MMSE bit clear, with codes that
+       reverse the choice of unit weights; the MMSE bit and the other ignored fields of
+       ``JOB_MODE`` change nothing
+     - ``sel_snr_weight``, ``sel_random_16``
+     - ``c_sel_snr``
+   * - selection
+     - Every ``BAD_MODE`` and ``BAD_LAYOUT`` cause of a selection job, ``SHORT_REPORT`` judged on
+       the groups up to the last sample, ``STALE`` and their priority, each pushed
+       ``SEL_CHECK_LAT`` after the take; the same conditions past C or past S are accepted
+     - ``sel_checks``
+     - ``cg_result.status``
+   * - selection
+     - Job time: ``T_sel`` and both cycle counts of every selection job that finds the engine
+       idle, also with every read at the memory contract's latency limit and reports far longer
+       than the last sample group, and for the worst size (32 candidates, 16 samples, the last at
+       group 1,023)
+     - every ``sel_*`` case, ``sel_latency_limit``, ``sel_u32_g1024``
+     - ``cg_sel.passes``
+   * - selection
+     - With a memory slower than its contract, each skipped slot adds the P of its own pass, and
+       ``RESULT_SLOT_DELAY`` counts the slots of every pass
+     - ``sel_slow_slots``, with every report beat given on a known cycle, skipping 2 and 1, then 0
+       and 3, slots in passes of K = 8 and 3
+     - ``c_slot_skipped``
+   * - selection
+     - The selection table and the layouts of candidates 0 to C - 1 refuse writes while a
+       selection job is queued and while it runs, and are read at any time; the tone-map slot and
+       user layouts of the staging registers stay free
+     - ``sel_locks``
+     - ``c_sel_table_locked``, ``c_apb_locked_layout``, ``c_apb_locked_descriptor``
+   * - selection
+     - A selection job needs no grant and leaves both bank states unchanged when it ends ``OK``,
+       with an error beat in its second pass and by an abort in a pass and in its iterations; the
+       banks then serve PPDUs
+     - ``sel_banks``
+     - ``c_sel_bank_ready``, ``c_sel_flush_pass``, ``c_sel_flush_iterate``
+   * - selection
+     - Reset in a pass and in the iterations returns the selection table to its reset values, and
+       the selection and weight jobs after it are exact
+     - ``sel_reset``
+     - ``c_sel_flush_pass``, ``c_sel_flush_iterate``, ``c_reset_mid_job``
+   * - selection
+     - Selection and weight jobs alternate in the queue, and the weights are those of the weight
+       jobs alone
+     - ``sel_alternate``, ``sel_locks``, ``sel_banks``
+     - ``cg_queue.jobs``
 
 Interpolation cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -709,6 +790,51 @@ onto it. The cases named hit each point with seed 1.
    * - ``c_limit_abort``, ``c_limit_error``
      - an abort of a granted limited job, an error beat in a limited job
      - ``limit_recovery``
+
+Selection cover points
+~~~~~~~~~~~~~~~~~~~~~~
+
+The selection points follow ``czf_sel_if`` between czf_jobctl and czf_sel, and the event signals
+of czf_sel's control part, each a one-cycle pulse. A job's pass count is taken at ``iterate``. A
+selection job runs from ``start`` until ``done`` or ``flush``, and is in its iterations from
+``iterate``. The cases named hit each point with seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - cover point
+     - condition
+     - hit by
+   * - ``cg_sel.passes``
+     - one, four and seven passes in a job
+     - ``sel_one_pass``, ``sel_four_passes``, ``sel_seven_passes``
+   * - ``cg_sel.stop``
+     - the stop reason at ``done``: no candidate active at the argmax, the metric at the
+       minimum, ``U_LIMIT`` users, no candidate active after a choice
+     - ``sel_stops``
+   * - ``c_sel_floor``
+     - a normalization gave q = +0 for a sample
+     - ``sel_rule_floor``
+   * - ``c_sel_tie``, ``c_sel_cut_tie``
+     - an argmax found a later active candidate with the same ``cut(M)``, and such a tie with
+       different uncut metrics
+     - ``sel_rule_ties``
+   * - ``c_sel_drop``, ``c_sel_drop_partial``
+     - a candidate dropped, and one dropped by some but not all of its streams
+     - ``sel_rule_drops``
+   * - ``c_sel_snr``
+     - ``done`` of a job with SNR weighting
+     - ``sel_snr_weight``
+   * - ``c_sel_flush_pass``, ``c_sel_flush_iterate``
+     - ``flush`` in a pass and in the iterations
+     - ``sel_banks``, ``sel_reset``
+   * - ``c_sel_bank_ready``
+     - a selection job running while a bank is ``READY``
+     - ``sel_banks``
+   * - ``c_sel_table_locked``
+     - a write to the selection table refused by its lock
+     - ``sel_locks``
 
 Random start
 ------------
