@@ -573,9 +573,9 @@ stays unhit until one is written.
    * - selection
      - Candidates pack into passes in index order, at most eight candidates and eight streams a
        pass: one candidate, one pass of eight, 32 one-stream candidates in four passes, mixed
-       streams packed unevenly, and the seven passes of the worst packing
+       streams packed unevenly, and the six passes of the worst packing
      - ``sel_one_candidate``, ``sel_one_pass``, ``sel_four_passes``, ``sel_mixed_nc``,
-       ``sel_seven_passes``, ``sel_random_16``
+       ``sel_six_passes``, ``sel_random_16``
      - ``cg_sel.passes``
    * - selection
      - A pass may hold more streams than Nt (eight one-stream candidates at Nt = 2)
@@ -807,8 +807,8 @@ selection job runs from ``start`` until ``done`` or ``flush``, and is in its ite
      - condition
      - hit by
    * - ``cg_sel.passes``
-     - one, four and seven passes in a job
-     - ``sel_one_pass``, ``sel_four_passes``, ``sel_seven_passes``
+     - one, four and six passes in a job (32 streams never need more than six)
+     - ``sel_one_pass``, ``sel_four_passes``, ``sel_six_passes``
    * - ``cg_sel.stop``
      - the stop reason at ``done``: no candidate active at the argmax, the metric at the
        minimum, ``U_LIMIT`` users, no candidate active after a choice

@@ -148,29 +148,44 @@ def cut(value):
     return int(value) & sel.CUT_MASK
 
 
+def argmax_metrics(plan, n):
+    """Uncut M(c) of every active candidate at the argmax of iteration n: E0 at the first, and M_after
+    of the iteration before at the others."""
+    step = plan.result.iterations[n]
+    if n == 0:
+        streams = {c: [int(v) for v in plan.result.e0[c, :plan.table.candidates[c].nc]] for c in step.active}
+    else:
+        streams = {c: plan.result.iterations[n - 1].m_after[c] for c in step.active}
+    metrics = {c: m_of(value) for c, value in streams.items()}
+    assert all(cut(metrics[c]) == step.metrics[c] for c in step.active), "cut(M) of the trace differs"
+    return metrics
+
+
 def argmax_ties(plan):
     """(iteration, chosen, later candidate, equal uncut) of every later active candidate whose cut(M)
-    equals the chosen one's, from the M(c, j) that the trace holds before each iteration."""
+    equals the chosen one's."""
     ties = []
     for n, step in enumerate(plan.result.iterations):
         if step.chosen is None:
             continue
-        best = m_of(step.m_before[step.chosen])
+        metrics = argmax_metrics(plan, n)
         for c in step.active:
-            if c > step.chosen and cut(m_of(step.m_before[c])) == cut(best):
-                ties.append((n, step.chosen, c, m_of(step.m_before[c]) == best))
+            if c > step.chosen and step.metrics[c] == step.metrics[step.chosen]:
+                ties.append((n, step.chosen, c, metrics[c] == metrics[step.chosen]))
     return ties
 
 
 def check_argmax(plan):
     """Every argmax of the trace chose the lowest-index active candidate of the largest cut(M)."""
-    for step in plan.result.iterations:
-        if step.chosen is None or not step.active:
+    for n, step in enumerate(plan.result.iterations):
+        if not step.active:
             continue
-        metrics = {c: cut(m_of(step.m_before[c])) for c in step.active}
-        top = max(fp.to_float(np.int64(v)) for v in metrics.values())
-        first = min(c for c, v in metrics.items() if fp.to_float(np.int64(v)) == top)
-        assert first == step.chosen, "argmax of the trace is not the lowest index of the largest cut(M)"
+        argmax_metrics(plan, n)
+        values = {c: fp.to_float(np.int64(v)) for c, v in step.metrics.items()}
+        top = max(values.values())
+        first = min(c for c, v in values.items() if v == top)
+        floor = fp.to_float(np.int64(plan.table.min_metric))
+        assert step.chosen == (first if top > floor else None), "argmax of the trace is not the rule's"
 
 
 def floored(plan):
@@ -513,9 +528,9 @@ def packing_case(name, seed, description, ncs, mask, last, s, u_limit, k_limit, 
 
 def one_candidate_case(seed):
     case, plans = packing_case(
-        "sel_one_candidate", seed, "c_sel_passes_1, cg_sel.stop: one single-stream candidate on four antennas "
+        "sel_one_candidate", seed, "cg_sel.passes, cg_sel.stop: one single-stream candidate on four antennas "
         "with three sample groups: chosen, and the job stops with no candidate active after the choice; then "
-        "with one sample group the same; results and job times exact", [1], 0x0F, 5, 3, 1, 1, 1,
+        "with one sample group the same; results and job times exact", [1], 0x0F, 5, 3, 8, 1, 1,
         extra=[dict(s=1, k_limit=4)])
     for plan in plans:
         assert plan.result.order == [0] and plan.result.stop == sel.STOP_NONE_LEFT
@@ -524,7 +539,7 @@ def one_candidate_case(seed):
 
 def one_pass_case(seed):
     case, plans = packing_case(
-        "sel_one_pass", seed, "c_sel_passes_1: eight single-stream candidates on eight antennas in one pass of "
+        "sel_one_pass", seed, "cg_sel.passes: eight single-stream candidates on eight antennas in one pass of "
         "K = 8, three users chosen, then all eight allowed: results and job times exact", [1] * 8, 0xFF, 9, 4, 3,
         3, 1, extra=[dict(u_limit=8, k_limit=8)])
     assert plans[0].result.stop == sel.STOP_U_LIMIT and len(plans[0].result.order) == 3
@@ -533,7 +548,7 @@ def one_pass_case(seed):
 
 def four_passes_case(seed):
     case, plans = packing_case(
-        "sel_four_passes", seed, "c_sel_passes_4: 32 single-stream candidates on eight antennas with antenna "
+        "sel_four_passes", seed, "cg_sel.passes: 32 single-stream candidates on eight antennas with antenna "
         "correlation 0.7, packed into four passes of eight, up to eight users: results and job times exact",
         [1] * 32, 0xFF, 6, 3, 8, 8, 4, kind="spatial0.7")
     return case
@@ -561,14 +576,16 @@ def k_above_nt_case(seed):
     return case
 
 
-SEVEN_NCS = [4, 1] * 6 + [2]
+SIX_NCS = [4, 1] * 5 + [4, 3]
 
 
-def seven_passes_case(seed):
+def six_passes_case(seed):
+    # A pass that ends on its streams holds at least five, as the next candidate has at most four, so
+    # seven passes would need 34 streams and six are the most that 32 allow.
     case, plans = packing_case(
-        "sel_seven_passes", seed, "c_sel_passes_7: %s streams on eight antennas, 32 in all, in seven passes of "
-        "five streams and one of two, the most a job can take: results and job times exact" % SEVEN_NCS,
-        SEVEN_NCS, 0xFF, 2, 2, 8, 8, 7, kind="shared0.5")
+        "sel_six_passes", seed, "cg_sel.passes: %s streams on eight antennas, 32 in all, in five passes of "
+        "five streams and one of seven, the most passes that 32 streams allow: results and job times exact"
+        % SIX_NCS, SIX_NCS, 0xFF, 2, 2, 8, 8, 6, kind="shared0.5")
     return case
 
 
@@ -621,7 +638,7 @@ def drops_case(seed):
         first = iid_vs(case.rng, [1], 8, groups)[0]
         four = completed(case.rng, first[:, :, 0], 4, 2)
         rest = iid_vs(case.rng, [1, 2], 8, groups)
-        codes = [[100], [0], [20], [20, 20]]
+        codes = [[100], [0], [20], [20]]
         table = new_table(place(case, [first, four] + rest, 8, snr=True, snr_codes=codes), samples)
         return [predict(case, new_job(0x23, 0xFF, 4, 3, snr=True), table)]
 
@@ -682,9 +699,8 @@ def ties_case(seed):
     def larger_later(plans):
         plan = plans[0]
         for n, first, later, equal in argmax_ties(plan):
-            step = plan.result.iterations[n]
-            if not equal and fp.to_float(np.int64(m_of(step.m_before[later]))) > fp.to_float(
-                    np.int64(m_of(step.m_before[first]))):
+            metrics = argmax_metrics(plan, n)
+            if not equal and fp.to_float(np.int64(metrics[later])) > fp.to_float(np.int64(metrics[first])):
                 return True
         return False
 
@@ -744,7 +760,7 @@ def stops_case(seed):
     plans.append((predict(case, new_job(0x53, mask, 4, 3), high), sel.STOP_MIN_METRIC))
     base = predict(case, new_job(0x54, mask, 4, 3), one)
     second = base.result.iterations[1]
-    threshold = max(fp.to_float(np.int64(cut(m_of(second.m_before[c])))) for c in second.active)
+    threshold = max(fp.to_float(np.int64(v)) for v in second.metrics.values())
     between = table_with(one, min_metric=int(fp.from_float(threshold)))
     plans.append((predict(case, new_job(0x55, mask, 4, 3), between), sel.STOP_MIN_METRIC))
     negative_zero = table_with(one, min_metric=SIGN)
@@ -814,7 +830,7 @@ def put_layout(case, index, regs):
 
 
 def checks_case(seed):
-    case = Case("sel_checks", seed, "cg_sel_refusal: every BAD_MODE cause of a selection job (SU, a zero mask, "
+    case = Case("sel_checks", seed, "cg_result.status: every BAD_MODE cause of a selection job (SU, a zero mask, "
                 "N above 32, a candidate with more streams than Nt, K_LIMIT above Nt, sample groups equal and "
                 "decreasing, SEL_ALPHA2 negative, zero, of zero exponent, 1.0 and 2.0, SEL_MIN_METRIC negative), "
                 "every BAD_LAYOUT cause (no field, no group bits, fields wider than the group, more than 64 "
@@ -839,9 +855,15 @@ def checks_case(seed):
     plans = []  # (plan, layouts that differ from the case's, CSI_MAX_AGE)
     tags = iter(range(0x71, 0x100))
 
+    spare = model.NLAYOUT - 1
+    assert all(c.layout != spare for c in cands)
+    own = copy.deepcopy(case.layouts[cands[0].layout])
+
     def add(status, job_changes=None, table=None, layouts=None, csi_max_age=None):
         table = base_table if table is None else table
-        layouts = layouts or {}
+        layouts = dict(layouts or {})
+        if any(cand.layout == spare for cand in table.candidates) and spare not in layouts:
+            layouts[spare] = own
         saved = list(case.layouts)
         for index, regs in layouts.items():
             case.layouts[index] = regs
@@ -880,9 +902,6 @@ def checks_case(seed):
     accepted(table=table_with(base_table, min_metric=SIGN, samples=full_samples(samples + [9, 9, 2])))
 
     # BAD_LAYOUT, on a layout of its own for candidate 0
-    spare = model.NLAYOUT - 1
-    assert all(c.layout != spare for c in cands)
-    own = copy.deepcopy(case.layouts[cands[0].layout])
     spare_table = with_cand(base_table, 0, layout=spare)
 
     def variant(**changes):
@@ -1345,7 +1364,7 @@ def random_case(seed, count=16):
 
 
 def worst_case(seed):
-    case = Case("sel_u32_g1024", seed, "c_sel_passes_4: the worst size, 32 single-stream candidates on eight "
+    case = Case("sel_u32_g1024", seed, "cg_sel.passes: the worst size, 32 single-stream candidates on eight "
                 "antennas with 16 sample groups, the last at group 1,023, U_LIMIT and K_LIMIT of 8: the job "
                 "time equals the formula, results exact", [], use_cases=[2])
     groups = model.MAX_GROUPS
@@ -1367,7 +1386,7 @@ def cases():
         "sel_four_passes": four_passes_case,
         "sel_mixed_nc": mixed_case,
         "sel_k_above_nt": k_above_nt_case,
-        "sel_seven_passes": seven_passes_case,
+        "sel_six_passes": six_passes_case,
         "sel_rule_drops": drops_case,
         "sel_rule_ties": ties_case,
         "sel_rule_floor": floor_case,

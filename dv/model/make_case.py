@@ -1336,6 +1336,7 @@ def registry():
     import cases_mmse
     import cases_ppdu
     import cases_recovery
+    import cases_sel
     import cases_reset
     import cases_tables
     cases.update(cases_ppdu.cases())
@@ -1349,6 +1350,7 @@ def registry():
     cases.update(cases_apb.cases())
     cases.update(cases_mmse.cases())
     cases.update(cases_limit.cases())
+    cases.update(cases_sel.cases())
     return cases
 
 

@@ -939,7 +939,7 @@ module czf_tb_cover
 
   covergroup cg_sel @(posedge clk);
     passes: coverpoint sel_passes iff (running && sel_iterate) {
-      bins one = {1}; bins four = {4}; bins seven = {7};
+      bins one = {1}; bins four = {4}; bins six = {6};
     }
     stop: coverpoint sel_stop_reason iff (running && sel_done) {
       bins none_active = {2'd0};

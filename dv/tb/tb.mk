@@ -84,10 +84,10 @@ test-top-sim: $(TB_CASE_LIST) | $(LOGS)
 # testbench's models and the checkers' start flags set theirs, so only the design starts random.
 
 # Cases that reach every unit, the case whose next weight word no job wrote, random MMSE and fixed
-# jobs, and random limited jobs, each run from two fixed random starts
+# jobs, random limited jobs and random selection jobs, each run from two fixed random starts
 TOP_RANDOM_CASES ?= ppdu_random_200 ppdu_random_alpha_200 job_u4s2_g1024 ppdu_mode_switch \
   reset_mid_job_ppdu reset_first_cycle err_slverr_mid_job err_abort_slow interp_unwritten_next \
-  mmse_random_16 limit_random_16
+  mmse_random_16 limit_random_16 sel_random_16
 TOP_RANDOM_STARTS ?= 2 5
 TB_RANDOM_CASES ?= $(BUILD)/cases_random
 TB_RANDOM_LIST := $(TB_RANDOM_CASES)/names.txt
