@@ -850,7 +850,7 @@ def checks_case(seed):
     vs = iid_vs(case.rng, ncs, nt, groups)
     cands = place(case, vs, nt, snr=True)
     base_table = new_table(cands, samples)
-    base_job = new_job(0x70, mask, 4, 3, u_limit=3, ngroups=groups)
+    base_job = new_job(0x70, mask, 4, 3, u_limit=3, ngroups=model.MAX_GROUPS)
     good = predict(case, base_job, base_table)
     plans = []  # (plan, layouts that differ from the case's, CSI_MAX_AGE)
     tags = iter(range(0x71, 0x100))
