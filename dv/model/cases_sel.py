@@ -1144,6 +1144,9 @@ def locks_case(seed):
     # free again
     run_sel(case, second)
     read_table(case, 6)
+    case.signal("selected", "fw")
+    commit(case, weight, "selected", "tones_done")
+    case.wait("tones_done", "fw")
     finish(case)
     return case
 
