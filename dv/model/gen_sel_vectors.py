@@ -1,0 +1,726 @@
+#!/usr/bin/env python3
+import argparse
+import os
+
+import numpy as np
+
+import czf_channel as ch
+import czf_float as fp
+import czf_model as model
+
+NANT = 8
+NCAND = 32
+NSAMPLE = 16
+SEL_STREAMS = 32
+MAX_PASSES = 7
+NGROUPS = 1024
+
+# Step times of the interface specification, section Selection jobs, Time
+METRIC_BASE = 64
+ARGMAX_BASE = 8
+NORM_BASE = 64
+PASS_BASE = 64
+
+Q_FLOOR_EXP = 107  # 2^-20
+METRIC_CUT_MASK = ~0xFF & fp.FP_MASK
+
+STOP_NONE_ACTIVE = 0
+STOP_METRIC = 1
+STOP_USERS = 2
+STOP_AFTER_CHOICE = 3
+
+ABORT_NONE = 0
+ABORT_FLUSH = 1
+ABORT_RESET = 2
+
+
+def hex_float(x):
+    return "%07x" % int(x)
+
+
+# SNR_POW[k] = 10^((22 + k/4)/10) is SNR_LIN of the code whose offset SNR is the negated one.
+SNR_POW = np.array([model.snr_lin_entry(-2 * model.SNR_CODE_OFFSET - code)
+                    for code in range(model.SNR_CODE_MIN, model.SNR_CODE_MAX + 1)], dtype=np.int64)
+
+
+def snr_pow(code):
+    return int(SNR_POW[int(code) - model.SNR_CODE_MIN])
+
+
+# RULE
+# The rule of section Rule on the stored rows. It stands in for the shared model's rule until
+# that lands, and then checks it.
+
+
+def cut(x):
+    return int(x) & METRIC_CUT_MASK
+
+
+def value(x):
+    return float(fp.to_float(np.int64(x)))
+
+
+class Rule:
+    def __init__(self, rows, nc, weights, u_limit, k_limit, alpha2, min_metric):
+        self.re = rows[0].copy()
+        self.im = rows[1].copy()
+        self.nc = list(nc)
+        self.first = [int(v) for v in np.cumsum([0] + self.nc[:-1])]
+        self.weights = np.asarray(weights, dtype=np.int64)
+        self.u_limit = u_limit
+        self.k_limit = k_limit
+        self.alpha2 = int(alpha2)
+        self.min_metric = int(min_metric)
+        self.samples = self.re.shape[1]
+        self.overflow = False
+        self.events = dict(floor=0, tie=0, cut_tie=0, drop=0, drop_partial=0)
+        self.steps = []
+
+    def streams(self, c):
+        return list(range(self.first[c], self.first[c] + self.nc[c]))
+
+    def norms(self, re, im):
+        """n(x) of rows (..., 8)."""
+        sq_re, o1 = fp.mul(re, re)
+        sq_im, o2 = fp.mul(im, im)
+        terms, o3 = fp.add(sq_re, sq_im)
+        n, o4 = fp.sum8(terms)
+        self.overflow |= bool(o1.any() | o2.any() | o3.any() | o4.any())
+        return n
+
+    def metrics(self, streams):
+        """M of the given global streams from their current rows."""
+        streams = np.asarray(streams, dtype=np.int64)
+        n = self.norms(self.re[streams], self.im[streams])
+        padded = np.zeros((len(streams), 16), dtype=np.int64)
+        padded[:, :self.samples] = n
+        low, o1 = fp.sum8(padded[:, :8])
+        high, o2 = fp.sum8(padded[:, 8:])
+        total, o3 = fp.add(low, high)
+        m, o4 = fp.mul(self.weights[streams], total)
+        self.overflow |= bool(o1.any() | o2.any() | o3.any() | o4.any())
+        return m
+
+    def candidate_metric(self, c):
+        parts = [int(self.m[s]) for s in self.streams(c)] + [0] * (4 - self.nc[c])
+        a, o1 = fp.add(parts[0], parts[1])
+        b, o2 = fp.add(parts[2], parts[3])
+        total, o3 = fp.add(a, b)
+        self.overflow |= bool(o1 | o2 | o3)
+        return int(total)
+
+    def active(self):
+        return [c for c in range(len(self.nc))
+                if c not in self.chosen and c not in self.dropped
+                and self.nc[c] + self.chosen_streams <= self.k_limit]
+
+    def argmax(self):
+        self.steps.append(("argmax", len(self.nc) + ARGMAX_BASE))
+        active = self.active()
+        if not active:
+            return None, STOP_NONE_ACTIVE
+        metric = {c: self.candidate_metric(c) for c in active}
+        best = max(active, key=lambda c: (value(cut(metric[c])), -c))
+        tied = [c for c in active if c != best and cut(metric[c]) == cut(metric[best])]
+        if tied:
+            self.events["tie"] += 1
+            if any(metric[c] != metric[best] for c in tied):
+                self.events["cut_tie"] += 1
+        self.argmax_log.append((best, [(c, metric[c]) for c in active]))
+        if value(cut(metric[best])) <= value(self.min_metric):
+            return None, STOP_METRIC
+        return best, None
+
+    def normalize(self, stream):
+        self.steps.append(("norm", self.samples + NORM_BASE))
+        x_re = self.re[stream]
+        x_im = self.im[stream]
+        n = self.norms(x_re, x_im)
+        floor = fp.fields(n)[1] < Q_FLOOR_EXP
+        self.events["floor"] += int(floor.sum())
+        y, o1 = fp.rsqrt(np.where(floor, fp.FP_ONE, n))
+        q_re, o2 = fp.mul(x_re, y[:, None])
+        q_im, o3 = fp.mul(x_im, y[:, None])
+        self.overflow |= bool((o1 & ~floor).any() | (o2 & ~floor[:, None]).any()
+                              | (o3 & ~floor[:, None]).any())
+        q_re = np.where(floor[:, None], 0, q_re)
+        q_im = np.where(floor[:, None], 0, q_im)
+        return q_re, q_im
+
+    def project(self, streams, q):
+        self.steps.append(("pass", self.samples * len(streams) + PASS_BASE))
+        if not streams:
+            return
+        streams = np.asarray(streams, dtype=np.int64)
+        x = (self.re[streams], self.im[streams])
+        qb = (np.broadcast_to(q[0], x[0].shape), np.broadcast_to(q[1], x[1].shape))
+        d, o1 = fp.cdot8(x, qb, conj_b=True)
+        p, o2 = fp.cmul((d[0][..., None], d[1][..., None]), qb)
+        x_new, o3 = fp.cadd(x, p, subtract=True)
+        self.overflow |= bool(o1.any() | o2.any() | o3.any())
+        self.re[streams] = x_new[0]
+        self.im[streams] = x_new[1]
+
+    def run(self):
+        every = list(range(sum(self.nc)))
+        self.steps.append(("metric", self.samples * len(every) + METRIC_BASE))
+        self.m = self.metrics(every)
+        self.e0 = self.m.copy()
+        self.chosen = []
+        self.dropped = []
+        self.chosen_streams = 0
+        self.argmax_log = []
+        self.drop_log = []
+        while True:
+            best, stop = self.argmax()
+            if best is None:
+                break
+            self.chosen.append(best)
+            self.chosen_streams += self.nc[best]
+            if len(self.chosen) == self.u_limit:
+                stop = STOP_USERS
+                break
+            active = self.active()
+            if not active:
+                stop = STOP_AFTER_CHOICE
+                break
+            before = self.m.copy()
+            own = self.streams(best)
+            rows = [s for c in active for s in self.streams(c)]
+            for j, stream in enumerate(own):
+                q = self.normalize(stream)
+                self.project(rows + own[j + 1:], q)
+            after = self.metrics(rows)
+            removed, o1 = fp.add(before[rows], fp.neg(after))
+            limit, o2 = fp.mul(self.alpha2, self.e0[rows])
+            self.overflow |= bool(o1.any() | o2.any())
+            met = fp.to_float(removed) >= fp.to_float(limit)
+            self.m[rows] = after
+            position = 0
+            for c in active:
+                hits = met[position:position + self.nc[c]]
+                position += self.nc[c]
+                if hits.any():
+                    self.dropped.append(c)
+                    self.events["drop"] += 1
+                    if not hits.all():
+                        self.events["drop_partial"] += 1
+                    self.drop_log.append((c, [bool(h) for h in hits]))
+        self.stop = stop
+        self.cycles = sum(cycles for _, cycles in self.steps)
+        return self
+
+
+def select(columns, nc, weights, u_limit, k_limit, alpha2, min_metric):
+    """The rule on V's columns (N, S, 8): the rows are their conjugates."""
+    rows = (columns[0], fp.neg(columns[1]))
+    return Rule(rows, nc, weights, u_limit, k_limit, alpha2, min_metric).run()
+
+
+# JOBS
+
+
+class SelJob:
+    def __init__(self, kind, nt, nc, samples, u_limit, k_limit, snr=False, codes=None,
+                 alpha2=0.5, min_metric=0.0):
+        self.kind = kind
+        self.nt = nt
+        self.nc = list(nc)
+        self.samples = list(samples)
+        self.u_limit = u_limit
+        self.k_limit = k_limit
+        self.snr = snr
+        self.codes = codes if codes is not None else [[0] * n for n in self.nc]
+        self.alpha2 = int(fp.from_float(alpha2)) if isinstance(alpha2, float) else int(alpha2)
+        self.min_metric = (int(fp.from_float(min_metric)) if isinstance(min_metric, float)
+                           else int(min_metric))
+        self.columns = None
+        self.abort = (ABORT_NONE, 0, 0)
+        self.result = None
+
+    @property
+    def cands(self):
+        return len(self.nc)
+
+    @property
+    def streams(self):
+        return sum(self.nc)
+
+    def weights(self):
+        weights = []
+        for c, n in enumerate(self.nc):
+            for j in range(n):
+                weights.append(snr_pow(self.codes[c][j]) if self.snr else fp.FP_ONE)
+        return weights
+
+    def passes(self):
+        passes = []
+        c = 0
+        stream = 0
+        while c < self.cands:
+            first = c
+            count = self.nc[c]
+            c += 1
+            while c < self.cands and c - first < 8 and count + self.nc[c] <= 8:
+                count += self.nc[c]
+                c += 1
+            passes.append((first, c - first, stream, count))
+            stream += count
+        return passes
+
+    def check(self):
+        if not 1 <= self.cands <= NCAND or self.streams > SEL_STREAMS:
+            raise ValueError("candidates or streams out of range")
+        if any(n < 1 or n > min(4, self.nt) for n in self.nc):
+            raise ValueError("a candidate has more streams than Nt")
+        if not 1 <= self.k_limit <= self.nt or not 1 <= self.u_limit <= 8:
+            raise ValueError("limits out of range")
+        if not 1 <= len(self.samples) <= NSAMPLE or any(
+                b <= a for a, b in zip(self.samples, self.samples[1:])) or self.samples[-1] >= NGROUPS:
+            raise ValueError("samples not strictly increasing")
+        sign, exponent, _ = fp.fields(self.alpha2)
+        if sign or exponent == 0 or exponent >= 127:
+            raise ValueError("alpha2 not a positive float below 1.0")
+        sign, exponent, _ = fp.fields(self.min_metric)
+        if sign and exponent:
+            raise ValueError("negative minimum metric")
+        if len(self.passes()) > MAX_PASSES:
+            raise ValueError("more than seven passes")
+        if self.columns[0].shape != (self.streams, len(self.samples), NANT):
+            raise ValueError("columns of the wrong shape")
+        if (self.columns[0][:, :, self.nt:] != 0).any() or (self.columns[1][:, :, self.nt:] != 0).any():
+            raise ValueError("entries at or above Nt are not +0")
+
+    def evaluate(self):
+        self.check()
+        self.result = select(self.columns, self.nc, self.weights(), self.u_limit, self.k_limit,
+                             self.alpha2, self.min_metric)
+        return self.result
+
+    def lines(self):
+        r = self.result
+        order = r.chosen + [0] * (8 - len(r.chosen))
+        out = ["job %s %d %d %d %d %d %d %s %s %d %d %d %d" % (
+            self.kind, self.cands, len(self.samples), self.u_limit, self.k_limit, int(self.snr),
+            self.nt, hex_float(self.alpha2), hex_float(self.min_metric), self.abort[0],
+            self.abort[1], self.abort[2], len(self.passes()))]
+        out.append("samples " + " ".join(str(s) for s in self.samples))
+        for c, n in enumerate(self.nc):
+            codes = list(self.codes[c]) + [0] * (4 - n)
+            out.append("cand %d %d %s" % (c, n, " ".join(str(code & 0xFF) for code in codes)))
+        for first, count, stream, streams in self.passes():
+            out.append("pass %d %d %d %d" % (first, count, stream, streams))
+        for stream in range(self.streams):
+            for s in range(len(self.samples)):
+                entries = []
+                for a in range(NANT):
+                    entries.append(hex_float(self.columns[0][stream, s, a]))
+                    entries.append(hex_float(self.columns[1][stream, s, a]))
+                out.append("col %d %d %s" % (stream, s, " ".join(entries)))
+        out.append("expect %d %d %s %d %d %d %d %d %d %d %d" % (
+            len(r.chosen), r.chosen_streams, " ".join(str(c) for c in order), int(r.overflow),
+            r.stop, r.cycles, r.events["floor"], r.events["tie"], r.events["cut_tie"],
+            r.events["drop"], r.events["drop_partial"]))
+        out.append("end")
+        return out
+
+
+# COLUMNS
+
+
+def pack(values, nt):
+    """Columns (N, S, 8) from complex values (N, S, nt)."""
+    values = np.asarray(values, dtype=complex)
+    re = np.zeros(values.shape[:2] + (NANT,), dtype=np.int64)
+    im = np.zeros_like(re)
+    re[:, :, :nt] = fp.from_float(values.real)
+    im[:, :, :nt] = fp.from_float(values.imag)
+    return re, im
+
+
+def unpack(columns, nt):
+    return fp.to_complex(columns)[:, :, :nt]
+
+
+def reported_v(rng, nt, nc, groups, correlated=False):
+    """Bit-true V as czf_givens rebuilds it, (groups, nt, nc) complex."""
+    if nt == 1:
+        return np.ones((groups, 1, 1), dtype=complex)
+    make = ch.correlated if correlated else ch.rayleigh
+    v = ch.steering(make(rng, groups, nc, nt), nc)
+    codebook = ch.CODEBOOKS[int(rng.integers(0, 2))]
+    phi, psi = ch.decompose(v)
+    phi_code, psi_code = ch.quantise(phi, psi, codebook)
+    indices = model.angle_indices(phi_code, psi_code, nt, nc, codebook)
+    (re, im), overflow = model.rebuild_v(*indices, nt, nc)
+    if overflow.any():
+        raise ValueError("reconstruction overflows")
+    return fp.to_complex((re, im))
+
+
+def reported_columns(rng, nt, nc, samples):
+    """Columns of every candidate from reconstructed V, as (N, S, 8). The candidates of one width
+    are rebuilt together."""
+    correlated = bool(rng.integers(0, 2))
+    first = np.cumsum([0] + list(nc))
+    values = np.zeros((first[-1], samples, nt), dtype=complex)
+    for width in sorted(set(nc)):
+        owners = [c for c, n in enumerate(nc) if n == width]
+        v = reported_v(rng, nt, width, len(owners) * samples, correlated)
+        v = v.reshape(len(owners), samples, nt, width)
+        for position, c in enumerate(owners):
+            values[first[c]:first[c + 1]] = v[position].transpose(2, 0, 1)
+    re = np.zeros((first[-1], samples, NANT), dtype=np.int64)
+    im = np.zeros_like(re)
+    # V is exact in the format already, so this packs without rounding.
+    re[:, :, :nt] = fp.from_float(values.real)
+    im[:, :, :nt] = fp.from_float(values.imag)
+    return re, im
+
+
+def unit_columns(rng, count, samples, nt):
+    """Random unit columns, (count, S, nt) complex."""
+    values = rng.standard_normal((count, samples, nt)) + 1j * rng.standard_normal((count, samples, nt))
+    return values / np.linalg.norm(values, axis=-1, keepdims=True)
+
+
+def random_samples(rng, count, span):
+    return sorted(int(s) for s in rng.choice(span, size=count, replace=False))
+
+
+def split_streams(rng, nt, cands, total=SEL_STREAMS, widest=4):
+    widest = min(widest, nt)
+    nc = []
+    for c in range(cands):
+        room = total - sum(nc) - (cands - c - 1)
+        nc.append(int(rng.integers(1, min(widest, room) + 1)))
+    return nc
+
+
+def random_codes(rng, nc):
+    codes = []
+    for n in nc:
+        if rng.integers(0, 2):
+            codes.append([int(rng.integers(-128, 128))] * n)
+        else:
+            codes.append([int(rng.integers(-128, 128)) for _ in range(n)])
+    return codes
+
+
+ALPHAS = (0.5, 0.25, 0.75, 0.9, 0.125, 1 - 2.0 ** -16, 2.0 ** -10)
+
+
+def random_job(rng, kind="random", cands=None, samples=None, nt=None, u_limit=None, k_limit=None,
+               snr=None, widest=4, span=None):
+    nt = int(rng.integers(1, 9)) if nt is None else nt
+    cands = int(rng.integers(1, 33)) if cands is None else cands
+    samples = int(rng.integers(1, 17)) if samples is None else samples
+    span = samples + int(rng.integers(0, 24)) if span is None else span
+    nc = split_streams(rng, nt, cands, widest=widest)
+    snr = bool(rng.integers(0, 2)) if snr is None else snr
+    job = SelJob(kind, nt, nc, random_samples(rng, samples, span),
+                 int(rng.integers(1, 9)) if u_limit is None else u_limit,
+                 int(rng.integers(1, nt + 1)) if k_limit is None else k_limit,
+                 snr=snr, codes=random_codes(rng, nc),
+                 alpha2=ALPHAS[int(rng.integers(0, len(ALPHAS)))])
+    job.columns = reported_columns(rng, nt, nc, samples)
+    job.evaluate()
+    # a threshold under some of the metrics chosen
+    if rng.integers(0, 4) == 0 and job.result.argmax_log:
+        metrics = sorted(m for _, log in job.result.argmax_log for _, m in log)
+        job.min_metric = cut(metrics[int(rng.integers(0, len(metrics)))])
+        job.evaluate()
+    return job
+
+
+# DIRECTED JOBS
+
+
+def collinear_jobs(rng):
+    """Single-stream candidates in pairs, the second a small turn of the first, so that some
+    pairs meet the drop test and some do not."""
+    jobs = []
+    for alpha2, eps in ((0.5, 0.05), (0.9, 0.2), (0.99, 0.05), (0.25, 0.5), (0.75, 2.0 ** -8)):
+        nt = int(rng.integers(2, 9))
+        pairs = int(rng.integers(2, 6))
+        samples = int(rng.integers(1, 9))
+        base = unit_columns(rng, pairs, samples, nt)
+        turn = unit_columns(rng, pairs, samples, nt)
+        near = base + eps * rng.uniform(0.2, 1.0, (pairs, 1, 1)) * turn
+        near /= np.linalg.norm(near, axis=-1, keepdims=True)
+        values = np.empty((2 * pairs, samples, nt), dtype=complex)
+        values[0::2] = base
+        values[1::2] = near
+        job = SelJob("collinear", nt, [1] * (2 * pairs), random_samples(rng, samples, samples + 12),
+                     8, nt, alpha2=alpha2)
+        job.columns = pack(values, nt)
+        job.evaluate()
+        jobs.append(job)
+    return jobs
+
+
+def twin_jobs(rng):
+    """Bitwise copies of a candidate, of one and of several streams, and a copy turned by 90
+    degrees, whose metric is the same exactly."""
+    jobs = []
+    for nt, nc in ((4, [1, 1, 1, 1]), (8, [2, 1, 2, 3]), (6, [3, 3, 1]), (8, [4, 4])):
+        samples = int(rng.integers(1, 17))
+        job = SelJob("twins", nt, nc, random_samples(rng, samples, 40), 8, nt)
+        job.columns = reported_columns(rng, nt, nc, samples)
+        first = [0] + list(np.cumsum(nc))
+        # the last candidate repeats the first of its width
+        source = nc.index(nc[-1])
+        for part in job.columns:
+            part[first[-2]:first[-1]] = part[first[source]:first[source] + nc[-1]]
+        job.evaluate()
+        jobs.append(job)
+    for nt in (2, 8):
+        samples = int(rng.integers(1, 9))
+        values = unit_columns(rng, 3, samples, nt)
+        values[2] = 1j * values[0]
+        job = SelJob("twins", nt, [1, 1, 1], random_samples(rng, samples, 20), 8, nt)
+        job.columns = pack(values, nt)
+        job.evaluate()
+        jobs.append(job)
+    return jobs
+
+
+def repeat_jobs(rng):
+    """A four-stream candidate that repeats the stream of a chosen single-stream candidate, so
+    that it is dropped on one stream only, and the mirror case."""
+    jobs = []
+    for order in ("single_first", "wide_first"):
+        for attempt in range(200):
+            nt = 8
+            samples = int(rng.integers(1, 9))
+            values = unit_columns(rng, 5 + 2, samples, nt)
+            # candidate 0 single, candidate 1 four streams, candidate 2 and 3 single, new
+            repeated = int(rng.integers(0, 4))
+            values[1 + repeated] = values[0]
+            nc = [1, 4, 1, 1]
+            codes = [[0], [0, 0, 0, 0], [0], [0]]
+            snr = False
+            if order == "single_first":
+                # the single stream outweighs the four
+                snr = True
+                codes = [[120], [-100] * 4, [int(rng.integers(-128, 0))], [int(rng.integers(-128, 0))]]
+            job = SelJob("repeat", nt, nc, random_samples(rng, samples, 20), 8, 8, snr=snr,
+                         codes=codes, alpha2=0.9)
+            job.columns = pack(values[:7], nt)
+            result = job.evaluate()
+            if order == "single_first" and result.events["drop_partial"]:
+                break
+            if order == "wide_first" and result.chosen[:1] == [1] and 0 in result.dropped:
+                break
+        else:
+            raise ValueError("no repeat case found")
+        jobs.append(job)
+    return jobs
+
+
+def floor_jobs(rng):
+    """Residuals at the q floor: a stream that repeats the one before it in its own candidate, a
+    zero column in one sample, and a norm exactly at 2^-20 and one unit below it."""
+    jobs = []
+    for nt in (3, 8):
+        samples = int(rng.integers(2, 9))
+        values = unit_columns(rng, 4, samples, nt)
+        values[1] = values[0]
+        job = SelJob("floor", nt, [2, 1, 1], random_samples(rng, samples, 30), 8, nt)
+        job.columns = pack(values, nt)
+        job.evaluate()
+        jobs.append(job)
+    # a zero column of the strongest candidate in one sample
+    nt = 4
+    samples = 5
+    values = unit_columns(rng, 3, samples, nt)
+    values[0] *= 1.5
+    values[0, 2] = 0
+    job = SelJob("floor", nt, [1, 1, 1], random_samples(rng, samples, 9), 8, nt)
+    job.columns = pack(values, nt)
+    job.evaluate()
+    jobs.append(job)
+    # a lone entry of 2^-10 squares to 2^-20 exactly, one of 2^-10 (1 - 2^-16) rounds below
+    for tiny in (2.0 ** -10, 2.0 ** -10 * (1 - 2.0 ** -16)):
+        nt = 2
+        values = np.zeros((2, 2, nt), dtype=complex)
+        values[0, 0, 0] = 1.0
+        values[0, 1, 1] = tiny
+        values[1, 0, 0] = 0.5
+        values[1, 1] = [0.25, 0.25]
+        job = SelJob("floor", nt, [1, 1], [1, 3], 8, 2)
+        job.columns = pack(values, nt)
+        job.evaluate()
+        jobs.append(job)
+    return jobs
+
+
+def tie_jobs(rng):
+    """Equal metrics: orthogonal unit candidates, and candidates whose metrics differ only in the
+    bits that the cut clears, with the larger uncut metric at the higher index. One more whose
+    metrics differ in bit 8 of the fraction, so that no tie is made."""
+    jobs = []
+    nt = 4
+    values = np.zeros((4, 1, nt), dtype=complex)
+    for c in range(4):
+        values[c, 0, 3 - c] = 1.0 if c % 2 else 1j
+    job = SelJob("tie", nt, [1, 1, 1, 1], [0], 8, 4)
+    job.columns = pack(values, nt)
+    job.evaluate()
+    jobs.append(job)
+    for step in (2.0 ** -12, 2.0 ** -9, 2.0 ** -7):
+        nt = 8
+        samples = int(rng.integers(1, 5))
+        values = unit_columns(rng, 4, samples, nt)
+        values[3] = values[1] * (1 + step)
+        values[3] = values[3] * np.exp(1j * 0.3)  # keep the norm, turn the phase
+        values[2] = values[0] * (1 + step / 2)
+        job = SelJob("tie", nt, [1, 1, 1, 1], random_samples(rng, samples, 10), 8, 8,
+                     alpha2=0.999)
+        job.columns = pack(values, nt)
+        job.evaluate()
+        jobs.append(job)
+    return jobs
+
+
+def stop_jobs(rng):
+    """Every stop condition, the metric threshold at the best cut metric and one unit below."""
+    jobs = []
+    # none active at the first argmax
+    job = random_job(rng, "stop", cands=5, nt=4, k_limit=1, u_limit=8, samples=3)
+    job.nc = [2, 3, 2, 4, 2]
+    job.columns = reported_columns(rng, 4, job.nc, 3)
+    job.codes = random_codes(rng, job.nc)
+    job.evaluate()
+    jobs.append(job)
+    # threshold above every metric, at the best one exactly and one unit below it
+    base = random_job(rng, "stop", cands=6, nt=4, k_limit=4, u_limit=8, samples=4, snr=False)
+    best = max(cut(m) for _, m in base.result.argmax_log[0][1])
+    for threshold in (int(fp.from_float(1e6)), best, best - 1):
+        job = SelJob("stop", base.nt, base.nc, base.samples, 8, 4, alpha2=base.alpha2,
+                     min_metric=threshold)
+        job.columns = base.columns
+        job.evaluate()
+        jobs.append(job)
+    # U_LIMIT users
+    for u_limit in (1, 2, 5):
+        jobs.append(random_job(rng, "stop", cands=10, nt=8, u_limit=u_limit, k_limit=8,
+                               widest=1))
+    # no candidate active after a choice: one candidate, streams at K_LIMIT
+    jobs.append(random_job(rng, "stop", cands=1, nt=3, u_limit=2, k_limit=3))
+    jobs.append(random_job(rng, "stop", cands=4, nt=4, u_limit=8, k_limit=4, widest=4))
+    return jobs
+
+
+def overflow_jobs(rng):
+    """An entry whose square overflows, and a metric that overflows in its SNR weight."""
+    jobs = []
+    job = random_job(rng, "overflow", cands=4, nt=4, samples=3, snr=False, u_limit=8)
+    job.columns[0][1, 1, 2] = fp.from_float(2.0 ** 70)
+    job.evaluate()
+    jobs.append(job)
+    job = random_job(rng, "overflow", cands=3, nt=2, samples=2, snr=True, u_limit=8)
+    job.codes[0] = [127] * job.nc[0]
+    job.columns[0][0, 0, 0] = fp.from_float(2.0 ** 60)
+    job.evaluate()
+    jobs.append(job)
+    return jobs
+
+
+def abort_jobs(rng):
+    """A flush and a reset in a pass and in the iterations, each followed by a clean job of the
+    same candidates with other columns."""
+    jobs = []
+    for kind in (ABORT_FLUSH, ABORT_RESET):
+        for where in ("pass", "iterations"):
+            job = random_job(rng, "abort", cands=int(rng.integers(6, 20)), nt=8, u_limit=8,
+                             k_limit=8, samples=int(rng.integers(2, 8)))
+            if where == "pass":
+                p = int(rng.integers(0, len(job.passes())))
+                items = (job.samples[-1] + 1) * job.passes()[p][3]
+                job.abort = (kind, p, int(rng.integers(0, items)))
+            else:
+                # not with iterate, nor with done, which a flush in that cycle cannot take back
+                job.abort = (kind, -1, int(rng.integers(1, job.result.cycles - 1)))
+            job.kind = "flush" if kind == ABORT_FLUSH else "reset"
+            jobs.append(job)
+            clean = SelJob("clean", job.nt, job.nc, job.samples, job.u_limit, job.k_limit,
+                           snr=job.snr, codes=job.codes, alpha2=job.alpha2,
+                           min_metric=job.min_metric)
+            clean.columns = reported_columns(rng, job.nt, job.nc, len(job.samples))
+            clean.evaluate()
+            jobs.append(clean)
+    return jobs
+
+
+def sweep_jobs(rng):
+    """C from 1 to 32 and S from 1 to 16, with U_LIMIT and K_LIMIT over their ranges."""
+    jobs = []
+    for c in range(1, 33):
+        nt = int(rng.integers(1, 9))
+        jobs.append(random_job(rng, "sweep", cands=c, samples=(c - 1) % 16 + 1, nt=nt,
+                               u_limit=(c - 1) % 8 + 1, k_limit=(c - 1) % nt + 1))
+    return jobs
+
+
+def long_jobs(rng):
+    """The last sample group at 1,023 and 16 samples spread over the groups."""
+    jobs = []
+    samples = sorted(set([1023] + random_samples(rng, 15, 1023)))
+    job = SelJob("long", 2, [1, 2], samples, 8, 2)
+    job.columns = reported_columns(rng, 2, job.nc, 16)
+    job.evaluate()
+    jobs.append(job)
+    return jobs
+
+
+def sel_lines(rng, count):
+    jobs = []
+    jobs += sweep_jobs(rng)
+    jobs += collinear_jobs(rng)
+    jobs += twin_jobs(rng)
+    jobs += repeat_jobs(rng)
+    jobs += floor_jobs(rng)
+    jobs += tie_jobs(rng)
+    jobs += stop_jobs(rng)
+    jobs += overflow_jobs(rng)
+    jobs += long_jobs(rng)
+    jobs += abort_jobs(rng)
+    while len(jobs) < count:
+        jobs.append(random_job(rng))
+    # every directed job's claim, so that a change of the rule that loses a case is seen
+    seen = dict(floor=0, tie=0, cut_tie=0, drop=0, drop_partial=0)
+    stops = [0, 0, 0, 0]
+    for job in jobs:
+        for name in seen:
+            seen[name] += job.result.events[name] > 0
+        if job.abort[0] == ABORT_NONE:
+            stops[job.result.stop] += 1
+    overflow = sum(job.result.overflow for job in jobs)
+    print("sel: %d jobs, stops %s, %d with an overflow, jobs with events %s" % (
+        len(jobs), stops, overflow, seen))
+    if min(stops) == 0 or min(seen.values()) == 0 or overflow == 0:
+        raise ValueError("a stop condition, an event or an overflow is never reached")
+    lines = []
+    for job in jobs:
+        lines += job.lines()
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--count", type=int, default=120, help="jobs, at least")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    rng = np.random.default_rng(args.seed)
+    lines = sel_lines(rng, args.count)
+    path = os.path.join(args.out, "sel.txt")
+    with open(path, "w") as out:
+        out.write("\n".join(lines) + "\n")
+    print("%s written" % path)
+
+
+if __name__ == "__main__":
+    main()
