@@ -459,20 +459,29 @@ def collinear_jobs(rng):
     return jobs
 
 
+def claim(job, holds, what):
+    """A directed job must keep the property it was written for."""
+    if not holds:
+        raise ValueError("%s job lost its case: %s" % (job.kind, what))
+
+
 def twin_jobs(rng):
-    """Bitwise copies of a candidate, of one and of several streams, and a copy turned by 90
-    degrees, whose metric is the same exactly."""
+    """Bitwise copies of a candidate, of one and of several streams, each dropped once its
+    original is chosen, and a copy turned by 90 degrees, whose metric is the same exactly."""
     jobs = []
-    for nt, nc in ((4, [1, 1, 1, 1]), (8, [2, 1, 2, 3]), (6, [3, 3, 1]), (8, [4, 4])):
+    for nt, nc, source in ((4, [1, 1, 1, 1], 1), (8, [2, 1, 3, 3], 2), (6, [3, 1, 3], 0),
+                           (8, [4, 4], 0)):
         samples = int(rng.integers(1, 17))
         job = SelJob("twins", nt, nc, random_samples(rng, samples, 40), 8, nt)
         job.columns = reported_columns(rng, nt, nc, samples)
-        first = [0] + list(np.cumsum(nc))
-        # the last candidate repeats the first of its width
-        source = nc.index(nc[-1])
+        first = [0] + [int(v) for v in np.cumsum(nc)]
         for part in job.columns:
-            part[first[-2]:first[-1]] = part[first[source]:first[source] + nc[-1]]
-        job.evaluate()
+            part[first[-2]:first[-1]] = part[first[source]:first[source + 1]]
+        result = job.evaluate()
+        # A twin is dropped in the iteration that chooses its original only if that iteration
+        # removes at least alpha2 of its first metric. Once earlier choices have taken more than
+        # the rest, it stays and can be chosen on the rounding noise of its rows.
+        claim(job, source in result.chosen, "original chosen")
         jobs.append(job)
     for nt in (2, 8):
         samples = int(rng.integers(1, 9))
@@ -480,7 +489,8 @@ def twin_jobs(rng):
         values[2] = 1j * values[0]
         job = SelJob("twins", nt, [1, 1, 1], random_samples(rng, samples, 20), 8, nt)
         job.columns = pack(values, nt)
-        job.evaluate()
+        result = job.evaluate()
+        claim(job, result.chosen[0] == 0 and 2 in result.dropped, "turned twin dropped")
         jobs.append(job)
     return jobs
 
@@ -556,9 +566,9 @@ def floor_jobs(rng):
 
 
 def tie_jobs(rng):
-    """Equal metrics: orthogonal unit candidates, and candidates whose metrics differ only in the
-    bits that the cut clears, with the larger uncut metric at the higher index. One more whose
-    metrics differ in bit 8 of the fraction, so that no tie is made."""
+    """Equal metrics: orthogonal unit candidates, and metrics that differ only in the fraction bits
+    that the cut clears, with the larger uncut metric at the higher index and at the lower one.
+    One more whose metrics differ in bit 8 of the fraction, which is no tie."""
     jobs = []
     nt = 4
     values = np.zeros((4, 1, nt), dtype=complex)
@@ -566,20 +576,38 @@ def tie_jobs(rng):
         values[c, 0, 3 - c] = 1.0 if c % 2 else 1j
     job = SelJob("tie", nt, [1, 1, 1, 1], [0], 8, 4)
     job.columns = pack(values, nt)
-    job.evaluate()
+    result = job.evaluate()
+    claim(job, result.chosen == [0, 1, 2, 3] and result.events["tie"] == 3
+          and result.events["cut_tie"] == 0, "exact ties")
     jobs.append(job)
-    for step in (2.0 ** -12, 2.0 ** -9, 2.0 ** -7):
-        nt = 8
-        samples = int(rng.integers(1, 5))
-        values = unit_columns(rng, 4, samples, nt)
-        values[3] = values[1] * (1 + step)
-        values[3] = values[3] * np.exp(1j * 0.3)  # keep the norm, turn the phase
-        values[2] = values[0] * (1 + step / 2)
-        job = SelJob("tie", nt, [1, 1, 1, 1], random_samples(rng, samples, 10), 8, 8,
-                     alpha2=0.999)
+    # M = 1 for e0, and 1 + eps^2 for e1 + eps e2, each sum exact
+    for eps, plain_first, winner in ((2.0 ** -6, True, 0), (2.0 ** -6, False, 0),
+                                     (2.0 ** -4, True, 1), (2.0 ** -5, True, 0)):
+        nt = 4
+        values = np.zeros((3, 1, nt), dtype=complex)
+        plain, raised = (0, 1) if plain_first else (1, 0)
+        values[plain, 0, 0] = 1.0
+        values[raised, 0, 1] = 1.0
+        values[raised, 0, 2] = eps * 1j
+        values[2, 0, 3] = 0.5
+        job = SelJob("tie", nt, [1, 1, 1], [int(rng.integers(0, 40))], 8, 4)
         job.columns = pack(values, nt)
-        job.evaluate()
+        result = job.evaluate()
+        cut_tie = eps ** 2 < 2.0 ** -8
+        claim(job, result.chosen[0] == winner and result.events["cut_tie"] == int(cut_tie),
+              "cut tie at eps %g" % eps)
         jobs.append(job)
+    # the same on reconstructed columns, a copy turned in phase and raised slightly
+    nt = 8
+    samples = int(rng.integers(1, 5))
+    values = unit_columns(rng, 4, samples, nt)
+    values[3] = values[1] * (1 + 2.0 ** -12) * np.exp(1j * 0.3)
+    values[2] = values[0] * (1 + 2.0 ** -13)
+    job = SelJob("tie", nt, [1, 1, 1, 1], random_samples(rng, samples, 10), 8, 8, alpha2=0.999)
+    job.columns = pack(values, nt)
+    result = job.evaluate()
+    claim(job, result.events["cut_tie"] > 0, "cut tie of near copies")
+    jobs.append(job)
     return jobs
 
 
@@ -609,6 +637,18 @@ def stop_jobs(rng):
     # no candidate active after a choice: one candidate, streams at K_LIMIT
     jobs.append(random_job(rng, "stop", cands=1, nt=3, u_limit=2, k_limit=3))
     jobs.append(random_job(rng, "stop", cands=4, nt=4, u_limit=8, k_limit=4, widest=4))
+    return jobs
+
+
+def snr_jobs(rng):
+    """SNR weighting with the extreme codes, one code a user and one a stream."""
+    jobs = []
+    for codes in (([-128], [127], [0, 0], [127, -128]), ([127, 127, 127], [-128], [-1], [1, 2])):
+        nc = [len(c) for c in codes]
+        job = SelJob("snr", 4, nc, [2, 5, 9], 8, 4, snr=True, codes=[list(c) for c in codes])
+        job.columns = reported_columns(rng, 4, nc, 3)
+        job.evaluate()
+        jobs.append(job)
     return jobs
 
 
@@ -682,6 +722,7 @@ def sel_lines(rng, count):
     jobs += repeat_jobs(rng)
     jobs += floor_jobs(rng)
     jobs += tie_jobs(rng)
+    jobs += snr_jobs(rng)
     jobs += stop_jobs(rng)
     jobs += overflow_jobs(rng)
     jobs += long_jobs(rng)
