@@ -7,220 +7,105 @@ import numpy as np
 import czf_channel as ch
 import czf_float as fp
 import czf_model as model
+import czf_select as sel
 
 NANT = 8
-NCAND = 32
-NSAMPLE = 16
-SEL_STREAMS = 32
-MAX_PASSES = 7
 NGROUPS = 1024
-
-# Step times of the interface specification, section Selection jobs, Time
-METRIC_BASE = 64
-ARGMAX_BASE = 8
-NORM_BASE = 64
-PASS_BASE = 64
-
-Q_FLOOR_EXP = 107  # 2^-20
-METRIC_CUT_MASK = ~0xFF & fp.FP_MASK
-
-STOP_NONE_ACTIVE = 0
-STOP_METRIC = 1
-STOP_USERS = 2
-STOP_AFTER_CHOICE = 3
 
 ABORT_NONE = 0
 ABORT_FLUSH = 1
 ABORT_RESET = 2
+
+# stop_reason of czf_sel's control part
+STOP_CODES = {sel.STOP_NO_ACTIVE: 0, sel.STOP_MIN_METRIC: 1, sel.STOP_U_LIMIT: 2, sel.STOP_NONE_LEFT: 3}
+EVENTS = ("floor", "tie", "cut_tie", "drop", "drop_partial")
 
 
 def hex_float(x):
     return "%07x" % int(x)
 
 
-# SNR_POW[k] = 10^((22 + k/4)/10) is SNR_LIN of the code whose offset SNR is the negated one.
-SNR_POW = np.array([model.snr_lin_entry(-2 * model.SNR_CODE_OFFSET - code)
-                    for code in range(model.SNR_CODE_MIN, model.SNR_CODE_MAX + 1)], dtype=np.int64)
-
-
-def snr_pow(code):
-    return int(SNR_POW[int(code) - model.SNR_CODE_MIN])
-
-
-# RULE
-# The rule of section Rule on the stored rows. It stands in for the shared model's rule until
-# that lands, and then checks it.
-
-
-def cut(x):
-    return int(x) & METRIC_CUT_MASK
-
-
 def value(x):
     return float(fp.to_float(np.int64(x)))
 
 
-class Rule:
-    def __init__(self, rows, nc, weights, u_limit, k_limit, alpha2, min_metric):
-        self.re = rows[0].copy()
-        self.im = rows[1].copy()
-        self.nc = list(nc)
-        self.first = [int(v) for v in np.cumsum([0] + self.nc[:-1])]
-        self.weights = np.asarray(weights, dtype=np.int64)
-        self.u_limit = u_limit
-        self.k_limit = k_limit
-        self.alpha2 = int(alpha2)
-        self.min_metric = int(min_metric)
-        self.samples = self.re.shape[1]
-        self.overflow = False
-        self.events = dict(floor=0, tie=0, cut_tie=0, drop=0, drop_partial=0)
-        self.steps = []
+# EXPECTED RESULTS
+# The rule of the selection model on the rows, and what the testbench checks of it: the choice,
+# the stop reason, the cycles from iterate to done, and how often each event of czf_sel's control
+# part has cause to fire.
 
-    def streams(self, c):
-        return list(range(self.first[c], self.first[c] + self.nc[c]))
 
-    def norms(self, re, im):
-        """n(x) of rows (..., 8)."""
-        sq_re, o1 = fp.mul(re, re)
-        sq_im, o2 = fp.mul(im, im)
-        terms, o3 = fp.add(sq_re, sq_im)
-        n, o4 = fp.sum8(terms)
-        self.overflow |= bool(o1.any() | o2.any() | o3.any() | o4.any())
-        return n
+class Expected:
+    def __init__(self, outcome, nc, samples):
+        self.outcome = outcome
+        self.chosen = list(outcome.order)
+        self.chosen_streams = outcome.streams
+        self.stop = STOP_CODES[outcome.stop]
+        self.overflow = bool(outcome.overflow)
+        self.iterations = outcome.iterations
+        self.dropped = [c for step in outcome.iterations for c in step.dropped]
+        self.cycles = (samples * sum(nc) + sel.METRIC_BASE
+                       + len(outcome.iterations) * (len(nc) + sel.ARGMAX_BASE)
+                       + sum((samples + sel.NORM_BASE) + (samples * projection.rows + sel.PROJECTION_BASE)
+                             for step in outcome.iterations for projection in step.projections))
+        self.events = self.count_events(nc)
 
-    def metrics(self, streams):
-        """M of the given global streams from their current rows."""
-        streams = np.asarray(streams, dtype=np.int64)
-        n = self.norms(self.re[streams], self.im[streams])
-        padded = np.zeros((len(streams), 16), dtype=np.int64)
-        padded[:, :self.samples] = n
-        low, o1 = fp.sum8(padded[:, :8])
-        high, o2 = fp.sum8(padded[:, 8:])
-        total, o3 = fp.add(low, high)
-        m, o4 = fp.mul(self.weights[streams], total)
-        self.overflow |= bool(o1.any() | o2.any() | o3.any() | o4.any())
-        return m
+    def count_events(self, nc):
+        """Events from the trace. A tie needs the uncut M(c), which the trace gives by stream, so
+        M(c) is formed again from E0 and the M_after of each candidate's last projection."""
+        events = dict.fromkeys(EVENTS, 0)
+        streams = {c: [int(m) for m in self.outcome.e0[c]] for c in range(len(nc))}
+        for step in self.iterations:
+            if step.active:
+                terms = np.array([streams[c] for c in step.active], dtype=np.int64)
+                uncut, _ = sel.candidate_metric(terms)
+                uncut = dict(zip(step.active, (int(m) for m in uncut)))
+                if any(int(sel.cut(uncut[c])) != step.metrics[c] for c in step.active):
+                    raise ValueError("M(c) formed again differs from the trace")
+                best = max(step.active, key=lambda c: (value(step.metrics[c]), -c))
+                tied = [c for c in step.active if c != best and step.metrics[c] == step.metrics[best]]
+                if tied:
+                    events["tie"] += 1
+                    events["cut_tie"] += int(any(uncut[c] != uncut[best] for c in tied))
+            for projection in step.projections:
+                events["floor"] += len(projection.floored)
+            for c, hits in step.dropped.items():
+                events["drop"] += 1
+                events["drop_partial"] += int(len(hits) < nc[c])
+            for c, after in step.m_after.items():
+                if c not in step.dropped:
+                    streams[c] = list(after) + [0] * (sel.MAX_CANDIDATE_STREAMS - nc[c])
+        return events
 
-    def candidate_metric(self, c):
-        parts = [int(self.m[s]) for s in self.streams(c)] + [0] * (4 - self.nc[c])
-        a, o1 = fp.add(parts[0], parts[1])
-        b, o2 = fp.add(parts[2], parts[3])
-        total, o3 = fp.add(a, b)
-        self.overflow |= bool(o1 | o2 | o3)
-        return int(total)
-
-    def active(self):
-        return [c for c in range(len(self.nc))
-                if c not in self.chosen and c not in self.dropped
-                and self.nc[c] + self.chosen_streams <= self.k_limit]
-
-    def argmax(self):
-        self.steps.append(("argmax", len(self.nc) + ARGMAX_BASE))
-        active = self.active()
-        if not active:
-            return None, STOP_NONE_ACTIVE
-        metric = {c: self.candidate_metric(c) for c in active}
-        best = max(active, key=lambda c: (value(cut(metric[c])), -c))
-        tied = [c for c in active if c != best and cut(metric[c]) == cut(metric[best])]
-        if tied:
-            self.events["tie"] += 1
-            if any(metric[c] != metric[best] for c in tied):
-                self.events["cut_tie"] += 1
-        self.argmax_log.append((best, [(c, metric[c]) for c in active]))
-        if value(cut(metric[best])) <= value(self.min_metric):
-            return None, STOP_METRIC
-        return best, None
-
-    def normalize(self, stream):
-        self.steps.append(("norm", self.samples + NORM_BASE))
-        x_re = self.re[stream]
-        x_im = self.im[stream]
-        n = self.norms(x_re, x_im)
-        floor = fp.fields(n)[1] < Q_FLOOR_EXP
-        self.events["floor"] += int(floor.sum())
-        y, o1 = fp.rsqrt(np.where(floor, fp.FP_ONE, n))
-        q_re, o2 = fp.mul(x_re, y[:, None])
-        q_im, o3 = fp.mul(x_im, y[:, None])
-        self.overflow |= bool((o1 & ~floor).any() | (o2 & ~floor[:, None]).any()
-                              | (o3 & ~floor[:, None]).any())
-        q_re = np.where(floor[:, None], 0, q_re)
-        q_im = np.where(floor[:, None], 0, q_im)
-        return q_re, q_im
-
-    def project(self, streams, q):
-        self.steps.append(("pass", self.samples * len(streams) + PASS_BASE))
-        if not streams:
-            return
-        streams = np.asarray(streams, dtype=np.int64)
-        x = (self.re[streams], self.im[streams])
-        qb = (np.broadcast_to(q[0], x[0].shape), np.broadcast_to(q[1], x[1].shape))
-        d, o1 = fp.cdot8(x, qb, conj_b=True)
-        p, o2 = fp.cmul((d[0][..., None], d[1][..., None]), qb)
-        x_new, o3 = fp.cadd(x, p, subtract=True)
-        self.overflow |= bool(o1.any() | o2.any() | o3.any())
-        self.re[streams] = x_new[0]
-        self.im[streams] = x_new[1]
-
-    def run(self):
-        every = list(range(sum(self.nc)))
-        self.steps.append(("metric", self.samples * len(every) + METRIC_BASE))
-        self.m = self.metrics(every)
-        self.e0 = self.m.copy()
-        self.chosen = []
-        self.dropped = []
-        self.chosen_streams = 0
-        self.argmax_log = []
-        self.drop_log = []
-        while True:
-            best, stop = self.argmax()
-            if best is None:
-                break
-            self.chosen.append(best)
-            self.chosen_streams += self.nc[best]
-            if len(self.chosen) == self.u_limit:
-                stop = STOP_USERS
-                break
-            active = self.active()
-            if not active:
-                stop = STOP_AFTER_CHOICE
-                break
-            before = self.m.copy()
-            own = self.streams(best)
-            rows = [s for c in active for s in self.streams(c)]
-            for j, stream in enumerate(own):
-                q = self.normalize(stream)
-                self.project(rows + own[j + 1:], q)
-            after = self.metrics(rows)
-            removed, o1 = fp.add(before[rows], fp.neg(after))
-            limit, o2 = fp.mul(self.alpha2, self.e0[rows])
-            self.overflow |= bool(o1.any() | o2.any())
-            met = fp.to_float(removed) >= fp.to_float(limit)
-            self.m[rows] = after
-            position = 0
-            for c in active:
-                hits = met[position:position + self.nc[c]]
-                position += self.nc[c]
-                if hits.any():
-                    self.dropped.append(c)
-                    self.events["drop"] += 1
-                    if not hits.all():
-                        self.events["drop_partial"] += 1
-                    self.drop_log.append((c, [bool(h) for h in hits]))
-        self.stop = stop
-        self.cycles = sum(cycles for _, cycles in self.steps)
-        return self
+    def metrics(self, iteration=None):
+        """Cut M(c) of every active candidate at one argmax, or at all of them."""
+        steps = self.iterations if iteration is None else [self.iterations[iteration]]
+        return [m for step in steps for m in step.metrics.values()]
 
 
 def select(columns, nc, weights, u_limit, k_limit, alpha2, min_metric):
-    """The rule on V's columns (N, S, 8): the rows are their conjugates."""
-    rows = (columns[0], fp.neg(columns[1]))
-    return Rule(rows, nc, weights, u_limit, k_limit, alpha2, min_metric).run()
+    """The rule on V's columns (N, S, 8) by global stream: row r(c, j, s) is the conjugate of
+    column j of candidate c at sample s."""
+    count = len(nc)
+    samples = columns[0].shape[1]
+    shape = (count, sel.MAX_CANDIDATE_STREAMS, samples, NANT)
+    re = np.zeros(shape, dtype=np.int64)
+    im = np.zeros(shape, dtype=np.int64)
+    w = np.full((count, sel.MAX_CANDIDATE_STREAMS), fp.FP_ONE, dtype=np.int64)
+    stream = 0
+    for c, n in enumerate(nc):
+        re[c, :n] = columns[0][stream:stream + n]
+        im[c, :n] = fp.neg(columns[1][stream:stream + n])
+        w[c, :n] = weights[stream:stream + n]
+        stream += n
+    outcome = sel.select_rows((re, im), nc, w, u_limit, k_limit, alpha2, min_metric)
+    return Expected(outcome, nc, samples)
 
 
 # JOBS
 
 
-class SelJob:
+class UnitJob:
     def __init__(self, kind, nt, nc, samples, u_limit, k_limit, snr=False, codes=None,
                  alpha2=0.5, min_metric=0.0):
         self.kind = kind
@@ -250,32 +135,25 @@ class SelJob:
         weights = []
         for c, n in enumerate(self.nc):
             for j in range(n):
-                weights.append(snr_pow(self.codes[c][j]) if self.snr else fp.FP_ONE)
+                weights.append(int(sel.snr_pow(self.codes[c][j])) if self.snr else fp.FP_ONE)
         return weights
 
     def passes(self):
-        passes = []
-        c = 0
-        stream = 0
-        while c < self.cands:
-            first = c
-            count = self.nc[c]
-            c += 1
-            while c < self.cands and c - first < 8 and count + self.nc[c] <= 8:
-                count += self.nc[c]
-                c += 1
-            passes.append((first, c - first, stream, count))
-            stream += count
-        return passes
+        """(first candidate, candidates, first stream, streams) of each pass, as the model packs
+        them."""
+        job = sel.SelJob(tag=0, ant_mask=(1 << self.nt) - 1, c=self.cands, s=len(self.samples))
+        table = sel.SelTable([sel.SelCandidate(0, 0, 0, n) for n in self.nc], self.samples)
+        return [(run.candidates[0], len(run.candidates), run.first_stream, run.k)
+                for run in sel.passes(job, table)]
 
     def check(self):
-        if not 1 <= self.cands <= NCAND or self.streams > SEL_STREAMS:
+        if not 1 <= self.cands <= sel.MAX_CANDIDATES or self.streams > sel.MAX_STREAMS:
             raise ValueError("candidates or streams out of range")
         if any(n < 1 or n > min(4, self.nt) for n in self.nc):
             raise ValueError("a candidate has more streams than Nt")
         if not 1 <= self.k_limit <= self.nt or not 1 <= self.u_limit <= 8:
             raise ValueError("limits out of range")
-        if not 1 <= len(self.samples) <= NSAMPLE or any(
+        if not 1 <= len(self.samples) <= sel.MAX_SAMPLES or any(
                 b <= a for a, b in zip(self.samples, self.samples[1:])) or self.samples[-1] >= NGROUPS:
             raise ValueError("samples not strictly increasing")
         sign, exponent, _ = fp.fields(self.alpha2)
@@ -284,7 +162,7 @@ class SelJob:
         sign, exponent, _ = fp.fields(self.min_metric)
         if sign and exponent:
             raise ValueError("negative minimum metric")
-        if len(self.passes()) > MAX_PASSES:
+        if len(self.passes()) > sel.MAX_PASSES:
             raise ValueError("more than seven passes")
         if self.columns[0].shape != (self.streams, len(self.samples), NANT):
             raise ValueError("columns of the wrong shape")
@@ -388,7 +266,7 @@ def random_samples(rng, count, span):
     return sorted(int(s) for s in rng.choice(span, size=count, replace=False))
 
 
-def split_streams(rng, nt, cands, total=SEL_STREAMS, widest=4):
+def split_streams(rng, nt, cands, total=sel.MAX_STREAMS, widest=4):
     widest = min(widest, nt)
     nc = []
     for c in range(cands):
@@ -418,7 +296,7 @@ def random_job(rng, kind="random", cands=None, samples=None, nt=None, u_limit=No
     span = samples + int(rng.integers(0, 24)) if span is None else span
     nc = split_streams(rng, nt, cands, widest=widest)
     snr = bool(rng.integers(0, 2)) if snr is None else snr
-    job = SelJob(kind, nt, nc, random_samples(rng, samples, span),
+    job = UnitJob(kind, nt, nc, random_samples(rng, samples, span),
                  int(rng.integers(1, 9)) if u_limit is None else u_limit,
                  int(rng.integers(1, nt + 1)) if k_limit is None else k_limit,
                  snr=snr, codes=random_codes(rng, nc),
@@ -426,9 +304,9 @@ def random_job(rng, kind="random", cands=None, samples=None, nt=None, u_limit=No
     job.columns = reported_columns(rng, nt, nc, samples)
     job.evaluate()
     # a threshold under some of the metrics chosen
-    if rng.integers(0, 4) == 0 and job.result.argmax_log:
-        metrics = sorted(m for _, log in job.result.argmax_log for _, m in log)
-        job.min_metric = cut(metrics[int(rng.integers(0, len(metrics)))])
+    metrics = sorted(job.result.metrics())
+    if rng.integers(0, 4) == 0 and metrics:
+        job.min_metric = metrics[int(rng.integers(0, len(metrics)))]
         job.evaluate()
     return job
 
@@ -451,7 +329,7 @@ def collinear_jobs(rng):
         values = np.empty((2 * pairs, samples, nt), dtype=complex)
         values[0::2] = base
         values[1::2] = near
-        job = SelJob("collinear", nt, [1] * (2 * pairs), random_samples(rng, samples, samples + 12),
+        job = UnitJob("collinear", nt, [1] * (2 * pairs), random_samples(rng, samples, samples + 12),
                      8, nt, alpha2=alpha2)
         job.columns = pack(values, nt)
         job.evaluate()
@@ -472,7 +350,7 @@ def twin_jobs(rng):
     for nt, nc, source in ((4, [1, 1, 1, 1], 1), (8, [2, 1, 3, 3], 2), (6, [3, 1, 3], 0),
                            (8, [4, 4], 0)):
         samples = int(rng.integers(1, 17))
-        job = SelJob("twins", nt, nc, random_samples(rng, samples, 40), 8, nt)
+        job = UnitJob("twins", nt, nc, random_samples(rng, samples, 40), 8, nt)
         job.columns = reported_columns(rng, nt, nc, samples)
         first = [0] + [int(v) for v in np.cumsum(nc)]
         for part in job.columns:
@@ -487,7 +365,7 @@ def twin_jobs(rng):
         samples = int(rng.integers(1, 9))
         values = unit_columns(rng, 3, samples, nt)
         values[2] = 1j * values[0]
-        job = SelJob("twins", nt, [1, 1, 1], random_samples(rng, samples, 20), 8, nt)
+        job = UnitJob("twins", nt, [1, 1, 1], random_samples(rng, samples, 20), 8, nt)
         job.columns = pack(values, nt)
         result = job.evaluate()
         claim(job, result.chosen[0] == 0 and 2 in result.dropped, "turned twin dropped")
@@ -514,7 +392,7 @@ def repeat_jobs(rng):
                 # the single stream outweighs the four
                 snr = True
                 codes = [[120], [-100] * 4, [int(rng.integers(-128, 0))], [int(rng.integers(-128, 0))]]
-            job = SelJob("repeat", nt, nc, random_samples(rng, samples, 20), 8, 8, snr=snr,
+            job = UnitJob("repeat", nt, nc, random_samples(rng, samples, 20), 8, 8, snr=snr,
                          codes=codes, alpha2=0.9)
             job.columns = pack(values[:7], nt)
             result = job.evaluate()
@@ -536,7 +414,7 @@ def floor_jobs(rng):
         samples = int(rng.integers(2, 9))
         values = unit_columns(rng, 4, samples, nt)
         values[1] = values[0]
-        job = SelJob("floor", nt, [2, 1, 1], random_samples(rng, samples, 30), 8, nt)
+        job = UnitJob("floor", nt, [2, 1, 1], random_samples(rng, samples, 30), 8, nt)
         job.columns = pack(values, nt)
         job.evaluate()
         jobs.append(job)
@@ -546,7 +424,7 @@ def floor_jobs(rng):
     values = unit_columns(rng, 3, samples, nt)
     values[0] *= 1.5
     values[0, 2] = 0
-    job = SelJob("floor", nt, [1, 1, 1], random_samples(rng, samples, 9), 8, nt)
+    job = UnitJob("floor", nt, [1, 1, 1], random_samples(rng, samples, 9), 8, nt)
     job.columns = pack(values, nt)
     job.evaluate()
     jobs.append(job)
@@ -558,7 +436,7 @@ def floor_jobs(rng):
         values[0, 1, 1] = tiny
         values[1, 0, 0] = 0.5
         values[1, 1] = [0.25, 0.25]
-        job = SelJob("floor", nt, [1, 1], [1, 3], 8, 2)
+        job = UnitJob("floor", nt, [1, 1], [1, 3], 8, 2)
         job.columns = pack(values, nt)
         job.evaluate()
         jobs.append(job)
@@ -574,7 +452,7 @@ def tie_jobs(rng):
     values = np.zeros((4, 1, nt), dtype=complex)
     for c in range(4):
         values[c, 0, 3 - c] = 1.0 if c % 2 else 1j
-    job = SelJob("tie", nt, [1, 1, 1, 1], [0], 8, 4)
+    job = UnitJob("tie", nt, [1, 1, 1, 1], [0], 8, 4)
     job.columns = pack(values, nt)
     result = job.evaluate()
     claim(job, result.chosen == [0, 1, 2, 3] and result.events["tie"] == 3
@@ -590,7 +468,7 @@ def tie_jobs(rng):
         values[raised, 0, 1] = 1.0
         values[raised, 0, 2] = eps * 1j
         values[2, 0, 3] = 0.5
-        job = SelJob("tie", nt, [1, 1, 1], [int(rng.integers(0, 40))], 8, 4)
+        job = UnitJob("tie", nt, [1, 1, 1], [int(rng.integers(0, 40))], 8, 4)
         job.columns = pack(values, nt)
         result = job.evaluate()
         cut_tie = eps ** 2 < 2.0 ** -8
@@ -603,7 +481,7 @@ def tie_jobs(rng):
     values = unit_columns(rng, 4, samples, nt)
     values[3] = values[1] * (1 + 2.0 ** -12) * np.exp(1j * 0.3)
     values[2] = values[0] * (1 + 2.0 ** -13)
-    job = SelJob("tie", nt, [1, 1, 1, 1], random_samples(rng, samples, 10), 8, 8, alpha2=0.999)
+    job = UnitJob("tie", nt, [1, 1, 1, 1], random_samples(rng, samples, 10), 8, 8, alpha2=0.999)
     job.columns = pack(values, nt)
     result = job.evaluate()
     claim(job, result.events["cut_tie"] > 0, "cut tie of near copies")
@@ -623,9 +501,9 @@ def stop_jobs(rng):
     jobs.append(job)
     # threshold above every metric, at the best one exactly and one unit below it
     base = random_job(rng, "stop", cands=6, nt=4, k_limit=4, u_limit=8, samples=4, snr=False)
-    best = max(cut(m) for _, m in base.result.argmax_log[0][1])
+    best = max(base.result.metrics(0))
     for threshold in (int(fp.from_float(1e6)), best, best - 1):
-        job = SelJob("stop", base.nt, base.nc, base.samples, 8, 4, alpha2=base.alpha2,
+        job = UnitJob("stop", base.nt, base.nc, base.samples, 8, 4, alpha2=base.alpha2,
                      min_metric=threshold)
         job.columns = base.columns
         job.evaluate()
@@ -645,7 +523,7 @@ def snr_jobs(rng):
     jobs = []
     for codes in (([-128], [127], [0, 0], [127, -128]), ([127, 127, 127], [-128], [-1], [1, 2])):
         nc = [len(c) for c in codes]
-        job = SelJob("snr", 4, nc, [2, 5, 9], 8, 4, snr=True, codes=[list(c) for c in codes])
+        job = UnitJob("snr", 4, nc, [2, 5, 9], 8, 4, snr=True, codes=[list(c) for c in codes])
         job.columns = reported_columns(rng, 4, nc, 3)
         job.evaluate()
         jobs.append(job)
@@ -684,7 +562,7 @@ def abort_jobs(rng):
                 job.abort = (kind, -1, int(rng.integers(1, job.result.cycles - 1)))
             job.kind = "flush" if kind == ABORT_FLUSH else "reset"
             jobs.append(job)
-            clean = SelJob("clean", job.nt, job.nc, job.samples, job.u_limit, job.k_limit,
+            clean = UnitJob("clean", job.nt, job.nc, job.samples, job.u_limit, job.k_limit,
                            snr=job.snr, codes=job.codes, alpha2=job.alpha2,
                            min_metric=job.min_metric)
             clean.columns = reported_columns(rng, job.nt, job.nc, len(job.samples))
@@ -707,7 +585,7 @@ def long_jobs(rng):
     """The last sample group at 1,023 and 16 samples spread over the groups."""
     jobs = []
     samples = sorted(set([1023] + random_samples(rng, 15, 1023)))
-    job = SelJob("long", 2, [1, 2], samples, 8, 2)
+    job = UnitJob("long", 2, [1, 2], samples, 8, 2)
     job.columns = reported_columns(rng, 2, job.nc, 16)
     job.evaluate()
     jobs.append(job)

@@ -12,8 +12,8 @@ SEL_RTL_FILES := $(shell sed -e 's/\#.*//' $(RTL_F) | \
   $(shell sed -e 's/\#.*//' $(MODELS_F)) \
   $(shell sed -e 's/\#.*//' $(CHECK_F) | grep -E '/czf_(check|ram|sel)_')
 SEL_TB_FILES := $(SEL_RTL_FILES) dv/unit/sel/czf_sel_tb.sv
-SEL_MODEL := dv/model/gen_sel_vectors.py dv/model/czf_model.py dv/model/czf_float.py \
-  dv/model/czf_channel.py
+SEL_MODEL := dv/model/gen_sel_vectors.py dv/model/czf_select.py dv/model/czf_model.py \
+  dv/model/czf_float.py dv/model/czf_channel.py
 
 # The shared packages and interfaces carry constants and members for every unit, so unused
 # parameters and interface members not driven by this bench are expected.
