@@ -15,7 +15,8 @@ The hardest units also have testbenches of their own, each fed with vectors from
 * czf_givens, the reconstruction of V (``make test-givens``);
 * czf_gj, the interleaved Gauss-Jordan array (``make test-gj``);
 * czf_wprod, the weight product, correction, normalization and word assembly
-  (``make test-wprod``).
+  (``make test-wprod``);
+* czf_sel, the selection rule with its step times, results and events (``make test-sel``).
 
 SymbiYosys proves the properties that random simulation reaches least often: bank-commit
 atomicity, the TX-vector response and the order and bounds of the job queue and the result FIFO
@@ -280,6 +281,27 @@ stays unhit until one is written.
      - A flush in the middle of a group drops every group in flight, and the next job's words are
        exact
      - czf_wprod unit testbench
+     - none
+   * - selection
+     - Chosen users, streams, order, overflow bit and stop reason of czf_sel equal to the
+       selection model, with ``done`` on the cycle of the step times, for C from 1 to 32, S from 1
+       to 16, every ``U_LIMIT`` and ``K_LIMIT``, with and without SNR weighting
+     - czf_sel unit testbench
+     - none
+   * - selection
+     - Nearly collinear candidates, exact twins, a four-stream candidate that repeats a chosen
+       stream, residuals at the q floor, ties and cut ties, every stop condition
+     - czf_sel unit testbench, directed jobs
+     - none
+   * - selection
+     - ``pass_stored`` exactly 3 cycles after the last sample group's last column, and rows taken
+       only from the sample groups
+     - czf_sel unit testbench
+     - none
+   * - abort
+     - A flush or a reset of czf_sel in a pass and in the iterations gives no ``pass_stored`` and
+       no ``done``, and the next job is exact
+     - czf_sel unit testbench
      - none
    * - numerics
      - Inter-stream leakage below -40 dB at the 99th percentile (use case 3)
@@ -709,6 +731,77 @@ onto it. The cases named hit each point with seed 1.
    * - ``c_limit_abort``, ``c_limit_error``
      - an abort of a granted limited job, an error beat in a limited job
      - ``limit_recovery``
+
+Selection unit testbench
+------------------------
+
+``dv/unit/sel/czf_sel_tb.sv`` drives czf_sel as czf_jobctl and the front end would and checks
+every job against the selection model. ``dv/model/gen_sel_vectors.py`` writes the jobs: the job
+word, the table, the SNR codes, V's columns at each sample group, and the expected result, which
+is the rule of ``czf_select.py`` applied to the conjugates of those columns. The columns come
+from reconstructed V of random channels, or are written directly for the directed jobs, since
+czf_sel sees only columns.
+
+For each pass the bench pulses ``pass_start`` with the pass's fields and, for pass 0, ``start``
+with the job word. The SNR items of the header step follow one user a cycle, with gaps now and
+then. Every group from 0 to ``s_last`` then delivers one column of each stream of the pass, eight
+cycles apart, with a slot skipped now and then and once in a while a lead of ``T0`` before group
+0. Groups that are not sample groups carry random columns with large exponents, so a row taken
+from them changes the result. The next pass starts in the cycle after ``pass_stored``, and
+``iterate`` comes in the cycle after the last one. Fields that are not valid in a cycle carry
+random values, and the table and the job word change once the result could have been pushed.
+
+The bench checks:
+
+* ``pass_stored`` exactly 3 cycles after the column of the last sample group's last stream, and
+  never otherwise;
+* ``done`` exactly ``D - 1`` cycles after ``iterate``, with ``D`` the sum of the step times of the
+  model's trace, and never otherwise;
+* at ``done``, ``chosen_users``, ``chosen_streams``, ``order`` (zero past the users chosen), the
+  overflow bit and ``stop_reason``, bit for bit, then the results held until the next ``start``;
+* the overflow bit low from the cycle after ``start`` through ``iterate``;
+* each event of czf_sel_ctl pulsing at least once in a job where the model's trace has cause for
+  it and never in a job where it has none, and no event outside the iterations of a job (the
+  window closes 4 cycles after ``done`` or a flush).
+
+A tie is counted, as the ports contract reads, when a later active candidate has the cut metric
+of the candidate that the argmax chooses, also when the job then stops on ``SEL_MIN_METRIC``.
+A flush or a reset is followed by a window in which neither ``pass_stored`` nor ``done`` may
+come, as long as the job would have run, and by a clean job on the same candidates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - jobs
+     - contents
+   * - sweep
+     - C from 1 to 32 with S cycling through 1 to 16, ``U_LIMIT`` and ``K_LIMIT`` over their
+       ranges, Nt from 1 to 8
+   * - collinear
+     - single-stream pairs turned by a small angle, some meeting the drop test and some not
+   * - twins
+     - bitwise copies of candidates of one to four streams, and a copy turned by 90 degrees
+   * - repeat
+     - a four-stream candidate that repeats a chosen stream (partial drop), and the reverse
+   * - floor
+     - a stream that repeats its candidate's previous stream, a zero column, and norms of exactly
+       2^-20 and one unit below
+   * - tie
+     - exact ties, metrics that differ only below bit 8 of the fraction (cut ties, with the larger
+       uncut metric at either index), and a difference in bit 8
+   * - snr
+     - SNR codes -128 and 127, one code a user and one a stream
+   * - stop
+     - every stop reason, and ``SEL_MIN_METRIC`` at the best cut metric and one unit below it
+   * - overflow
+     - an entry whose square overflows, and a weighted metric that overflows
+   * - long
+     - 16 samples up to group 1,023
+   * - abort
+     - a flush and a reset, each in a pass and in the iterations, each followed by a clean job
+   * - random
+     - the rest of the 120, drawn over every parameter
 
 Random start
 ------------
