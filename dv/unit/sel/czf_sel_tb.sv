@@ -65,33 +65,33 @@ module czf_sel_tb;
   // VECTORS
   class job_c;
     string kind;
-    int    cands;
-    int    samples;
-    int    u_limit;
-    int    k_limit;
-    bit    weighted;  // SNR weighting
-    int    nt;
-    fp_t   alpha2;
-    fp_t   min_metric;
-    int    abort_kind;
-    int    abort_pass;  // -1 in the iterations
-    int    abort_at;  // item of the pass, or cycles from iterate
-    int    passes;
-    int    sample       [ NSAMPLE];
-    int    nc           [   NCAND];
-    int    code         [   NCAND] [MAX_NC];
-    int    pass_first   [MAX_PASSES];
-    int    pass_cands   [MAX_PASSES];
-    int    pass_stream  [MAX_PASSES];
-    int    pass_streams [MAX_PASSES];
-    int    col_base;
-    int    users;
-    int    streams;
-    int    order        [   NUSER];
-    bit    overflow;
-    int    stop;
-    int    cycles;  // iterate to done, plus one
-    int    events       [       5];  // floor, tie, cut tie, drop, partial drop
+    int cands;
+    int samples;
+    int u_limit;
+    int k_limit;
+    bit weighted;  // SNR weighting
+    int nt;
+    fp_t alpha2;
+    fp_t min_metric;
+    int abort_kind;
+    int abort_pass;  // -1 in the iterations
+    int abort_at;  // item of the pass, or cycles from iterate
+    int passes;
+    int sample[NSAMPLE];
+    int nc[NCAND];
+    int code[NCAND][MAX_NC];
+    int pass_first[MAX_PASSES];
+    int pass_cands[MAX_PASSES];
+    int pass_stream[MAX_PASSES];
+    int pass_streams[MAX_PASSES];
+    int col_base;
+    int users;
+    int streams;
+    int order[NUSER];
+    bit overflow;
+    int stop;
+    int cycles;  // iterate to done, plus one
+    int events[5];  // floor, tie, cut tie, drop, partial drop
   endclass
 
   localparam int EV_FLOOR = 0;
@@ -114,16 +114,16 @@ module czf_sel_tb;
   cfp_t [NANT-1:0] columns[$];
 
   task automatic read_vectors(input string path);
-    int    fd;
-    string word;
-    string kind;
-    job_c  job;
-    int    v     [18];
-    fp_t   a2;
-    fp_t   mm;
-    fp_t   re;
-    fp_t   im;
-    cfp_t [NANT-1:0] column;
+    int               fd;
+    string            word;
+    string            kind;
+    job_c             job;
+    int               v      [18];
+    fp_t              a2;
+    fp_t              mm;
+    fp_t              re;
+    fp_t              im;
+    cfp_t  [NANT-1:0] column;
 
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
@@ -186,9 +186,9 @@ module czf_sel_tb;
             $fatal(1, "malformed pass line in %s", path);
           for (int p = 0; p < MAX_PASSES; p++) begin
             if (job.pass_cands[p] == 0) begin
-              job.pass_first[p] = v[0];
-              job.pass_cands[p] = v[1];
-              job.pass_stream[p] = v[2];
+              job.pass_first[p]   = v[0];
+              job.pass_cands[p]   = v[1];
+              job.pass_stream[p]  = v[2];
               job.pass_streams[p] = v[3];
               break;
             end
@@ -228,7 +228,7 @@ module czf_sel_tb;
                   v[17]
               ) != 18)
             $fatal(1, "malformed expect line in %s", path);
-          job.users = v[0];
+          job.users   = v[0];
           job.streams = v[1];
           for (int u = 0; u < NUSER; u++) job.order[u] = v[2+u];
           job.overflow = v[10] != 0;
@@ -247,25 +247,25 @@ module czf_sel_tb;
   endtask
 
   // SCOREBOARD
-  int              passed;
-  int              failed;
-  int              job_failures;
-  job_c            current;
-  int              current_index;
-  longint          start_cycle;  // -1 outside a job's passes
-  longint          iterate_cycle;
-  longint          done_due;
-  longint          event_end;  // last cycle of the event window
-  longint          hold_from;  // results held from this cycle until the next start
-  longint          stored_due     [$];
-  int              s_last;
-  int              seen           [5];
-  int              total_seen     [5];
-  int              stops_seen     [4];
-  int              reset_wait;
-  bit              checking;
-  bit              overflow_wrong;
-  bit              hold_wrong;
+  int passed;
+  int failed;
+  int job_failures;
+  job_c current;
+  int current_index;
+  longint start_cycle;  // -1 outside a job's passes
+  longint iterate_cycle;
+  longint done_due;
+  longint event_end;  // last cycle of the event window
+  longint hold_from;  // results held from this cycle until the next start
+  longint stored_due[$];
+  int s_last;
+  int seen[5];
+  int total_seen[5];
+  int stops_seen[4];
+  int reset_wait;
+  bit checking;
+  bit overflow_wrong;
+  bit hold_wrong;
   logic [COUNT8_W-1:0] held_users;
   logic [COUNT8_W-1:0] held_streams;
   logic [NUSER-1:0][CAND_W-1:0] held_order;
@@ -302,9 +302,9 @@ module czf_sel_tb;
     if (int'(stop_reason) != job.stop)
       fail($sformatf("stop_reason %0d, expected %0d", stop_reason, job.stop));
     if (!$isunknown(stop_reason)) stops_seen[stop_reason]++;
-    held_users = ctl.chosen_users;
+    held_users   = ctl.chosen_users;
     held_streams = ctl.chosen_streams;
-    held_order = ctl.order;
+    held_order   = ctl.order;
   endfunction
 
   function automatic void count_event(input int index, input logic pulse);
@@ -328,14 +328,15 @@ module czf_sel_tb;
         reset_wait--;
       end else if (checking) begin
         // pass_stored
-        if (vcol.valid && vcol.last && current != null && int'(vcol.grp) == s_last)
+        if (vcol.valid && vcol.last && !ctl.flush && current != null && int'(vcol.grp) == s_last)
           stored_due.push_back(longint'(cycle) + STORE_LAT);
         if (ctl.pass_stored === 1'b1) begin
           if (stored_due.size() == 0 || stored_due[0] != longint'(cycle)) begin
             fail(stored_due.size() == 0 ? "pass_stored with none due" : $sformatf(
                  "pass_stored, due at cycle %0d", stored_due[0]));
           end
-          if (stored_due.size() > 0 && stored_due[0] <= longint'(cycle)) void'(stored_due.pop_front());
+          if (stored_due.size() > 0 && stored_due[0] <= longint'(cycle))
+            void'(stored_due.pop_front());
         end else if (stored_due.size() > 0 && stored_due[0] <= longint'(cycle)) begin
           fail($sformatf("no pass_stored at cycle %0d", stored_due[0]));
           void'(stored_due.pop_front());
@@ -346,11 +347,11 @@ module czf_sel_tb;
         // done and the results
         if (ctl.done === 1'b1) begin
           if (done_due != longint'(cycle)) begin
-            fail(done_due < 0 ? "done with none due" : $sformatf(
-                 "done, due at cycle %0d", done_due));
+            fail(done_due < 0 ? "done with none due" : $sformatf("done, due at cycle %0d", done_due
+                 ));
           end else begin
             check_results();
-            hold_from = longint'(cycle) + 1;
+            hold_from  = longint'(cycle) + 1;
             hold_wrong = 1'b0;
           end
           done_due = -1;
@@ -499,7 +500,9 @@ module czf_sel_tb;
     vcol.first <= k == 0;
     vcol.last <= k == job.pass_streams[p] - 1;
     vcol.data <= sample_index >= 0 ? columns[job.col_base + gs * job.samples + sample_index]
-        : junk_column(job.nt);
+        : junk_column(
+        job.nt
+    );
   endtask
 
   // One pass from its pass_start, driven in the current cycle, to its pass_stored. On return the
@@ -512,7 +515,7 @@ module czf_sel_tb;
     int     span;
     int     item;
     int     user_of    [NSTREAM];
-    int     user_stream[NUSER];
+    int     user_stream[  NUSER];
     int     c;
     int     k;
 
@@ -533,9 +536,9 @@ module czf_sel_tb;
     ctl.pass_first_stream <= SEL_STREAM_W'(job.pass_stream[p]);
     if (p == 0) begin
       ctl.start <= 1'b1;
-      ctl.job <= job_word(job);
+      ctl.job   <= job_word(job);
       start_cycle = drive_cycle;
-      hold_from = -1;
+      hold_from   = -1;
     end
 
     // header step
@@ -545,7 +548,7 @@ module czf_sel_tb;
         wait_until(slot);
         c = job.pass_first[p] + u;
         snr.valid <= 1'b1;
-        snr.row <= STREAM_W'(user_stream[u]);
+        snr.row   <= STREAM_W'(user_stream[u]);
         snr.count <= 3'(job.nc[c]);
         for (int j = 0; j < MAX_NC; j++) begin
           if (j < job.nc[c]) snr.code[j] <= SNR_CODE_W'(job.code[c][j]);
@@ -563,6 +566,9 @@ module czf_sel_tb;
       for (int kk = 0; kk < job.pass_streams[p]; kk++) begin
         wait_until(slot + longint'(ITEM_GAP * kk));
         if (job.abort_kind != ABORT_NONE && job.abort_pass == p && job.abort_at == item) begin
+          // The front end is flushed in the same cycle, so its column may still be on the bus.
+          if (job.abort_kind == ABORT_FLUSH && $urandom_range(0, 1) == 1)
+            send_item(job, p, grp, kk, user_of[kk]);
           abort_job(job.abort_kind);
           aborted = 1'b1;
           return;
@@ -693,7 +699,7 @@ module czf_sel_tb;
     repeat (4) step();
     checking = 1'b1;
 
-    aborts = 0;
+    aborts   = 0;
     foreach (jobs[n]) begin
       run_job(n);
       if (jobs[n].abort_kind != ABORT_NONE) aborts++;
@@ -701,8 +707,9 @@ module czf_sel_tb;
     current = null;
 
     $display("%0d jobs, %0d of them flushed or reset, in %0d cycles", jobs.size(), aborts, cycle);
-    $display("stop reasons seen at done: %0d none active, %0d metric, %0d users, %0d after a choice",
-             stops_seen[0], stops_seen[1], stops_seen[2], stops_seen[3]);
+    $display(
+        "stop reasons seen at done: %0d none active, %0d metric, %0d users, %0d after a choice",
+        stops_seen[0], stops_seen[1], stops_seen[2], stops_seen[3]);
     $display("event pulses: %0d floor, %0d tie, %0d cut tie, %0d drop, %0d partial drop",
              total_seen[EV_FLOOR], total_seen[EV_TIE], total_seen[EV_CUT_TIE], total_seen[EV_DROP],
              total_seen[EV_PARTIAL]);
