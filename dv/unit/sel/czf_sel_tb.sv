@@ -283,6 +283,8 @@ module czf_sel_tb;
     job_c job;
     int   expected;
     job = current;
+    if ($isunknown({ctl.chosen_users, ctl.chosen_streams, ctl.order, ctl.overflow, stop_reason}))
+      fail("unknown bits in the results at done");
     if (int'(ctl.chosen_users) != job.users || int'(ctl.chosen_streams) != job.streams) begin
       fail($sformatf(
            "chosen_users %0d chosen_streams %0d, expected %0d and %0d",
