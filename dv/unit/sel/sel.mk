@@ -8,7 +8,7 @@ SEL_COUNT ?= 120
 # Every file of the block list that czf_sel needs, so that a new part of czf_sel is picked up from
 # the list, then the macro models and the bound checkers that apply.
 SEL_RTL_FILES := $(shell sed -e 's/\#.*//' $(RTL_F) | \
-  grep -E '^rtl/(czf_pkg\.sv|arith/|ram/|if/|czf_sel)') \
+  grep -E '^rtl/(czf_pkg\.sv|arith/|ram/|if/|czf_sel|czf_snr_pow_rom)') \
   $(shell sed -e 's/\#.*//' $(MODELS_F)) \
   $(shell sed -e 's/\#.*//' $(CHECK_F) | grep -E '/czf_(check|ram|sel)_')
 SEL_TB_FILES := $(SEL_RTL_FILES) dv/unit/sel/czf_sel_tb.sv
