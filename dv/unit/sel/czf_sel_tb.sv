@@ -263,6 +263,7 @@ module czf_sel_tb;
   int total_seen[5];
   int stops_seen[4];
   int reset_wait;
+  int trace_job;  // +trace_job=N prints the control pulses of job N
   bit checking;
   bit overflow_wrong;
   bit hold_wrong;
@@ -329,6 +330,22 @@ module czf_sel_tb;
       end else if (reset_wait > 0) begin
         reset_wait--;
       end else if (checking) begin
+        if (current_index == trace_job) begin
+          if (ctl.start || ctl.pass_start || ctl.pass_stored || ctl.iterate || ctl.done || ctl.flush)
+            $display(
+                "trace cycle %0d: start %0b pass_start %0b pass_stored %0b iterate %0b done %0b flush %0b",
+                cycle,
+                ctl.start,
+                ctl.pass_start,
+                ctl.pass_stored,
+                ctl.iterate,
+                ctl.done,
+                ctl.flush
+            );
+          if (vcol.valid && vcol.last)
+            $display("trace cycle %0d: last column of group %0d", cycle, vcol.grp);
+        end
+
         // pass_stored
         if (vcol.valid && vcol.last && !ctl.flush && current != null && int'(vcol.grp) == s_last)
           stored_due.push_back(longint'(cycle) + STORE_LAT);
@@ -419,31 +436,33 @@ module czf_sel_tb;
     return table_value;
   endfunction
 
-  // Pulses low and every field that is not valid in the cycle filled with noise.
+  // Pulses low and every field that is not valid in the cycle filled with noise. The driver
+  // assigns one time unit after the edge, so it reads the unit's outputs of the cycle it drives.
   task automatic step();
     @(posedge clk);
-    drive_cycle = longint'(cycle) + 1;
-    ctl.start <= 1'b0;
-    ctl.pass_start <= 1'b0;
-    ctl.iterate <= 1'b0;
-    ctl.flush <= 1'b0;
-    ctl.pass_first_cand <= CAND_W'($urandom);
-    ctl.pass_cands <= COUNT8_W'($urandom);
-    ctl.pass_first_stream <= SEL_STREAM_W'($urandom);
-    vcol.valid <= 1'b0;
-    vcol.grp <= GROUP_W'($urandom);
-    vcol.grp_first <= 1'($urandom);
-    vcol.grp_last <= 1'($urandom);
-    vcol.user <= USER_W'($urandom);
-    vcol.stream <= STREAM_W'($urandom);
-    vcol.first <= 1'($urandom);
-    vcol.last <= 1'($urandom);
-    vcol.data <= junk_column(NANT);
-    snr.valid <= 1'b0;
-    snr.row <= STREAM_W'($urandom);
-    snr.count <= 3'($urandom);
-    snr.code <= 32'($urandom);
-    snr.last <= 1'($urandom);
+    #1;
+    drive_cycle = longint'(cycle);
+    ctl.start = 1'b0;
+    ctl.pass_start = 1'b0;
+    ctl.iterate = 1'b0;
+    ctl.flush = 1'b0;
+    ctl.pass_first_cand = CAND_W'($urandom);
+    ctl.pass_cands = COUNT8_W'($urandom);
+    ctl.pass_first_stream = SEL_STREAM_W'($urandom);
+    vcol.valid = 1'b0;
+    vcol.grp = GROUP_W'($urandom);
+    vcol.grp_first = 1'($urandom);
+    vcol.grp_last = 1'($urandom);
+    vcol.user = USER_W'($urandom);
+    vcol.stream = STREAM_W'($urandom);
+    vcol.first = 1'($urandom);
+    vcol.last = 1'($urandom);
+    vcol.data = junk_column(NANT);
+    snr.valid = 1'b0;
+    snr.row = STREAM_W'($urandom);
+    snr.count = 3'($urandom);
+    snr.code = 32'($urandom);
+    snr.last = 1'($urandom);
   endtask
 
   task automatic wait_until(input longint target);
@@ -477,11 +496,11 @@ module czf_sel_tb;
     start_cycle = -1;
     if (iterate_cycle >= 0) event_end = drive_cycle + EVENT_SLACK;
     if (kind == ABORT_FLUSH) begin
-      ctl.flush <= 1'b1;
+      ctl.flush = 1'b1;
     end else begin
-      rst_n <= 1'b0;
+      rst_n = 1'b0;
       repeat (RESET_CYCLES) step();
-      rst_n <= 1'b1;
+      rst_n = 1'b1;
       hold_from = -1;
     end
   endtask
@@ -493,18 +512,16 @@ module czf_sel_tb;
     gs = job.pass_stream[p] + k;
     sample_index = -1;
     for (int i = 0; i < job.samples; i++) if (job.sample[i] == grp) sample_index = i;
-    vcol.valid <= 1'b1;
-    vcol.grp <= GROUP_W'(grp);
-    vcol.grp_first <= grp == 0;
-    vcol.grp_last <= grp == job.sample[job.samples-1];
-    vcol.user <= USER_W'(user);
-    vcol.stream <= STREAM_W'(k);
-    vcol.first <= k == 0;
-    vcol.last <= k == job.pass_streams[p] - 1;
-    vcol.data <= sample_index >= 0 ? columns[job.col_base + gs * job.samples + sample_index]
-        : junk_column(
-        job.nt
-    );
+    vcol.valid = 1'b1;
+    vcol.grp = GROUP_W'(grp);
+    vcol.grp_first = grp == 0;
+    vcol.grp_last = grp == job.sample[job.samples-1];
+    vcol.user = USER_W'(user);
+    vcol.stream = STREAM_W'(k);
+    vcol.first = k == 0;
+    vcol.last = k == job.pass_streams[p] - 1;
+    vcol.data = sample_index >= 0 ? columns[job.col_base+gs*job.samples+sample_index] :
+        junk_column(job.nt);
   endtask
 
   // One pass from its pass_start, driven in the current cycle, to its pass_stored. On return the
@@ -532,15 +549,15 @@ module czf_sel_tb;
       k += job.nc[c];
     end
 
-    ctl.pass_start <= 1'b1;
-    ctl.pass_first_cand <= CAND_W'(job.pass_first[p]);
-    ctl.pass_cands <= COUNT8_W'(job.pass_cands[p]);
-    ctl.pass_first_stream <= SEL_STREAM_W'(job.pass_stream[p]);
+    ctl.pass_start = 1'b1;
+    ctl.pass_first_cand = CAND_W'(job.pass_first[p]);
+    ctl.pass_cands = COUNT8_W'(job.pass_cands[p]);
+    ctl.pass_first_stream = SEL_STREAM_W'(job.pass_stream[p]);
     if (p == 0) begin
-      ctl.start <= 1'b1;
-      ctl.job   <= job_word(job);
+      ctl.start = 1'b1;
+      ctl.job = job_word(job);
       start_cycle = drive_cycle;
-      hold_from   = -1;
+      hold_from = -1;
     end
 
     // header step
@@ -549,13 +566,13 @@ module czf_sel_tb;
       for (int u = 0; u < job.pass_cands[p]; u++) begin
         wait_until(slot);
         c = job.pass_first[p] + u;
-        snr.valid <= 1'b1;
-        snr.row   <= STREAM_W'(user_stream[u]);
-        snr.count <= 3'(job.nc[c]);
+        snr.valid = 1'b1;
+        snr.row = STREAM_W'(user_stream[u]);
+        snr.count = 3'(job.nc[c]);
         for (int j = 0; j < MAX_NC; j++) begin
-          if (j < job.nc[c]) snr.code[j] <= SNR_CODE_W'(job.code[c][j]);
+          if (j < job.nc[c]) snr.code[j] = SNR_CODE_W'(job.code[c][j]);
         end
-        snr.last <= u == job.pass_cands[p] - 1;
+        snr.last = u == job.pass_cands[p] - 1;
         slot += $urandom_range(0, 3) == 0 ? longint'($urandom_range(2, 5)) : 1;
       end
     end
@@ -583,11 +600,14 @@ module czf_sel_tb;
     span = ITEM_GAP * (job.pass_streams[p] - 1);
     last_item = slot - longint'(period) + longint'(span);
 
-    // pass_stored, which the monitor times
+    // pass_stored, which the monitor times, and the next pass in the cycle after it
     forever begin
       step();
-      if (ctl.pass_stored === 1'b1) break;
-      if (drive_cycle > last_item + STORE_LAT + 1) begin
+      if (ctl.pass_stored === 1'b1) begin
+        step();
+        break;
+      end
+      if (drive_cycle > last_item + STORE_LAT) begin
         abort_job(ABORT_FLUSH);
         aborted = 1'b1;
         return;
@@ -611,14 +631,14 @@ module czf_sel_tb;
     overflow_wrong = 1'b0;
 
     // the table from the doorbell on
-    tab.entries <= job_table(job);
+    tab.entries = job_table(job);
     repeat ($urandom_range(2, 10)) step();
 
     aborted = 1'b0;
     for (int p = 0; p < job.passes && !aborted; p++) run_pass(job, p, aborted);
 
     if (!aborted) begin
-      ctl.iterate <= 1'b1;
+      ctl.iterate = 1'b1;
       iterate_cycle = drive_cycle;
       start_cycle = -1;
       done_due = iterate_cycle + longint'(job.cycles) - 1;
@@ -660,8 +680,8 @@ module czf_sel_tb;
     event_end = -1;
 
     // the table and the job word change once the result is pushed
-    tab.entries <= random_table();
-    ctl.job <= $bits(sel_job_t)'($urandom);
+    tab.entries = random_table();
+    ctl.job = $bits(sel_job_t)'($urandom);
     repeat ($urandom_range(1, 12)) step();
     if (job_failures == 0) passed++;
   endtask
@@ -692,12 +712,13 @@ module czf_sel_tb;
 
     if (!$value$plusargs("vectors=%s", path)) path = "build/sel/vectors/sel.txt";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("trace_job=%d", trace_job)) trace_job = -1;
     read_vectors(path);
     $display("%0d jobs and %0d columns read from %s", jobs.size(), columns.size(), path);
     if (jobs.size() == 0) $fatal(1, "no jobs in %s", path);
 
     repeat (4) step();
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
     repeat (4) step();
     checking = 1'b1;
 
