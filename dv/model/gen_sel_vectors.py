@@ -545,29 +545,32 @@ def overflow_jobs(rng):
     return jobs
 
 
+def aborted(rng, job, kind, where):
+    """The job with a flush or a reset in a pass or in the iterations, and a clean job of the same
+    candidates with other columns after it."""
+    if where == "pass":
+        p = int(rng.integers(0, len(job.passes())))
+        items = (job.samples[-1] + 1) * job.passes()[p][3]
+        job.abort = (kind, p, int(rng.integers(0, items)))
+    else:
+        # not with iterate, nor with done, which a flush in that cycle cannot take back
+        job.abort = (kind, -1, int(rng.integers(1, job.result.cycles - 1)))
+    job.kind = "flush" if kind == ABORT_FLUSH else "reset"
+    clean = UnitJob("clean", job.nt, job.nc, job.samples, job.u_limit, job.k_limit, snr=job.snr,
+                    codes=job.codes, alpha2=job.alpha2, min_metric=job.min_metric)
+    clean.columns = reported_columns(rng, job.nt, job.nc, len(job.samples))
+    clean.evaluate()
+    return [job, clean]
+
+
 def abort_jobs(rng):
-    """A flush and a reset in a pass and in the iterations, each followed by a clean job of the
-    same candidates with other columns."""
+    """A flush and a reset, each in a pass and in the iterations."""
     jobs = []
     for kind in (ABORT_FLUSH, ABORT_RESET):
         for where in ("pass", "iterations"):
             job = random_job(rng, "abort", cands=int(rng.integers(6, 20)), nt=8, u_limit=8,
                              k_limit=8, samples=int(rng.integers(2, 8)))
-            if where == "pass":
-                p = int(rng.integers(0, len(job.passes())))
-                items = (job.samples[-1] + 1) * job.passes()[p][3]
-                job.abort = (kind, p, int(rng.integers(0, items)))
-            else:
-                # not with iterate, nor with done, which a flush in that cycle cannot take back
-                job.abort = (kind, -1, int(rng.integers(1, job.result.cycles - 1)))
-            job.kind = "flush" if kind == ABORT_FLUSH else "reset"
-            jobs.append(job)
-            clean = UnitJob("clean", job.nt, job.nc, job.samples, job.u_limit, job.k_limit,
-                           snr=job.snr, codes=job.codes, alpha2=job.alpha2,
-                           min_metric=job.min_metric)
-            clean.columns = reported_columns(rng, job.nt, job.nc, len(job.samples))
-            clean.evaluate()
-            jobs.append(clean)
+            jobs += aborted(rng, job, kind, where)
     return jobs
 
 
@@ -592,7 +595,7 @@ def long_jobs(rng):
     return jobs
 
 
-def sel_lines(rng, count):
+def build_jobs(rng, count):
     jobs = []
     jobs += sweep_jobs(rng)
     jobs += collinear_jobs(rng)
@@ -606,7 +609,12 @@ def sel_lines(rng, count):
     jobs += long_jobs(rng)
     jobs += abort_jobs(rng)
     while len(jobs) < count:
-        jobs.append(random_job(rng))
+        job = random_job(rng)
+        if rng.integers(0, 12) == 0:
+            jobs += aborted(rng, job, int(rng.integers(ABORT_FLUSH, ABORT_RESET + 1)),
+                            ("pass", "iterations")[int(rng.integers(0, 2))])
+        else:
+            jobs.append(job)
     # every directed job's claim, so that a change of the rule that loses a case is seen
     seen = dict(floor=0, tie=0, cut_tie=0, drop=0, drop_partial=0)
     stops = [0, 0, 0, 0]
@@ -620,8 +628,12 @@ def sel_lines(rng, count):
         len(jobs), stops, overflow, seen))
     if min(stops) == 0 or min(seen.values()) == 0 or overflow == 0:
         raise ValueError("a stop condition, an event or an overflow is never reached")
+    return jobs
+
+
+def sel_lines(rng, count):
     lines = []
-    for job in jobs:
+    for job in build_jobs(rng, count):
         lines += job.lines()
     return lines
 
@@ -630,7 +642,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--count", type=int, default=120, help="jobs, at least")
+    parser.add_argument("--count", type=int, default=200, help="jobs, at least")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(args.seed)

@@ -3,7 +3,7 @@
 SEL_BUILD := $(BUILD)/sel
 SEL_VECTORS := $(SEL_BUILD)/vectors
 SEL_SEED ?= 1
-SEL_COUNT ?= 120
+SEL_COUNT ?= 200
 
 # Every file of the block list that czf_sel needs, so that a new part of czf_sel is picked up from
 # the list, then the macro models and the bound checkers that apply.
