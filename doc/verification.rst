@@ -801,7 +801,19 @@ come, as long as the job would have run, and by a clean job on the same candidat
    * - abort
      - a flush and a reset, each in a pass and in the iterations, each followed by a clean job
    * - random
-     - the rest of the 120, drawn over every parameter
+     - the rest of the 200, drawn over every parameter, one in twelve of them flushed or reset
+       and followed by a clean job
+
+The generator checks that every directed job still shows the case it was written for, and that
+the set reaches every stop reason, every event and an overflow. It fails otherwise.
+
+With seed 1 the 200 jobs run 868,964 cycles. Verilator builds the bench in about 47 s on four
+jobs and runs it in 8 s, and the event simulator compiles and runs it in 23 s. The generator
+takes about 30 s. Against the first revision of czf_sel, 191 jobs passed in both simulators. The
+other nine failed only on ``event_tie`` (two of them also on ``event_cut_tie``): the unit pulses
+for a tie with the best candidate so far in its scan, and in each of these jobs that candidate
+is later beaten, so the bench, which counts ties with the candidate chosen, expects no pulse.
+The ports contract reads either way, and the bench keeps its reading until it is settled.
 
 Random start
 ------------
