@@ -12,6 +12,7 @@ module czf_gram_check
     input logic                overflow,
 
     // Columns in
+    input logic                sel_pass,
     input logic                vcol_valid,
     input logic [ GROUP_W-1:0] vcol_grp,
     input logic [STREAM_W-1:0] vcol_stream,
@@ -146,6 +147,10 @@ module czf_gram_check
   a_entries_back_to_back :
   assert property (@(posedge clk) disable iff (!judge || flush) gmat_valid && !gmat_last |=> gmat_valid && gmat_grp == entry_grp)
   else $error("czf_gram: gap or group change inside group %0d", entry_grp);
+
+  a_sel_pass_silent :
+  assert property (@(posedge clk) disable iff (!judge) sel_pass && !start |-> !gmat_valid && !lambda_valid)
+  else $error("czf_gram: entry or lambda in a selection pass");
 
   a_last_entry_latency :
   assert property (@(posedge clk) disable iff (!judge || start || flush) vcol_valid && vcol_last |-> ##LAST_ENTRY_LAT(gmat_valid && gmat_last))
@@ -324,7 +329,8 @@ bind czf_gram czf_gram_check u_check (
     .flush            (cfg.flush),
     .k                (cfg.job.k),
     .overflow         (cfg.gram_overflow),
-    .vcol_valid       (vcol.valid),
+    .sel_pass         (sel_pass),
+    .vcol_valid       (vcol.valid && !sel_pass),
     .vcol_grp         (vcol.grp),
     .vcol_stream      (vcol.stream),
     .vcol_last        (vcol.last),
@@ -336,7 +342,7 @@ bind czf_gram czf_gram_check u_check (
     .hrow_rd_en       (hrow.rd_en),
     .hrow_rd_grp      (hrow.rd_grp),
     .hrow_rd_row      (hrow.rd_row),
-    .snr_valid        (snr.valid),
+    .snr_valid        (snr.valid && !sel_pass),
     .snr_row          (snr.row),
     .snr_count        (snr.count),
     .snr_last         (snr.last),
