@@ -43,7 +43,6 @@ module czf_jobctl_sel
   localparam logic [FIELD_COUNT_W-1:0] FIELDS_MAX = FIELD_COUNT_W'(NFIELD);
   localparam logic [10:0] BITS_MAX = 11'd1024;
   localparam logic [FP_EXP_W-1:0] EXP_ONE = FP_EXP_W'(FP_BIAS);
-  localparam logic [COUNT8_W-1:0] PASS_MAX = COUNT8_W'(NUSER);
 
   // HEAD LAYOUTS
   // A queued selection job names the layouts of its candidates, which the table lock holds still.
@@ -152,7 +151,7 @@ module czf_jobctl_sel
   end
 
   // PASS PACKING
-  // A pass takes the next candidate while it holds fewer than eight and the streams still fit.
+  // A pass takes the next candidate while the streams still fit, so it never holds more than eight.
   logic [COUNT8_W-1:0] pass_users;
   logic [COUNT8_W-1:0] pass_streams;
   logic [ TOTAL_W-1:0] stream_count;
@@ -161,9 +160,8 @@ module czf_jobctl_sel
   logic                new_pass;
 
   assign stream_before = cand_first ? walk_base : stream_count;
-  assign streams_with = {1'b0, pass_streams} + (COUNT8_W + 1)'(cand.nc);
-  assign new_pass      = cand_first || (pass_users == PASS_MAX) ||
-      (streams_with > (COUNT8_W + 1)'(NSTREAM));
+  assign streams_with  = {1'b0, pass_streams} + (COUNT8_W + 1)'(cand.nc);
+  assign new_pass      = cand_first || (streams_with > (COUNT8_W + 1)'(NSTREAM));
 
   always_ff @(posedge clk) begin
     if (cand_valid) begin

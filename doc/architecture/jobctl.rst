@@ -244,11 +244,9 @@ that of an MMSE job and applies when SNR weighting is set.
 Passes
 ~~~~~~
 
-A walk packs candidates in index order. A candidate opens a new pass when it is the walk's first,
-when the open pass holds eight candidates, or when its streams would take the pass above eight.
-With ``N <= 32`` this gives at most six passes, within the seven that the specification allows,
-because every pass but the last holds at least five streams and the last two together at least
-nine.
+A walk packs candidates in index order. A candidate opens a new pass when it is the walk's first
+or when its streams would take the pass above eight, so a pass holds at most eight candidates.
+With ``N <= 32`` there are at most six passes.
 
 A walk fills the users of one pass into a staging word, from its first candidate up to the one
 that opens the next pass, where it records the index and global stream for the next walk. The
@@ -337,7 +335,7 @@ czf_jobctl_check is bound into czf_jobctl. It asserts:
 * for a selection job: no ``job_end``, no ``disp_req`` and no weight write while it is in the
   engine, ``run_sel`` high exactly then, its candidates' layouts locked, no push and no
   ``sel.start`` before ``8 + C`` cycles after the take and one of them then (unless aborted);
-* passes in order, each on an idle reader, at most seven, each with the first candidate,
+* passes in order, each on an idle reader, at most six, each with the first candidate,
   candidate count and first stream that the checker's own packing of the table gives, and a job
   word at ``cfg.start`` with those users, ``K``, ``P = 8K``, ``Ngroups = s_last + 1``, MMSE equal
   to SNR weighting and SU, Frobenius and limit clear;

@@ -435,7 +435,7 @@ module czf_jobctl_check
 
   // SELECTION JOBS
   // The expected passes come from the table by the packing rule: a pass takes the next candidate
-  // while it holds fewer than eight and its streams stay within eight.
+  // while its streams stay within eight.
   localparam int SEL_COUNT_W = 8;
 
   logic [  COUNT8_W-1:0]                   exp_passes;
@@ -459,7 +459,7 @@ module czf_jobctl_check
     exp_first_stream = '0;
     for (int c = 0; c < NCAND; c++) begin
       if (CAND_W'(c) <= job.sel_job.cands_m1) begin
-        if ((c == 0) || (users == NUSER) || (streams + int'(sel_table.cand[c].nc) > NSTREAM)) begin
+        if ((c == 0) || (streams + int'(sel_table.cand[c].nc) > NSTREAM)) begin
           if (passes < MAX_PASSES) begin
             exp_first_cand[passes]   = CAND_W'(c);
             exp_first_stream[passes] = SEL_STREAM_W'(total);
