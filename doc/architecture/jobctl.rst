@@ -339,7 +339,8 @@ czf_jobctl_check is bound into czf_jobctl. It asserts:
   candidate count and first stream that the checker's own packing of the table gives, and a job
   word at ``cfg.start`` with those users, ``K``, ``P = 8K``, ``Ngroups = s_last + 1``, MMSE equal
   to SNR weighting and SU, Frobenius and limit clear;
-* each later pass, or ``sel.iterate`` after the last, exactly one cycle after ``sel.pass_stored``,
+* ``sel.pass_stored`` exactly ``SEL_STORE - 1 = 103 + 2P`` cycles after the slot of the pass's
+  last group, and each later pass, or ``sel.iterate`` after the last, one cycle after it,
   the job word stable between pass starts, the push with ``OK`` one cycle after ``sel.done``, and
   ``cfg.flush`` with ``sel.flush`` one cycle after an error beat or an abort in a pass or in the
   iterations;

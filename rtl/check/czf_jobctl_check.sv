@@ -489,19 +489,25 @@ module czf_jobctl_check
   /* verilator lint_on UNUSEDSIGNAL */
   logic                   iterating;
   logic                   stored_before;
+  logic [           10:0] since_last_token;  // cycles since the pass's last group token
+  logic                   last_token_seen;
+  logic [           10:0] store_due;
 
   assign sel_check_end = SEL_COUNT_W'(SEL_CHECK_BASE) + SEL_COUNT_W'(job.sel_job.cands_m1) + 1'b1;
   assign pass_now = passes_started - 1'b1;
+  assign store_due = 11'(SEL_STORE_BASE - 1) + 11'({job.period, 1'b0});
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sel_job        <= 1'b0;
-      sel_running    <= 1'b0;
-      since_take     <= '0;
-      abort_seen     <= 1'b0;
-      passes_started <= '0;
-      iterating      <= 1'b0;
-      stored_before  <= 1'b0;
+      sel_job          <= 1'b0;
+      sel_running      <= 1'b0;
+      since_take       <= '0;
+      abort_seen       <= 1'b0;
+      passes_started   <= '0;
+      iterating        <= 1'b0;
+      stored_before    <= 1'b0;
+      since_last_token <= '0;
+      last_token_seen  <= 1'b0;
     end else begin
       stored_before <= sel_pass_stored;
       if (since_take != '1) since_take <= since_take + 1'b1;
@@ -509,6 +515,12 @@ module czf_jobctl_check
       if (sel_start) sel_running <= 1'b1;
       if (sel_pass_start) passes_started <= passes_started + 1'b1;
       if (sel_iterate) iterating <= 1'b1;
+      if (since_last_token != '1) since_last_token <= since_last_token + 1'b1;
+      if (sel_pass_start || flush) last_token_seen <= 1'b0;
+      if (grp_valid && grp_last && sel_job) begin
+        last_token_seen  <= 1'b1;
+        since_last_token <= 11'd1;
+      end
       if (pop) begin
         sel_job        <= head_sel && !head_flushed;
         sel_running    <= 1'b0;
@@ -570,6 +582,16 @@ module czf_jobctl_check
                    (sel_pass_first_cand == exp_first_cand[passes_started[2:0]]) &&
                    (sel_pass_cands == exp_cands[passes_started[2:0]]) &&
                    (sel_pass_first_stream == exp_first_stream[passes_started[2:0]]));
+
+  // The rows of the last sample group are stored SEL_STORE - 1 cycles after its slot, and the
+  // next pass starts SEL_STORE after it.
+  a_sel_store_time :
+  assert property (sel_pass_stored |->
+                   sel_running && last_token_seen && (since_last_token == store_due));
+
+  a_sel_store_due :
+  assert property (sel_running && !ending && last_token_seen && (since_last_token == store_due) |->
+                   sel_pass_stored);
 
   a_sel_pass_after_stored :
   assert property (disable iff (!settled[1]) sel_pass_start && (passes_started != '0) |->
