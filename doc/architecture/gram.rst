@@ -196,7 +196,9 @@ czf_gram_check is bound into the unit and asserts:
   ``K-1``, and a group's rows are complete only when the previous group has finished issuing;
 * entries leave in row-major order of the upper triangle on consecutive cycles of one group, with
   the last flag on ``(K-1, K-1)``;
-* the last entry leaves exactly 59 cycles after the group's last column, and never without one;
+* the last entry leaves exactly 59 cycles after the group's last column, and never without one,
+  outside the passes of a selection job;
+* in a selection pass, no column is taken, no G entry leaves and no λ is converted or valid;
 * every czf_hrow_if read names a group whose rows are still in their slot (the checker keeps the
   group written into each slot), and a row below K;
 * each header-step item has 1 to 4 streams and starts at the row after the previous item's last,

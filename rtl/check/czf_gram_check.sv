@@ -10,6 +10,7 @@ module czf_gram_check
     input logic                flush,
     input logic [COUNT8_W-1:0] k,
     input logic                overflow,
+    input logic                sel,       // a pass of a selection job
 
     // Columns in
     input logic                vcol_valid,
@@ -44,6 +45,7 @@ module czf_gram_check
     input logic                job_done,
 
     // Internal
+    input logic                row_valid,
     input logic                start_group,
     input logic                computing,
     input logic                diagonal_read,
@@ -148,19 +150,36 @@ module czf_gram_check
   else $error("czf_gram: gap or group change inside group %0d", entry_grp);
 
   a_last_entry_latency :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) vcol_valid && vcol_last |-> ##LAST_ENTRY_LAT(gmat_valid && gmat_last))
+  assert property (@(posedge clk) disable iff (!judge || start || flush) vcol_valid && vcol_last && !sel |-> ##LAST_ENTRY_LAT(gmat_valid && gmat_last))
   else $error("czf_gram: last entry not %0d cycles after the last column", LAST_ENTRY_LAT);
 
   logic [LAST_ENTRY_LAT-1:0] last_column_history;
 
   always_ff @(posedge clk) begin
     if (!rst_n) last_column_history <= '0;
-    else last_column_history <= {last_column_history[LAST_ENTRY_LAT-2:0], vcol_valid && vcol_last};
+    else
+      last_column_history <= {
+        last_column_history[LAST_ENTRY_LAT-2:0], vcol_valid && vcol_last && !sel
+      };
   end
 
   a_last_entry_cause :
   assert property (@(posedge clk) disable iff (!judge) gmat_valid && gmat_last |-> last_column_history[LAST_ENTRY_LAT-1])
   else $error("czf_gram: last entry without a last column %0d cycles earlier", LAST_ENTRY_LAT);
+
+  // SELECTION PASSES
+  // Columns and SNR items of a selection pass go to czf_sel only.
+  a_sel_no_row :
+  assert property (@(posedge clk) disable iff (!judge) sel |=> !row_valid)
+  else $error("czf_gram: a column of a selection pass was taken");
+
+  a_sel_no_entry :
+  assert property (@(posedge clk) disable iff (!judge) sel && $past(sel) |-> !gmat_valid)
+  else $error("czf_gram: G entry in a selection pass");
+
+  a_sel_no_lambda :
+  assert property (@(posedge clk) disable iff (!judge) sel |-> !lambda_write && !lambda_valid)
+  else $error("czf_gram: lambda converted in a selection pass");
 
   // H SKEW BUFFER
   // A read must find the rows of the group it names, not those of a group 16 later.
@@ -324,6 +343,7 @@ bind czf_gram czf_gram_check u_check (
     .flush            (cfg.flush),
     .k                (cfg.job.k),
     .overflow         (cfg.gram_overflow),
+    .sel              (cfg.job.sel),
     .vcol_valid       (vcol.valid),
     .vcol_grp         (vcol.grp),
     .vcol_stream      (vcol.stream),
@@ -346,6 +366,7 @@ bind czf_gram czf_gram_check u_check (
     .lambda_write_row (u_row_lambda.product_row),
     .lambda_write_last(u_row_lambda.product_last),
     .job_done         (wwrite.valid && wwrite.last),
+    .row_valid        (row_valid),
     .start_group      (row_valid && row_last),
     .computing        (computing),
     .diagonal_read    (read_valid && diagonal),
