@@ -10,9 +10,9 @@ module czf_gram_check
     input logic                flush,
     input logic [COUNT8_W-1:0] k,
     input logic                overflow,
+    input logic                sel,       // a pass of a selection job
 
     // Columns in
-    input logic                sel_pass,
     input logic                vcol_valid,
     input logic [ GROUP_W-1:0] vcol_grp,
     input logic [STREAM_W-1:0] vcol_stream,
@@ -45,6 +45,7 @@ module czf_gram_check
     input logic                job_done,
 
     // Internal
+    input logic                row_valid,
     input logic                start_group,
     input logic                computing,
     input logic                diagonal_read,
@@ -148,24 +149,37 @@ module czf_gram_check
   assert property (@(posedge clk) disable iff (!judge || flush) gmat_valid && !gmat_last |=> gmat_valid && gmat_grp == entry_grp)
   else $error("czf_gram: gap or group change inside group %0d", entry_grp);
 
-  a_sel_pass_silent :
-  assert property (@(posedge clk) disable iff (!judge) sel_pass && !start |-> !gmat_valid && !lambda_valid)
-  else $error("czf_gram: entry or lambda in a selection pass");
-
   a_last_entry_latency :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) vcol_valid && vcol_last |-> ##LAST_ENTRY_LAT(gmat_valid && gmat_last))
+  assert property (@(posedge clk) disable iff (!judge || start || flush) vcol_valid && vcol_last && !sel |-> ##LAST_ENTRY_LAT(gmat_valid && gmat_last))
   else $error("czf_gram: last entry not %0d cycles after the last column", LAST_ENTRY_LAT);
 
   logic [LAST_ENTRY_LAT-1:0] last_column_history;
 
   always_ff @(posedge clk) begin
     if (!rst_n) last_column_history <= '0;
-    else last_column_history <= {last_column_history[LAST_ENTRY_LAT-2:0], vcol_valid && vcol_last};
+    else
+      last_column_history <= {
+        last_column_history[LAST_ENTRY_LAT-2:0], vcol_valid && vcol_last && !sel
+      };
   end
 
   a_last_entry_cause :
   assert property (@(posedge clk) disable iff (!judge) gmat_valid && gmat_last |-> last_column_history[LAST_ENTRY_LAT-1])
   else $error("czf_gram: last entry without a last column %0d cycles earlier", LAST_ENTRY_LAT);
+
+  // SELECTION PASSES
+  // Columns and SNR items of a selection pass go to czf_sel only.
+  a_sel_no_row :
+  assert property (@(posedge clk) disable iff (!judge) sel |=> !row_valid)
+  else $error("czf_gram: a column of a selection pass was taken");
+
+  a_sel_no_entry :
+  assert property (@(posedge clk) disable iff (!judge) sel && $past(sel) |-> !gmat_valid)
+  else $error("czf_gram: G entry in a selection pass");
+
+  a_sel_no_lambda :
+  assert property (@(posedge clk) disable iff (!judge) sel |-> !lambda_write && !lambda_valid)
+  else $error("czf_gram: lambda converted in a selection pass");
 
   // H SKEW BUFFER
   // A read must find the rows of the group it names, not those of a group 16 later.
@@ -329,8 +343,8 @@ bind czf_gram czf_gram_check u_check (
     .flush            (cfg.flush),
     .k                (cfg.job.k),
     .overflow         (cfg.gram_overflow),
-    .sel_pass         (sel_pass),
-    .vcol_valid       (vcol.valid && !sel_pass),
+    .sel              (cfg.job.sel),
+    .vcol_valid       (vcol.valid),
     .vcol_grp         (vcol.grp),
     .vcol_stream      (vcol.stream),
     .vcol_last        (vcol.last),
@@ -342,7 +356,7 @@ bind czf_gram czf_gram_check u_check (
     .hrow_rd_en       (hrow.rd_en),
     .hrow_rd_grp      (hrow.rd_grp),
     .hrow_rd_row      (hrow.rd_row),
-    .snr_valid        (snr.valid && !sel_pass),
+    .snr_valid        (snr.valid),
     .snr_row          (snr.row),
     .snr_count        (snr.count),
     .snr_last         (snr.last),
@@ -352,6 +366,7 @@ bind czf_gram czf_gram_check u_check (
     .lambda_write_row (u_row_lambda.product_row),
     .lambda_write_last(u_row_lambda.product_last),
     .job_done         (wwrite.valid && wwrite.last),
+    .row_valid        (row_valid),
     .start_group      (row_valid && row_last),
     .computing        (computing),
     .diagonal_read    (read_valid && diagonal),
