@@ -82,6 +82,8 @@ module czf_regs_fv
   localparam bit CHECK_RESULT_ORDER = CHECK_ALL || PROOF == "result_order";
   localparam bit CHECK_RESULT_BOUND = CHECK_ALL || PROOF == "result_bound";
   localparam bit CHECK_APB = CHECK_ALL || PROOF == "apb";
+  localparam bit CHECK_SEL_LOCK = CHECK_ALL || PROOF == "sel_lock";
+  localparam bit CHECK_SEL_HELD = CHECK_ALL || PROOF == "sel_held";
   localparam bit EARLY_DROP = PROOF == "apb";  // requester may leave an access phase early
   localparam bit CHECK_COVER = PROOF == "cover";
 
@@ -534,6 +536,47 @@ module czf_regs_fv
           sel_write_taken : assert (pready && !pslverr);
         if (access_start && !pwrite && sel_mapped)
           sel_read_unlocked : assert (!dut.fault_event[FAULT_LOCKED_WRITE]);
+      end
+    end
+  end
+
+  // SELECTION TABLE LOCK
+  // The reference counts the selection jobs in its queue, each from its doorbell to the pop of its
+  // head. The table is locked exactly while it holds one or czf_jobctl runs one, and a table
+  // locked in one cycle is unchanged in the next.
+  logic       [QUEUE_W-1:0] sel_queued;
+  logic                     lock_before;
+  logic                     reset_before;
+  sel_table_t               entries_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sel_queued <= '0;
+    end else begin
+      sel_queued <= sel_queued + QUEUE_W'(doorbell && !job_full && job_select) -
+          QUEUE_W'(pop && job_count != '0 && job_head[JOB_W-1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lock_before    <= dut.u_sel.lock;
+    reset_before   <= !rst_n;
+    entries_before <= seltab.entries;
+  end
+
+  if (CHECK_SEL_LOCK) begin : g_sel_lock
+    always @(posedge clk) begin
+      if (check) begin
+        sel_lock_window : assert (dut.u_sel.lock == (sel_queued != '0 || run_sel));
+      end
+    end
+  end
+
+  // One cycle back is all this property looks at, so it is proved by induction instead.
+  if (CHECK_SEL_HELD) begin : g_sel_held
+    always @(posedge clk) begin
+      if (check && lock_before && !reset_before) begin
+        sel_table_held : assert (seltab.entries == entries_before);
       end
     end
   end
