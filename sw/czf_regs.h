@@ -26,6 +26,7 @@
 #define CZF_JOB_GAIN                0x00110u
 #define CZF_JOB_ID                  0x00114u
 #define CZF_DOORBELL                0x00118u
+#define CZF_JOB_SEL                 0x0011cu
 #define CZF_JOB_ANT_LIMIT(p)        (0x00120u + 4u * (p))
 #define CZF_USER_ADDR_LO(u)         (0x00140u + 16u * (u))
 #define CZF_USER_ADDR_HI(u)         (0x00144u + 16u * (u))
@@ -38,13 +39,23 @@
 #define CZF_RESULT_SLOT_DELAY       0x001d0u
 #define CZF_RESULT_POP              0x001d4u
 #define CZF_RESULT_LIMITED          0x001d8u
+#define CZF_RESULT_SEL              0x001dcu
+#define CZF_RESULT_SEL_ORDER0       0x001e0u
+#define CZF_RESULT_SEL_ORDER1       0x001e4u
 #define CZF_LAYOUT_CFG(l)           (0x00200u + 8u * (l))
 #define CZF_LAYOUT_GROUP_BITS(l)    (0x00204u + 8u * (l))
+#define CZF_SEL_ADDR_LO(c)          (0x00400u + 16u * (c))
+#define CZF_SEL_ADDR_HI(c)          (0x00404u + 16u * (c))
+#define CZF_SEL_LEN(c)              (0x00408u + 16u * (c))
+#define CZF_SEL_CFG(c)              (0x0040cu + 16u * (c))
+#define CZF_SEL_SAMPLE(i)           (0x00600u + 4u * (i))
+#define CZF_SEL_ALPHA2              0x00640u
+#define CZF_SEL_MIN_METRIC          0x00644u
 #define CZF_DESC_WORD(l, j)         (0x01000u + 128u * (l) + 4u * (j))
 #define CZF_TMAP_ENTRY(s, t)        (0x10000u + 0x4000u * (s) + 4u * (t))
 
 #define CZF_ID_VALUE                0x435a4642u
-#define CZF_VERSION_VALUE           0x00010300u
+#define CZF_VERSION_VALUE           0x00010400u
 
 /* CTRL commands */
 #define CZF_CTRL_ABORT              (1u << 0)
@@ -99,6 +110,14 @@ enum czf_bank_state {
 #define CZF_JOB_MODE_MMSE           (1u << 14)
 /* Limit: each group scaled so that no antenna of the mask passes its JOB_ANT_LIMIT */
 #define CZF_JOB_MODE_LIMIT          (1u << 15)
+/* Select: a selection job over the candidates of the selection table, parameters in JOB_SEL */
+#define CZF_JOB_MODE_SELECT         (1u << 18)
+
+/* JOB_SEL fields: candidates 1 to 32, sample groups 1 to 16, most users and streams chosen 1 to 8 */
+#define CZF_JOB_SEL_VALUE(cands, samples, users, streams, snr) \
+  ((((uint32_t)(cands) - 1u) & 0x1fu) | ((((uint32_t)(samples) - 1u) & 0xfu) << 8) | \
+   ((((uint32_t)(users) - 1u) & 0x7u) << 16) | ((((uint32_t)(streams) - 1u) & 0x7u) << 20) | \
+   (((uint32_t)(snr) & 1u) << 24))
 
 /* JOB_ANT_LIMIT: a power as a float, positive for every antenna of a limited job's mask */
 #define CZF_JOB_ANT_LIMIT_MASK      0x01ffffffu
@@ -121,6 +140,11 @@ enum czf_ng { CZF_NG_1 = 0, CZF_NG_2, CZF_NG_4, CZF_NG_8, CZF_NG_16 };
 
 /* RESULT_LIMITED field: words written for groups that the power limits scaled */
 #define CZF_RESULT_LIMITED_COUNT(v) ((v) & 0x7ffu)
+
+/* RESULT_SEL fields, and candidate k (0 to 3) of an order word, in the order of choice */
+#define CZF_RESULT_SEL_USERS(v)     ((v) & 0xfu)
+#define CZF_RESULT_SEL_STREAMS(v)   (((v) >> 8) & 0xfu)
+#define CZF_RESULT_SEL_CAND(v, k)   (((v) >> (8 * (k))) & 0x1fu)
 
 enum czf_job_status {
   CZF_JOB_OK = 0,
@@ -149,6 +173,12 @@ enum czf_snr_mode {
   CZF_SNR_STREAM = 2, /* one code per stream */
   CZF_SNR_RESERVED = 3
 };
+
+/* Selection table: SEL_CFG as USER_CFG, sample groups 0 to 1,023, thresholds as floats */
+#define CZF_SEL_CFG_VALUE(layout, nc) CZF_USER_CFG_VALUE(layout, nc)
+#define CZF_SEL_SAMPLE_MASK         0x3ffu
+#define CZF_SEL_FLOAT_MASK          0x01ffffffu
+#define CZF_SEL_ALPHA2_RESET        0x007e0000u
 
 /* Descriptor entry */
 enum czf_field_type { CZF_FIELD_PHI = 0, CZF_FIELD_PSI = 1, CZF_FIELD_SKIP = 2 };
