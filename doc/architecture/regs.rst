@@ -3,11 +3,12 @@ czf_regs
 
 czf_regs is the APB4 slave of the block. It holds the register map, the job staging registers and
 the four-entry job queue, the four-entry result FIFO, the descriptor table, the layout registers,
-the four tone-map slots with their locks, and the fault, counter and interrupt registers. It talks
-to czf_jobctl through ``czf_jobq_if``, serves czf_unpack on ``czf_desc_if`` and czf_seq on
-``czf_tmap_if``, and exchanges controls and status with czf_seq on ``czf_seqctl_if``.
+the four tone-map slots with their locks, the selection table, and the fault, counter and
+interrupt registers. It talks to czf_jobctl through ``czf_jobq_if``, serves czf_unpack on
+``czf_desc_if`` and czf_seq on ``czf_tmap_if``, exchanges controls and status with czf_seq on
+``czf_seqctl_if``, and gives the selection table to czf_jobctl and czf_sel on ``czf_seltab_if``.
 
-The unit is split into three modules.
+The unit is split into four modules.
 
 .. list-table::
    :header-rows: 1
@@ -22,6 +23,8 @@ The unit is split into three modules.
    * - czf_regs_tables
      - layout registers, descriptor RAM, tone-map RAMs, port sharing, entry validation and the
        read pipeline of the tables
+   * - czf_regs_sel
+     - the selection table in flops, its decode, lock refusal and read multiplexer
 
 APB access
 ----------
@@ -103,8 +106,9 @@ entry at the read pointer.
   pops in the same cycle.
 * ``CTRL.FLUSH`` sets the flushed bit of every valid entry. A job popped in the cycle of the flush
   write has already left the queue and is not flushed.
-* Each entry carries the layouts that its users name and a one-hot copy of its tone-map slot for
-  the locks.
+* Each entry carries the layouts that it names and a one-hot copy of its tone-map slot for the
+  locks. A selection job names the layouts of its candidates and no slot (section Selection
+  jobs).
 
 Result FIFO
 -----------
@@ -214,7 +218,39 @@ Release 1.3.0 adds the limit bit (15) to ``JOB_MODE``, eight ``JOB_ANT_LIMIT`` w
   zero with the FIFO empty. Each result entry grows by the 11 bits of that count.
 
 The new words are ordinary registers with one wait state, and a write to ``RESULT_LIMITED`` is
-ignored like a write to any other ``RESULT_*`` register. The word at 0x11C stays unmapped.
+ignored like a write to any other ``RESULT_*`` register.
+
+Selection jobs
+--------------
+
+Release 1.4.0 adds the select bit (18) to ``JOB_MODE``, ``JOB_SEL`` at 0x11C, the selection table
+from 0x400 to 0x644 and three result words. ``VERSION`` reads 0x00010400.
+
+* The select bit and ``JOB_SEL`` are staged and queued like the MMSE bit and reach czf_jobctl as
+  ``job_t.sel`` and ``job_t.sel_job``, with the counts minus one as written. The two fields lead
+  ``job_t``, so the older fields keep their bit positions, and the job grows by 17 bits to 967.
+* czf_regs_sel keeps the table in flops: 32 candidates of four words laid out as the user
+  registers, 16 sample groups and the two thresholds. ``SEL_ALPHA2`` resets to 0.5
+  (``SEL_ALPHA2_RESET``) and every other word to zero. The streams of a candidate are stored minus
+  one, as written, and ``czf_seltab_if`` carries the count. A word of the table reads like any
+  register, with one wait state, and a word of the page that the map leaves out is unmapped.
+* The table is locked while a selection job is queued or ``jobq.run_sel`` is high. The queue part
+  is the OR of the valid entries' select bits, so the lock starts in the cycle after the doorbell
+  access and passes to ``run_sel`` at the take without a gap. A write under the lock gets
+  ``PSLVERR`` and ``LOCKED_WRITE``. Reads are never refused.
+* The doorbell of a selection job queues the layouts of candidates 0 to ``C - 1`` in place of those
+  of the user registers, and no tone-map slot. The mask is derived one cycle behind ``JOB_SEL`` and
+  the candidates' ``SEL_CFG`` words, like the users' mask. A doorbell comes at least two cycles
+  after the last write to either, and the table is locked from the cycle after it, so the mask
+  stays that of the table the job reads.
+* Each result entry gains the users and streams chosen (4 bits each) and the eight candidates in
+  order of choice (5 bits each), pushed with the other fields. ``RESULT_SEL`` shows the counts in
+  bits 3:0 and 11:8, and ``RESULT_SEL_ORDER0`` and ``RESULT_SEL_ORDER1`` show one candidate in bits
+  4:0 of each byte, choices 0 to 3 and 4 to 7. All three read zero with the FIFO empty.
+
+The table takes 2,290 flops (65 bits a candidate, 10 a sample group and 25 a threshold), and the
+selection units can read every field in every cycle. Its read multiplexer of 146 words ends at
+``read_data`` like the other register multiplexers.
 
 Tone-map slots
 --------------
@@ -245,9 +281,12 @@ Locks
    * - table
      - locked by
    * - layout registers and descriptor words of layout ``l``
-     - a valid queue entry or the job in czf_jobctl whose users name ``l``
+     - a valid queue entry or the job in czf_jobctl whose users, or for a selection job its
+       candidates 0 to ``C - 1``, name ``l``
    * - tone-map slot ``s``
      - a valid queue entry or the job in czf_jobctl naming ``s``, or ``tmap.slot_ref[s]``
+   * - selection table
+     - a valid queue entry with the select bit, or ``jobq.run_sel``
 
 Flushed entries still lock until they leave the queue. The job in czf_jobctl locks from its take
 until its result is pushed, and the slot of a job that ended ``OK`` stays locked two more cycles so
@@ -306,10 +345,17 @@ czf_regs_check is bound into czf_regs. It asserts:
   returns zero in the reserved bits;
 * register values: the checker keeps ``JOB_MODE``, the ``JOB_ANT_LIMIT`` words and every layout
   register from the accepted writes, masked to the fields of the register map. Reads of them
-  return that copy, ``layout_cfg`` holds its fields, a queued job carries its SU, Frobenius, MMSE
-  and limit bits and the eight limits of its doorbell cycle, and ``VERSION`` reads 0x00010300;
-* limited counts: the checker keeps the count of every pushed result in push order, and a read of
-  ``RESULT_LIMITED`` returns the count at the head in its first access cycle, or zero with the FIFO
-  empty;
+  return that copy, ``layout_cfg`` holds its fields, a queued job carries its SU, Frobenius, MMSE,
+  limit and select bits, its ``JOB_SEL`` fields and the eight limits of its doorbell cycle, and
+  ``VERSION`` reads 0x00010400;
+* limited counts and selection results: the checker keeps the count and the selection fields of
+  every pushed result in push order, and a read of ``RESULT_LIMITED``, ``RESULT_SEL`` or either
+  order word returns the head in its first access cycle, or zero with the FIFO empty;
+* selection table: the checker keeps every word from the accepted writes. Reads and
+  ``seltab.entries`` match that copy, the lock is high exactly while a queued entry has the select
+  bit or ``run_sel`` is high, the table does not change in the cycle after a locked one, a write
+  under the lock is refused with ``LOCKED_WRITE``, any other mapped access of the table is taken,
+  and a queued selection job carries the layouts of its candidates 0 to ``C - 1`` and no tone-map
+  slot;
 * faults and interrupt: each event sets its sticky bit and ``IRQ_STATUS.FAULT``, a push sets
   ``JOB_DONE``, and ``irq`` follows ``IRQ_STATUS & IRQ_ENABLE`` by one cycle.
