@@ -3,6 +3,7 @@ rtl/check/czf_ram_1p_check.sv
 rtl/check/czf_ram_1r1w_check.sv
 rtl/check/czf_ram_bind.sv
 rtl/check/czf_regs_check.sv
+rtl/check/czf_regs_sel_check.sv
 rtl/check/czf_jobctl_check.sv
 rtl/check/czf_rdma_check.sv
 rtl/check/czf_unpack_check.sv

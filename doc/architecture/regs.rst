@@ -345,17 +345,23 @@ czf_regs_check is bound into czf_regs. It asserts:
   returns zero in the reserved bits;
 * register values: the checker keeps ``JOB_MODE``, the ``JOB_ANT_LIMIT`` words and every layout
   register from the accepted writes, masked to the fields of the register map. Reads of them
-  return that copy, ``layout_cfg`` holds its fields, a queued job carries its SU, Frobenius, MMSE,
-  limit and select bits, its ``JOB_SEL`` fields and the eight limits of its doorbell cycle, and
-  ``VERSION`` reads 0x00010400;
+  return that copy, ``layout_cfg`` holds its fields, a queued job carries its SU, Frobenius, MMSE
+  and limit bits and the eight limits of its doorbell cycle, and ``VERSION`` reads 0x00010400;
 * limited counts and selection results: the checker keeps the count and the selection fields of
   every pushed result in push order, and a read of ``RESULT_LIMITED``, ``RESULT_SEL`` or either
   order word returns the head in its first access cycle, or zero with the FIFO empty;
-* selection table: the checker keeps every word from the accepted writes. Reads and
-  ``seltab.entries`` match that copy, the lock is high exactly while a queued entry has the select
-  bit or ``run_sel`` is high, the table does not change in the cycle after a locked one, a write
-  under the lock is refused with ``LOCKED_WRITE``, any other mapped access of the table is taken,
-  and a queued selection job carries the layouts of its candidates 0 to ``C - 1`` and no tone-map
-  slot;
 * faults and interrupt: each event sets its sticky bit and ``IRQ_STATUS.FAULT``, a push sets
   ``JOB_DONE``, and ``irq`` follows ``IRQ_STATUS & IRQ_ENABLE`` by one cycle.
+
+czf_regs_sel_check is bound into czf_regs beside it. It keeps ``JOB_SEL``, the select bit and
+every word of the selection table from the accepted writes, and asserts:
+
+* ``JOB_SEL`` reads back that copy, and a queued job carries the select bit and the ``JOB_SEL``
+  fields of its doorbell cycle;
+* reads of the table and ``seltab.entries`` match the copy, and a word of the page that the map
+  leaves out raises ``APB_DECODE``;
+* the lock is high exactly while a queued entry has the select bit or ``run_sel`` is high, the
+  table does not change in the cycle after a locked one, a write under the lock is refused with
+  ``LOCKED_WRITE``, and every other access of a mapped word is taken;
+* a queued selection job carries the layouts of its candidates 0 to ``C - 1`` and no tone-map
+  slot, and every layout of a valid entry is locked.
