@@ -8,6 +8,7 @@ rtl/check/czf_rdma_check.sv
 rtl/check/czf_unpack_check.sv
 rtl/check/czf_givens_check.sv
 rtl/check/czf_gram_check.sv
+rtl/check/czf_sel_check.sv
 rtl/check/czf_gj_check.sv
 rtl/check/czf_wprod_check.sv
 rtl/check/czf_wmem_check.sv

@@ -61,6 +61,14 @@ bind czf_gram czf_check_reset u_ram_start (
     .settled()
 );
 
+bind czf_sel czf_check_reset u_ram_start (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .started(),
+    .judge  (),
+    .settled()
+);
+
 bind czf_gj_load czf_check_reset u_ram_start (
     .clk    (clk),
     .rst_n  (rst_n),

@@ -1,0 +1,348 @@
+// Assertions on the pass handshake, row store accesses, step order and times, and result of czf_sel.
+module czf_sel_check
+  import czf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Job
+    input logic                             start,
+    input logic                             flush,
+    input logic [  CAND_W-1:0]              cands_m1,
+    input logic [SAMPLE_W-1:0]              samples_m1,
+    input logic [  USER_W-1:0]              users_m1,
+    input logic [STREAM_W-1:0]              streams_m1,
+    input logic [   NCAND-1:0][        2:0] nc,
+    input logic [ NSAMPLE-1:0][GROUP_W-1:0] sample,
+    input logic                             overflow,
+
+    // Passes
+    input logic                    pass_start,
+    input logic [      CAND_W-1:0] pass_first_cand,
+    input logic [    COUNT8_W-1:0] pass_cands,
+    input logic [SEL_STREAM_W-1:0] pass_first_stream,
+    input logic                    pass_stored,
+    input logic                    vcol_valid,
+    input logic [     GROUP_W-1:0] vcol_grp,
+    input logic                    vcol_last,
+
+    // Iterations and result
+    input logic                            iterate,
+    input logic                            done,
+    input logic [COUNT8_W-1:0]             chosen_users,
+    input logic [COUNT8_W-1:0]             chosen_streams,
+    input logic [   NUSER-1:0][CAND_W-1:0] order,
+    input logic [         1:0]             stop_reason,
+
+    // Row store
+    input logic                 store_re,
+    input logic [SEL_ROW_W-1:0] store_raddr,
+    input logic                 store_we,
+    input logic [SEL_ROW_W-1:0] store_waddr,
+
+    // Internal
+    input logic [      2:0] step,
+    input logic [NCAND-1:0] active,
+    input logic [      2:0] star_nc,
+    input logic [      1:0] star_index
+);
+
+  localparam int PASS_STORED_LAT = 3;  // last sample's last item to pass_stored
+  localparam int RUN_W = 12;
+
+  // Step codes of czf_sel_ctl
+  localparam logic [2:0] STEP_IDLE = 3'd0;
+  localparam logic [2:0] STEP_LOAD = 3'd1;
+  localparam logic [2:0] STEP_METRIC = 3'd2;
+  localparam logic [2:0] STEP_ARGMAX = 3'd3;
+  localparam logic [2:0] STEP_NORM = 3'd4;
+  localparam logic [2:0] STEP_PROJECT = 3'd5;
+
+  // START
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       started;
+  logic       judge;
+  logic [1:1] settled;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  czf_check_reset u_start (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started),
+      .judge  (judge),
+      .settled(settled)
+  );
+
+  // JOB SIZES
+  int cands;
+  int samples;
+  int streams_total;
+  int first_stream_of_pass;
+
+  always_comb begin
+    cands                = int'(cands_m1) + 1;
+    samples              = int'(samples_m1) + 1;
+    streams_total        = 0;
+    first_stream_of_pass = 0;
+    for (int c = 0; c < NCAND; c++) begin
+      if (c < cands) streams_total += int'(nc[c]);
+      if (c < int'(pass_first_cand)) first_stream_of_pass += int'(nc[c]);
+    end
+  end
+
+  // JOB STATE
+  // Between a flush or reset and the next start nothing may leave the unit.
+  logic in_job;
+  logic in_pass;
+  logic quiet;
+  logic iterating;
+  int   done_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_job     <= 1'b0;
+      in_pass    <= 1'b0;
+      quiet      <= 1'b1;
+      iterating  <= 1'b0;
+      done_count <= 0;
+    end else if (flush) begin
+      in_job    <= 1'b0;
+      in_pass   <= 1'b0;
+      quiet     <= 1'b1;
+      iterating <= 1'b0;
+    end else begin
+      if (start) begin
+        in_job     <= 1'b1;
+        quiet      <= 1'b0;
+        done_count <= 0;
+      end
+      if (pass_start) in_pass <= 1'b1;
+      else if (pass_stored) in_pass <= 1'b0;
+      if (iterate) iterating <= 1'b1;
+      if (done) begin
+        iterating  <= 1'b0;
+        in_job     <= 1'b0;
+        done_count <= done_count + 1;
+      end
+    end
+  end
+
+  a_start_with_pass :
+  assert property (@(posedge clk) disable iff (!judge) start |-> pass_start)
+  else $error("czf_sel: start without the first pass");
+
+  a_pass_first_stream :
+  assert property (@(posedge clk) disable iff (!judge) pass_start |-> (int'(pass_first_stream)
+      == first_stream_of_pass && pass_cands >= COUNT8_W'(1) && pass_cands <= COUNT8_W'(NUSER)))
+  else
+    $error(
+        "czf_sel: pass of candidate %0d starts at stream %0d, expected %0d",
+        pass_first_cand,
+        pass_first_stream,
+        first_stream_of_pass
+    );
+
+  a_pass_after_stored :
+  assert property (@(posedge clk) disable iff (!judge || flush) pass_start && !start |-> $past(
+      pass_stored
+  ))
+  else $error("czf_sel: a pass starts other than in the cycle after pass_stored");
+
+  a_iterate_after_stored :
+  assert property (@(posedge clk) disable iff (!judge || flush) iterate |-> $past(
+      pass_stored
+  ) && in_job && !in_pass)
+  else $error("czf_sel: iterate other than in the cycle after the last pass_stored");
+
+  // A flush or start sends the sequencer to a step of its own in the next cycle.
+  logic [PASS_STORED_LAT:1] flush_before;
+  logic                     start_before;
+  logic                     flush_recent;
+
+  always_ff @(posedge clk) begin
+    flush_before <= {flush_before[PASS_STORED_LAT-1:1], flush};
+    start_before <= start;
+  end
+
+  assign flush_recent = flush || (flush_before != '0);
+
+  // PASS STORED
+  logic last_item;
+
+  assign last_item = vcol_valid && in_pass && vcol_last && vcol_grp == sample[samples_m1];
+
+  a_stored_after_item :
+  assert property (@(posedge clk) disable iff (!judge || flush) last_item |-> ##PASS_STORED_LAT
+      pass_stored || flush_recent)
+  else
+    $error("czf_sel: no pass_stored %0d cycles after the last sample's last item", PASS_STORED_LAT);
+
+  a_stored_only_after_item :
+  assert property (@(posedge clk) disable iff (!judge) pass_stored |-> $past(
+      last_item, PASS_STORED_LAT
+  ))
+  else $error("czf_sel: pass_stored without the last sample's last item");
+
+  // ROW STORE
+  logic [SEL_ROWS-1:0] written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) written <= '0;
+    else if (store_we) written[store_waddr] <= 1'b1;
+  end
+
+  a_read_written :
+  assert property (@(posedge clk) disable iff (!judge) store_re |-> written[store_raddr])
+  else $error("czf_sel: row %0d read before this job wrote it", store_raddr);
+
+  a_no_read_write_collision :
+  assert property (@(posedge clk) disable iff (!judge) store_re && store_we |-> store_raddr != store_waddr)
+  else $error("czf_sel: row %0d read and written in one cycle", store_raddr);
+
+  a_reads_in_iterations :
+  assert property (@(posedge clk) disable iff (!judge) store_re |-> iterating)
+  else $error("czf_sel: row read outside the iterations");
+
+  a_nothing_when_quiet :
+  assert property (@(posedge clk) disable iff (!judge) quiet |-> !store_we && !store_re
+      && !pass_stored && !done)
+  else $error("czf_sel: activity after a flush or reset");
+
+  // STEP ORDER AND TIMES
+  // The metric pass counts from the cycle of iterate, which the sequencer spends in LOAD.
+  logic [      2:0] step_before;
+  logic [RUN_W-1:0] run;
+  int               reads;
+  int               rows_expected;
+  int               length_expected;
+
+  always_ff @(posedge clk) begin
+    step_before <= step;
+    if (!rst_n || step != step_before) run <= RUN_W'(1);
+    else run <= run + RUN_W'(1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (step != STEP_PROJECT) reads <= 0;
+    else if (store_re) reads <= reads + 1;
+  end
+
+  int active_streams;
+
+  always_comb begin
+    active_streams = 0;
+    for (int c = 0; c < NCAND; c++) begin
+      if (active[c]) active_streams += int'(nc[c]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step == STEP_PROJECT && step_before != STEP_PROJECT) begin
+      rows_expected <= active_streams + int'(star_nc) - 1 - int'(star_index);
+    end
+  end
+
+  always_comb begin
+    unique case (step_before)
+      STEP_METRIC: length_expected = samples * streams_total + SEL_PASS_BASE - 1;
+      STEP_ARGMAX: length_expected = cands + SEL_ARGMAX_BASE;
+      STEP_NORM: length_expected = samples + SEL_NORM_BASE;
+      STEP_PROJECT: length_expected = reads + SEL_PASS_BASE;
+      default: length_expected = 0;
+    endcase
+  end
+
+  a_step_order :
+  assert property (@(posedge clk) disable iff (!judge || flush || start || flush_before[1] || start_before) step != step_before |->
+      (step_before == STEP_LOAD && step == STEP_METRIC && $past(
+      iterate
+  )) || (step_before == STEP_METRIC && step == STEP_ARGMAX) ||
+      (step_before == STEP_ARGMAX && (step == STEP_NORM || step == STEP_IDLE)) ||
+      (step_before == STEP_NORM && step == STEP_PROJECT) ||
+      (step_before == STEP_PROJECT && (step == STEP_NORM || step == STEP_ARGMAX)))
+  else $error("czf_sel: step %0d follows step %0d", step, step_before);
+
+  a_step_time :
+  assert property (@(posedge clk) disable iff (!judge || flush || start || flush_before[1] || start_before) step != step_before
+      && step_before != STEP_LOAD && step_before != STEP_IDLE |-> int'(run) == length_expected)
+  else $error("czf_sel: step %0d took %0d cycles, expected %0d", step_before, run, length_expected);
+
+  a_pass_rows :
+  assert property (@(posedge clk) disable iff (!judge || flush || start || flush_before[1] || start_before) step_before
+      == STEP_PROJECT && step != STEP_PROJECT |-> reads == samples * rows_expected)
+  else
+    $error("czf_sel: projection pass read %0d rows, expected %0d", reads, samples * rows_expected);
+
+  a_done_ends_argmax :
+  assert property (@(posedge clk) disable iff (!judge || flush) done |-> step == STEP_ARGMAX ##1 step
+      == STEP_IDLE)
+  else $error("czf_sel: done other than in the last cycle of an argmax");
+
+  a_argmax_stop_done :
+  assert property (@(posedge clk) disable iff (!judge || flush) step == STEP_IDLE && step_before
+      == STEP_ARGMAX |-> $past(
+      done
+  ))
+  else $error("czf_sel: the iterations stopped without done");
+
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!judge) done |-> done_count == 0 && in_job)
+  else $error("czf_sel: done twice in a job, or outside one");
+
+  // RESULT
+  a_result_limits :
+  assert property (@(posedge clk) disable iff (!judge) done |-> chosen_users <= COUNT8_W'(users_m1)
+      + COUNT8_W'(1) && chosen_streams <= COUNT8_W'(streams_m1) + COUNT8_W'(1))
+  else $error("czf_sel: %0d users and %0d streams chosen", chosen_users, chosen_streams);
+
+  a_result_order :
+  assert property (@(posedge clk) disable iff (!judge) done |-> (
+      (order & ~({NUSER * CAND_W{1'b1}} >> (CAND_W * (NUSER - int'(chosen_users))))) == '0))
+  else $error("czf_sel: order not zero past the %0d users chosen", chosen_users);
+
+  a_stop_u_limit :
+  assert property (@(posedge clk) disable iff (!judge) done && stop_reason == 2'd2 |-> chosen_users
+      == COUNT8_W'(users_m1) + COUNT8_W'(1))
+  else $error("czf_sel: U_LIMIT stop with %0d users", chosen_users);
+
+  a_overflow_cleared :
+  assert property (@(posedge clk) disable iff (!judge) start |=> !overflow)
+  else $error("czf_sel: overflow flag not cleared at job start");
+
+endmodule
+
+bind czf_sel czf_sel_check u_check (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .start            (ctl.start),
+    .flush            (ctl.flush),
+    .cands_m1         (ctl.job.cands_m1),
+    .samples_m1       (ctl.job.samples_m1),
+    .users_m1         (ctl.job.users_m1),
+    .streams_m1       (ctl.job.streams_m1),
+    .nc               (nc),
+    .sample           (tab.entries.sample),
+    .overflow         (ctl.overflow),
+    .pass_start       (ctl.pass_start),
+    .pass_first_cand  (ctl.pass_first_cand),
+    .pass_cands       (ctl.pass_cands),
+    .pass_first_stream(ctl.pass_first_stream),
+    .pass_stored      (ctl.pass_stored),
+    .vcol_valid       (vcol.valid),
+    .vcol_grp         (vcol.grp),
+    .vcol_last        (vcol.last),
+    .iterate          (ctl.iterate),
+    .done             (ctl.done),
+    .chosen_users     (ctl.chosen_users),
+    .chosen_streams   (ctl.chosen_streams),
+    .order            (ctl.order),
+    .stop_reason      (u_ctl.stop_reason),
+    .store_re         (rd_en),
+    .store_raddr      ({rd_stream, rd_sample}),
+    .store_we         (store_we),
+    .store_waddr      (store_waddr),
+    .step             (u_ctl.step),
+    .active           (u_ctl.active),
+    .star_nc          (u_ctl.star_nc),
+    .star_index       (u_ctl.star_index)
+);
