@@ -68,6 +68,7 @@ Unit notes
    architecture/unpack
    architecture/givens
    architecture/gram
+   architecture/sel
    architecture/gj
    architecture/wprod
    architecture/wmem

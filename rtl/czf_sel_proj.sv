@@ -107,7 +107,7 @@ module czf_sel_proj
 
   // Q HOLDING
   // One q a sample, read twice a row: beside the row for d and beside d for the update.
-  row_t q_hold     [NSAMPLE];
+  row_t [NSAMPLE-1:0] q_hold;  // flops, read by two multiplexers
   row_t q_dot;
   row_t q_update;
   row_t x;
