@@ -81,6 +81,8 @@ module czf_sel
   logic                                cand_tested;
   logic                                cand_drop_any;
   logic                                cand_drop_all;
+  logic                                cand_overflow;
+  logic                                argmax_overflow;
   logic                                floor_event;
 
   czf_sel_ctl #(
@@ -121,6 +123,8 @@ module czf_sel
       .cand_tested   (cand_tested),
       .cand_drop_any (cand_drop_any),
       .cand_drop_all (cand_drop_all),
+      .cand_overflow (cand_overflow),
+      .overflow      (argmax_overflow),
       .floor_event   (floor_event)
   );
 
@@ -222,9 +226,10 @@ module czf_sel
       .cand_tested       (cand_tested),
       .cand_drop_any     (cand_drop_any),
       .cand_drop_all     (cand_drop_all),
+      .cand_overflow     (cand_overflow),
       .overflow          (metric_overflow)
   );
 
-  assign ctl.overflow = proj_overflow || metric_overflow;
+  assign ctl.overflow = proj_overflow || metric_overflow || argmax_overflow;
 
 endmodule

@@ -42,12 +42,14 @@ module czf_sel_ctl
     output logic                    rd_scale,
 
     // Candidate metrics and drop tests
-    input logic              cand_valid,
-    input logic [CAND_W-1:0] cand,
-    input fp_t               cand_metric,
-    input logic              cand_tested,
-    input logic              cand_drop_any,
-    input logic              cand_drop_all,
+    input  logic              cand_valid,
+    input  logic [CAND_W-1:0] cand,
+    input  fp_t               cand_metric,
+    input  logic              cand_tested,
+    input  logic              cand_drop_any,
+    input  logic              cand_drop_all,
+    input  logic              cand_overflow,
+    output logic              overflow,       // of an active candidate's M(c) at an argmax
 
     input logic floor_event  // a normalization gave q = +0
 );
@@ -163,7 +165,8 @@ module czf_sel_ctl
   logic [   NCAND-1:0] chosen;
   logic [   NCAND-1:0] dropped;
   logic [   NCAND-1:0] active;
-  fp_t                 metric  [NCAND];
+  fp_t                 metric          [NCAND];
+  logic [   NCAND-1:0] metric_overflow;
   logic [COUNT8_W-1:0] users;
   logic [COUNT8_W-1:0] streams;
 
@@ -177,8 +180,10 @@ module czf_sel_ctl
   always_ff @(posedge clk) begin
     if (start) begin
       for (int c = 0; c < NCAND; c++) metric[c] <= FP_ZERO;
+      metric_overflow <= '0;
     end else if (cand_valid) begin
-      metric[cand] <= cand_metric;
+      metric[cand]          <= cand_metric;
+      metric_overflow[cand] <= cand_overflow;
     end
   end
 
@@ -346,6 +351,7 @@ module czf_sel_ctl
   logic              scan_valid;
   logic [CAND_W-1:0] scan_cand;
   fp_t               scan_metric;
+  logic              scan_overflow;
   logic              scan_active;
   logic              best_valid;
   logic [CAND_W-1:0] best;
@@ -366,8 +372,9 @@ module czf_sel_ctl
   end
 
   always_ff @(posedge clk) begin
-    scan_cand   <= CAND_W'(count);
+    scan_cand <= CAND_W'(count);
     scan_metric <= metric[CAND_W'(count)];
+    scan_overflow <= metric_overflow[CAND_W'(count)];
     scan_active <= active[CAND_W'(count)];
   end
 
@@ -397,6 +404,12 @@ module czf_sel_ctl
       best        <= scan_cand;
       best_metric <= scan_metric;
     end
+  end
+
+  // The model forms M(c) of the active candidates at every argmax, so its overflow counts there.
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) overflow <= 1'b0;
+    else if (scan_valid && scan_active && scan_overflow) overflow <= 1'b1;
   end
 
   // CHOICE AND STOP

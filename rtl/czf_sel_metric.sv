@@ -33,6 +33,7 @@ module czf_sel_metric
     output logic              cand_tested,    // a drop test was made
     output logic              cand_drop_any,
     output logic              cand_drop_all,
+    output logic              cand_overflow,  // of M(c), which counts only at an argmax
 
     output logic overflow
 );
@@ -247,14 +248,24 @@ module czf_sel_metric
     );
   end
 
-  logic cand_overflow;
+  logic sum_overflow;
+  logic pair_overflow_late;
 
   czf_fadd u_cand (
       .clk     (clk),
       .a       (pair[0]),
       .b       (pair[1]),
       .y       (cand_metric),
-      .overflow(cand_overflow)
+      .overflow(sum_overflow)
+  );
+
+  czf_arith_delay #(
+      .WIDTH(1),
+      .DEPTH(CAND_STAGE - HALF_STAGE)
+  ) u_pair_overflow_delay (
+      .clk(clk),
+      .d  (pair_overflow[0] | pair_overflow[1]),
+      .q  (pair_overflow_late)
   );
 
   logic summed[SUM_STAGE:CAND_STAGE];
@@ -273,12 +284,9 @@ module czf_sel_metric
   assign cand_tested   = tag[CAND_STAGE].drop;
   assign cand_drop_any = drop_any_late;
   assign cand_drop_all = drop_all_late;
+  assign cand_overflow = pair_overflow_late | sum_overflow;
 
   // OVERFLOW
-  logic pair_any;
-
-  assign pair_any = pair_overflow[0] | pair_overflow[1];
-
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       overflow <= 1'b0;
@@ -287,9 +295,7 @@ module czf_sel_metric
         || (valid[W_STAGE] && t16_overflow)
         || (valid[M_STAGE] && m_overflow)
         || (valid[THRESHOLD_STAGE] && tag[THRESHOLD_STAGE].e0 && threshold_overflow)
-        || (valid[DIFF_STAGE] && tag[DIFF_STAGE].drop && diff_overflow)
-        || (summed[HALF_STAGE] && pair_any)
-        || (summed[CAND_STAGE] && cand_overflow)) begin
+        || (valid[DIFF_STAGE] && tag[DIFF_STAGE].drop && diff_overflow)) begin
       overflow <= 1'b1;
     end
   end
