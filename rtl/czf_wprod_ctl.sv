@@ -10,8 +10,8 @@ module czf_wprod_ctl
     parameter  int RESID_START  = 24,                   // + P
     parameter  int FIX_START    = 46,                   // + 2P
     parameter  int NORM_TAKE    = 80,                   // + 3P
-    parameter  int WORD_WRITE   = 160,                  // + 4P
-    parameter  int SCALE_DELAY  = 92,                   // + P, corrected weight to its scaling
+    parameter  int WORD_WRITE   = 112 + LIMIT_LAT,      // + 4P
+    parameter  int SCALE_DELAY  = 44 + LIMIT_LAT,       // + P, corrected weight to its scaling
     localparam int STORE_ADDR_W = $clog2(STORE_DEPTH),
     localparam int DELAY_ADDR_W = $clog2(DELAY_DEPTH)
 ) (

@@ -7,7 +7,7 @@ module czf_wprod_check
     parameter int W_ROW_SLOTS  = 8,
     parameter int DELAY_DEPTH  = 256,
     parameter int RECORDS      = 32,
-    parameter int WORD_WRITE   = 160,
+    parameter int WORD_WRITE   = 112 + LIMIT_LAT,
     parameter int X_READ_LAG   = 12,
     parameter int E_DEPTH      = 128,
     parameter int SCALE_DEPTH  = 16
