@@ -206,8 +206,10 @@ def run_case(task):
 
 
 def model_leakage(task):
+    """Leakage of the unlimited words. These jobs leave the limit bit clear, so the limits are the
+    reset value of 1.0, and the limited words that measure also forms are not read."""
     h, gain = task
-    return accuracy.measure(h, NT, K, gain, False)[0]
+    return accuracy.measure(h, NT, K, gain, False, None)[0]
 
 
 def model_mmse(task):
