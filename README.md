@@ -137,10 +137,10 @@ bit (`make test-wprod` and every top-level case).
 | top-level cases from random initial values, 11 cases from 2 starts | `make test-top-random`, `make test-top-random-sim` | 22 passed, 0 failed in each simulator |
 | czf_wprod against the model, 1,558 words of 206 jobs (78 limited, 39 with λ by row), 16 jobs with an overflow, 18 flushed jobs | `make test-wprod` | 1,592 passed, 0 failed in each simulator |
 | inter-stream leakage, 99th percentile, 10,000 groups, `JOB_GAIN` 1.25 | `make accuracy` (bit-true model) | -42.1 dB i.i.d. (70 saturated parts), -40.6 dB correlated (25 saturated parts) |
-| the same, on the RTL's own weights (revision 8b30d29) | `make accuracy-rtl` | `JOB_GAIN` 1.25: -42.1 dB i.i.d., -40.6 dB correlated, both met; 1.0: -40.4 dB and -38.8 dB, the correlated set misses; all 20,000 weight words of both gains bit-exact with the model |
+| the same, on the RTL's own weights (revision 3154516) | `make accuracy-rtl` | `JOB_GAIN` 1.25: -42.1 dB i.i.d., -40.6 dB correlated, both met; 1.0: -40.4 dB and -38.8 dB, the correlated set misses; all 20,000 weight words of both gains bit-exact with the model |
 | MMSE weights against float64 MMSE, 99th percentile of the relative error, `JOB_LAMBDA` 8, codes over 0 to 40 dB (no target) | `make accuracy` (bit-true model) | 5.66e-4 i.i.d., 5.65e-4 correlated |
 | limited jobs, `JOB_ANT_LIMIT` 8, 8, 6, 6, 4, 4, 3 and 3, `JOB_GAIN` 1.25, the same 10,000 groups (no target) | `make accuracy` (bit-true model) | leakage at the 99th percentile -41.6 dB i.i.d. and -40.3 dB correlated over all groups, -39.6 dB and -38.4 dB over the limited groups (21.6% and 16.8%); power given up 0.17 dB and 0.12 dB, 0.85 dB and 0.79 dB in the limited groups; no row above its bound |
-| the same MMSE measure, on the RTL's own weights, 10 MMSE jobs at `JOB_GAIN` 1.25 (revision 8b30d29) | `make accuracy-rtl` | 5.64e-4 i.i.d., 5.63e-4 correlated, all 10,000 weight words bit-exact with the model |
+| the same MMSE measure, on the RTL's own weights, 10 MMSE jobs at `JOB_GAIN` 1.25 (revision 3154516) | `make accuracy-rtl` | 5.64e-4 i.i.d., 5.63e-4 correlated, all 10,000 weight words bit-exact with the model |
 | line and branch coverage of `rtl/` | `make coverage` | 100% of lines (1,686) and 99.4% of branches (985 of 991); all 141 cover points of the plan |
 | formal proofs | `make formal` | 15 of 15 (13 unbounded proofs and 2 cover runs) |
 | mutants | `make mutants` | 37 of 43 killed (m049, m050 and m051 of the power limits among them), m009, m038 and m039 proved equivalent by proofs run on their copies, m004 and m018 waived, m048 open (see known issues) |
