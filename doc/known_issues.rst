@@ -29,12 +29,6 @@ one. None of them is a data corruption, a hang or a missing feature.
        ``cover_abort_x_rows``, because that case still placed its aborts by the word time of
        release 1.2.0. The fix changes that case only, and the two-core run of the fixed revision
        a3dc0c6 passes in 81.2 minutes. The fixed revision was not measured on eight cores.
-   * - Open mutant m048
-     - m048 sets the reset value of czf_wprod_ctl's copy of the antenna mask to all ones. The copy
-       takes the job's mask in every cycle out of reset, and czf_wprod_limit reads it only together
-       with a valid reciprocal, whose valid bits reset clears, so no test can see the fault. It is
-       listed in ``dv/mutants/open.txt`` and is neither killed nor proved: the parts of czf_wprod
-       other than czf_wprod_out have no equivalence harness, and two waivers are already taken.
    * - Overflow sources of czf_wprod not driven alone
      - The czf_wprod unit testbench raises the residual's overflow only through ``X λ`` and the
        correction's only through ``W E``. The ``H W`` product, the residual's two adds and the

@@ -996,11 +996,15 @@ class. m036 left the table, because its line left czf_wprod_norm with the scale 
 
 In the eight-core ``.ci/run`` of revision 0d5a6f9, 37 of the 43 rows were killed by their tests,
 m009, m038 and m039 were proved equivalent on their own copies, m004 and m018 are waived with the
-reasons in ``dv/mutants/waivers.txt``, and m048 is open. m046, m050 and m051 survived their drawn
+reasons in ``dv/mutants/waivers.txt``, and m048 was open. m046, m050 and m051 survived their drawn
 tests, which run no MMSE job or no limited job, and their rows now name tests chosen after that
 survival, as the mutation rules allow: ``mmse_header_halves`` for m046, ``limit_tight_antenna``
-for m050 and ``limit_random_16`` for m051. All three are killed there. m048 changes a reset value
-that no port can see, and it is listed in ``dv/mutants/open.txt`` with its reason.
+for m050 and ``limit_random_16`` for m051. All three are killed there.
+
+m048 changes a reset value that no port can see. It is now proved equivalent on its copy through a
+harness of czf_wprod_ctl with czf_wprod_limit, the reader of the value, and the runner reports it
+equivalent when run on that row alone. The table therefore counts 37 killed rows, four proved
+equivalent (m009, m038, m039 and m048), two waived and none open.
 
 Continuous integration
 ----------------------

@@ -18,22 +18,30 @@ import draw  # noqa: E402
 from run import locate, squeeze  # noqa: E402
 
 # UNITS
-# Harness and sources of each unit, in read order. RAM wrappers are the abstract ones here.
+# Harnesses of each unit, each with its sources in read order. A row is proved through the
+# harness that reads its file. RAM wrappers are the abstract ones here.
 UNITS = {
-    "jobctl": ("czf_jobctl_eq", [
+    "jobctl": [("czf_jobctl_eq", [
         "rtl/czf_pkg.sv", "rtl/if/czf_jobq_if.sv", "rtl/if/czf_jobcfg_if.sv", "rtl/if/czf_rd_if.sv",
         "rtl/if/czf_bank_if.sv", "rtl/if/czf_desc_if.sv", "rtl/if/czf_wwrite_if.sv",
-        "rtl/czf_jobctl.sv", "dv/mutants/equiv/czf_jobctl_eq.sv"]),
-    "regs": ("czf_regs_eq", [
+        "rtl/czf_jobctl.sv", "dv/mutants/equiv/czf_jobctl_eq.sv"])],
+    "regs": [("czf_regs_eq", [
         "rtl/czf_pkg.sv", "rtl/ram/czf_ram_pkg.sv", "rtl/if/czf_jobq_if.sv",
         "rtl/if/czf_desc_if.sv", "rtl/if/czf_tmap_if.sv", "rtl/if/czf_seqctl_if.sv",
         "dv/mutants/equiv/czf_ram_1p_eq.sv", "dv/mutants/equiv/czf_ram_1r1w_eq.sv",
         "rtl/czf_regs_tables.sv", "rtl/czf_regs_jobs.sv", "rtl/czf_regs.sv",
-        "dv/mutants/equiv/czf_regs_eq.sv"]),
-    "wprod": ("czf_wprod_out_eq", [
+        "dv/mutants/equiv/czf_regs_eq.sv"])],
+    "wprod": [("czf_wprod_out_eq", [
         "rtl/czf_pkg.sv", "rtl/ram/czf_ram_pkg.sv", "rtl/arith/czf_fp_pkg.sv",
         "dv/mutants/equiv/czf_ram_1r1w_eq.sv", "rtl/arith/czf_fmul.sv", "rtl/arith/czf_cscale.sv",
         "rtl/czf_wprod_out.sv", "dv/mutants/equiv/czf_wprod_out_eq.sv"]),
+        # czf_wprod_ctl with czf_wprod_limit, which takes its antenna mask
+        ("czf_wprod_ctl_eq", [
+        "rtl/czf_pkg.sv", "rtl/arith/czf_fp_pkg.sv", "rtl/arith/czf_frecip_seed.sv",
+        "rtl/arith/czf_frsqrt_seed.sv", "rtl/arith/czf_arith_delay.sv", "rtl/arith/czf_fadd.sv",
+        "rtl/arith/czf_fmul.sv", "rtl/arith/czf_frecip.sv", "rtl/arith/czf_frsqrt.sv",
+        "rtl/arith/czf_fsum8.sv", "rtl/czf_wprod_limit.sv", "rtl/czf_wprod_ctl.sv",
+        "dv/mutants/equiv/czf_wprod_ctl_eq.sv"])],
 }
 
 # QUALIFIED OUTPUTS
@@ -51,8 +59,8 @@ RESULT_FIELDS = ["jobq_result_id", "jobq_result_status", "jobq_result_bank",
                  "jobq_result_cycles_doorbell", "jobq_result_cycles_dispatch",
                  "jobq_result_slot_delay", "jobq_result_limited"]
 QUALIFIERS = {
-    "jobctl": ([], {field: "\\gold.jobq_result_push " for field in RESULT_FIELDS}),
-    "regs": ([
+    "czf_jobctl_eq": ([], {field: "\\gold.jobq_result_push " for field in RESULT_FIELDS}),
+    "czf_regs_eq": ([
         "  reg desc_asked = 1'b0;",
         "  reg desc_due = 1'b0;",
         "  reg tmap_asked = 1'b0;",
@@ -83,7 +91,9 @@ QUALIFIERS = {
         "pslverr": "apb_done", "jobq_head_addr": "\\gold.jobq_head_ant_mask  != '0"}),
     # czf_wprod_out has no valid of its own for the word or the saturation count, so both are
     # compared in every cycle.
-    "wprod": ([], {}),
+    "czf_wprod_out_eq": ([], {}),
+    # The harness takes the antenna mask to its reader inside, so no output has a valid to wait for.
+    "czf_wprod_ctl_eq": ([], {}),
 }
 
 RAM_PORT = re.compile(r"^(.*)\.equiv_(read|raddr|write|waddr|wdata|value)$")
@@ -172,12 +182,15 @@ def check_copy(row, copy, sources):
 # ONE DESIGN
 def flatten(name, top, sources, work, deadline):
     """Flattens one design and exposes its registers and RAM ports; returns its port list. Arrays
-    without a reset become flops first, so that they too start alike and are compared."""
+    without a reset become flops first, so that they too start alike and are compared. Every flop
+    is kept, even an unread one, and a read address register is not merged into its array, so that
+    no exposed bit is undriven and no register is left out of the equal start."""
     script = "\n".join([
         f"read_slang --top {top} {' '.join(str(s) for s in sources)}",
         f"hierarchy -top {top}",
         "proc",
-        "memory",
+        "setattr -set keep 1 t:$dff t:$adff t:$dffsr t:$aldff",
+        "memory -nordff",
         "flatten",
         "opt_clean",
         "expose -input w:*.equiv_value",
@@ -206,7 +219,7 @@ def escaped(name):
     return "\\" + name + " "
 
 
-def miter(unit, top, ports, work, qualified, invariant):
+def miter(top, ports, work, qualified, invariant):
     """Both designs on shared inputs, started in one state with reset low in the first cycle."""
     inputs = [p for p, (d, _) in ports.items() if d == "input"]
     outputs = [p for p, (d, _) in ports.items() if d == "output"]
@@ -293,7 +306,7 @@ def miter(unit, top, ports, work, qualified, invariant):
                 text.append(f"  always @* assert ((({gold} ^ {gate}) & {width}'b{mask}) == "
                             f"{width}'d0);  // register {port}, other bits")
 
-    helpers, conditions = QUALIFIERS[unit] if qualified else ([], {})
+    helpers, conditions = QUALIFIERS[top] if qualified else ([], {})
     text += [line.replace("APB_ADDR_W", str(ports.get("paddr", ("", 1))[1])) for line in helpers]
     for port in unit_outputs:
         condition = " && " + conditions[port] if port in conditions else ""
@@ -364,9 +377,11 @@ def main():
     if not rows:
         raise SystemExit(f"{args.id} is not in the table")
     row = rows[0]
-    if row["unit"] not in UNITS:
-        raise SystemExit(f"no equivalence harness for unit {row['unit']}")
-    top, sources = UNITS[row["unit"]]
+    harnesses = [(top, sources) for top, sources in UNITS.get(row["unit"], [])
+                 if row["file"] in sources]
+    if not harnesses:
+        raise SystemExit(f"no equivalence harness of unit {row['unit']} reads {row['file']}")
+    top, sources = harnesses[0]
 
     work = Path(args.out).resolve() / row["id"]
     if work.exists():
@@ -392,7 +407,7 @@ def main():
     invariant = read_invariant(row["id"]) if args.invariant else None
     if args.invariant and invariant is None:
         raise SystemExit(f"{row['id']} has no row in {INVARIANTS}")
-    outputs, state, rams = miter(row["unit"], top, gold_ports, work, not args.strict, invariant)
+    outputs, state, rams = miter(top, gold_ports, work, not args.strict, invariant)
     log(f"  {outputs} unit outputs compared, {state} registers started alike, {rams} RAMs")
     if invariant:
         log("  invariant: registers equal, " + ", ".join(
