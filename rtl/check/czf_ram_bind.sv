@@ -53,14 +53,6 @@ bind czf_givens_collect czf_check_reset u_ram_start (
     .settled()
 );
 
-bind czf_sel czf_check_reset u_ram_start (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .started(),
-    .judge  (),
-    .settled()
-);
-
 bind czf_gram czf_check_reset u_ram_start (
     .clk    (clk),
     .rst_n  (rst_n),
