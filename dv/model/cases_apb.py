@@ -12,9 +12,9 @@ from make_case import (
     Case, standard_map)
 
 # Holes of the register space, and addresses past the descriptor and tone-map windows
-UNMAPPED = (0x038, 0x0FC, 0x11C, 0x03C, 0x1DC, 0x1FC, 0x240, 0xFFC, 0x1400, 0xFFFC, 0x20000, 0x3FFFC)
+UNMAPPED = (0x038, 0x0FC, 0x1E8, 0x03C, 0x648, 0x1FC, 0x240, 0xFFC, 0x1400, 0xFFFC, 0x20000, 0x3FFFC)
 WRITE_ONLY = (REG_CTRL, REG_DOORBELL, REG_RESULT_POP)
-RESULT_REGISTERS = list(range(REG_RESULT_INFO, REG_RESULT_POP, 4)) + [REG_RESULT_LIMITED]
+RESULT_REGISTERS = list(range(REG_RESULT_INFO, REG_RESULT_POP, 4)) + list(range(REG_RESULT_LIMITED, 0x1E8, 4))
 STREAM_LEAD = 10  # cycles from the shared cycle to the first muted PPDU start
 STREAM_STARTS = 200
 MAP_TONES = (0, 1, 127, 128, 255)
