@@ -1,6 +1,8 @@
 from decimal import Decimal, localcontext
 from fractions import Fraction
 import math
+from pathlib import Path
+import re
 
 import numpy as np
 import pytest
@@ -738,3 +740,17 @@ def test_snr_pow_spot_values():
     # each entry is the reciprocal of SNR_LIN within the two roundings
     ratio = fp.to_float(sel.SNR_POW) * fp.to_float(model.SNR_LIN)
     assert np.abs(ratio - 1).max() < 2 ** -16
+
+
+def test_snr_pow_table_of_the_rtl():
+    # The RTL's table is a generated constant file; every one of its 256 entries must be the model's.
+    path = Path(__file__).resolve().parents[2] / "rtl" / "czf_snr_pow_rom.sv"
+    entries = {}
+    for line in path.read_text().splitlines():
+        match = re.match(r"\s*8'h([0-9a-f]{2}):\s*data = 25'h([0-9a-f]+);", line)
+        if match:
+            entries[int(match.group(1), 16)] = int(match.group(2), 16)
+    assert sorted(entries) == list(range(256))
+    for index, value in entries.items():
+        code = index - 256 if index >= 128 else index
+        assert value == int(sel.snr_pow(code)), code
