@@ -378,22 +378,33 @@ module czf_sel_ctl
     scan_active <= active[CAND_W'(count)];
   end
 
+  // Ties are kept against the best so far and forgotten when it is replaced, so that at the
+  // decision they are the ties of the chosen best, one event an argmax.
+  logic tied;
+  logic cut_tied;
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush || start) begin
       best_valid    <= 1'b0;
+      tied          <= 1'b0;
+      cut_tied      <= 1'b0;
       event_tie     <= 1'b0;
       event_cut_tie <= 1'b0;
     end else begin
-      event_tie     <= 1'b0;
-      event_cut_tie <= 1'b0;
+      event_tie     <= decide && best_valid && tied;
+      event_cut_tie <= decide && best_valid && cut_tied;
       if (step == STEP_ARGMAX && count == '0) begin
         best_valid <= 1'b0;
+        tied       <= 1'b0;
+        cut_tied   <= 1'b0;
       end else if (scan_valid && scan_active) begin
         if (!best_valid || cut(scan_metric) > cut(best_metric)) begin
           best_valid <= 1'b1;
+          tied       <= 1'b0;
+          cut_tied   <= 1'b0;
         end else if (cut(scan_metric) == cut(best_metric)) begin
-          event_tie     <= 1'b1;
-          event_cut_tie <= scan_metric != best_metric;
+          tied     <= 1'b1;
+          cut_tied <= cut_tied || scan_metric != best_metric;
         end
       end
     end
