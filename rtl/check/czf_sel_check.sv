@@ -154,17 +154,18 @@ module czf_sel_check
   ) && in_job && !in_pass)
   else $error("czf_sel: iterate other than in the cycle after the last pass_stored");
 
-  // A flush or start sends the sequencer to a step of its own in the next cycle.
-  logic [PASS_STORED_LAT:1] flush_before;
+  // A flush, a reset or a start sends the sequencer to a step of its own in the next cycle. These
+  // flags are registers, so they go into the antecedents, where every simulator samples them.
+  logic [PASS_STORED_LAT:1] abort_before;
   logic                     start_before;
-  logic                     flush_recent;
+  logic                     abort_recent;
 
   always_ff @(posedge clk) begin
-    flush_before <= {flush_before[PASS_STORED_LAT-1:1], flush};
+    abort_before <= {abort_before[PASS_STORED_LAT-1:1], flush || !rst_n};
     start_before <= start;
   end
 
-  assign flush_recent = flush || (flush_before != '0);
+  assign abort_recent = flush || (abort_before != '0);
 
   // PASS STORED
   logic last_item;
@@ -173,7 +174,7 @@ module czf_sel_check
 
   a_stored_after_item :
   assert property (@(posedge clk) disable iff (!judge || flush) last_item |-> ##PASS_STORED_LAT
-      pass_stored || flush_recent)
+      pass_stored || abort_recent)
   else
     $error("czf_sel: no pass_stored %0d cycles after the last sample's last item", PASS_STORED_LAT);
 
@@ -253,7 +254,7 @@ module czf_sel_check
   end
 
   a_step_order :
-  assert property (@(posedge clk) disable iff (!judge || flush || start || flush_before[1] || start_before) step != step_before |->
+  assert property (@(posedge clk) disable iff (!judge || flush || start) step != step_before && !abort_before[1] && !start_before |->
       (step_before == STEP_LOAD && step == STEP_METRIC && $past(
       iterate
   )) || (step_before == STEP_METRIC && step == STEP_ARGMAX) ||
@@ -263,12 +264,12 @@ module czf_sel_check
   else $error("czf_sel: step %0d follows step %0d", step, step_before);
 
   a_step_time :
-  assert property (@(posedge clk) disable iff (!judge || flush || start || flush_before[1] || start_before) step != step_before
+  assert property (@(posedge clk) disable iff (!judge || flush || start) step != step_before && !abort_before[1] && !start_before
       && step_before != STEP_LOAD && step_before != STEP_IDLE |-> int'(run) == length_expected)
   else $error("czf_sel: step %0d took %0d cycles, expected %0d", step_before, run, length_expected);
 
   a_pass_rows :
-  assert property (@(posedge clk) disable iff (!judge || flush || start || flush_before[1] || start_before) step_before
+  assert property (@(posedge clk) disable iff (!judge || flush || start) !abort_before[1] && !start_before && step_before
       == STEP_PROJECT && step != STEP_PROJECT |-> reads == samples * rows_expected)
   else
     $error("czf_sel: projection pass read %0d rows, expected %0d", reads, samples * rows_expected);
@@ -279,7 +280,7 @@ module czf_sel_check
   else $error("czf_sel: done other than in the last cycle of an argmax");
 
   a_argmax_stop_done :
-  assert property (@(posedge clk) disable iff (!judge || flush) step == STEP_IDLE && step_before
+  assert property (@(posedge clk) disable iff (!judge || flush) !abort_before[1] && step == STEP_IDLE && step_before
       == STEP_ARGMAX |-> $past(
       done
   ))
