@@ -135,19 +135,25 @@ module czf_sel_metric
 
   // STREAM METRICS
   // M of every stream, kept from one iteration's last pass to the next for the drop test, and
-  // the threshold mul(SEL_ALPHA2, E0) formed once by the metric pass.
+  // the thresholds mul(SEL_ALPHA2, E0) and mul(2^-20, E0) formed once by the metric pass.
   fp_t  metric             [SEL_STREAMS];
   fp_t  threshold          [SEL_STREAMS];
+  fp_t  residual_floor     [SEL_STREAMS];
   fp_t  metric_before;
   fp_t  limit;
+  fp_t  floor_limit;
   fp_t  threshold_new;
   logic threshold_overflow;
+  fp_t  floor_new;
+  logic floor_overflow;
+  fp_t  metric_after;
   fp_t  diff;
   logic diff_overflow;
 
   always_ff @(posedge clk) begin
     metric_before <= metric[tag[M_STAGE-1].stream];
     limit <= threshold[tag[DIFF_STAGE-1].stream];
+    floor_limit <= residual_floor[tag[DIFF_STAGE-1].stream];
   end
 
   always_ff @(posedge clk) begin
@@ -166,13 +172,34 @@ module czf_sel_metric
       .overflow(threshold_overflow)
   );
 
+  czf_fmul u_floor (
+      .clk     (clk),
+      .a       (SEL_Q_FLOOR),
+      .b       (m),
+      .y       (floor_new),
+      .overflow(floor_overflow)
+  );
+
   always_ff @(posedge clk) begin
     if (start) begin
-      for (int g = 0; g < SEL_STREAMS; g++) threshold[g] <= FP_ZERO;
+      for (int g = 0; g < SEL_STREAMS; g++) begin
+        threshold[g]      <= FP_ZERO;
+        residual_floor[g] <= FP_ZERO;
+      end
     end else if (valid[THRESHOLD_STAGE] && tag[THRESHOLD_STAGE].e0) begin
-      threshold[tag[THRESHOLD_STAGE].stream] <= threshold_new;
+      threshold[tag[THRESHOLD_STAGE].stream]      <= threshold_new;
+      residual_floor[tag[THRESHOLD_STAGE].stream] <= floor_new;
     end
   end
+
+  czf_arith_delay #(
+      .WIDTH(FP_W),
+      .DEPTH(DIFF_STAGE - M_STAGE)
+  ) u_after_delay (
+      .clk(clk),
+      .d  (m),
+      .q  (metric_after)
+  );
 
   czf_fadd u_diff (
       .clk     (clk),
@@ -191,7 +218,7 @@ module czf_sel_metric
   logic test_first;
 
   always_ff @(posedge clk) begin
-    stream_drop <= !fp_less(diff, limit);
+    stream_drop <= !fp_less(diff, limit) || fp_less(metric_after, floor_limit);
   end
 
   assign test_first    = stream_index[tag[TEST_STAGE].stream] == '0;
@@ -294,7 +321,8 @@ module czf_sel_metric
         (valid[T16_STAGE] && (half_overflow[0] || half_overflow[1]))
         || (valid[W_STAGE] && t16_overflow)
         || (valid[M_STAGE] && m_overflow)
-        || (valid[THRESHOLD_STAGE] && tag[THRESHOLD_STAGE].e0 && threshold_overflow)
+        || (valid[THRESHOLD_STAGE] && tag[THRESHOLD_STAGE].e0
+            && (threshold_overflow || floor_overflow))
         || (valid[DIFF_STAGE] && tag[DIFF_STAGE].drop && diff_overflow)) begin
       overflow <= 1'b1;
     end
