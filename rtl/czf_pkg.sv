@@ -34,6 +34,10 @@ package czf_pkg;
   localparam int SEL_STREAM_W = 5;
   localparam int SEL_ROWS = SEL_STREAMS * NSAMPLE;  // row store, stream * 16 + sample
   localparam int SEL_ROW_W = 9;
+  // Read by the checkers and testbenches only
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int MAX_PASSES = 6;  // 32 streams, at least five in every pass but the last
+  /* verilator lint_on UNUSEDPARAM */
 
   // BUS WIDTHS
   localparam int APB_ADDR_W = 18;

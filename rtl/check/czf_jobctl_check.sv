@@ -437,7 +437,6 @@ module czf_jobctl_check
   // The expected passes come from the table by the packing rule: a pass takes the next candidate
   // while its streams stay within eight.
   localparam int SEL_COUNT_W = 8;
-  localparam int MAX_PASSES = 6;  // 32 streams, at least five in every pass but the last
   localparam int SEL_STORE_BASE = 104;  // slot of the last sample to the next step, plus 2P
 
   logic [  COUNT8_W-1:0]                   exp_passes;
