@@ -15,7 +15,8 @@ The hardest units also have testbenches of their own, each fed with vectors from
 * czf_givens, the reconstruction of V (``make test-givens``);
 * czf_gj, the interleaved Gauss-Jordan array (``make test-gj``);
 * czf_wprod, the weight product, correction, normalization and word assembly
-  (``make test-wprod``).
+  (``make test-wprod``);
+* czf_sel, the selection rule with its step times, results and events (``make test-sel``).
 
 SymbiYosys proves the properties that random simulation reaches least often: bank-commit
 atomicity, the TX-vector response and the order and bounds of the job queue and the result FIFO
@@ -66,8 +67,8 @@ stays unhit until one is written.
      - ``make test-top-random`` and ``make test-top-random-sim``: ``ppdu_random_200``,
        ``ppdu_random_alpha_200``, ``job_u4s2_g1024``, ``ppdu_mode_switch``,
        ``reset_mid_job_ppdu``, ``reset_first_cycle``, ``err_slverr_mid_job``, ``err_abort_slow``,
-       ``interp_unwritten_next``, ``mmse_random_16`` and ``limit_random_16``, each from two random
-       starts
+       ``interp_unwritten_next``, ``mmse_random_16``, ``limit_random_16`` and ``sel_random_16``,
+       each from two random starts
      - none (cover points are sampled in the runs from zero)
    * - registers
      - Register map, reset values, read-only and write-one-to-clear registers, ``STATUS``
@@ -280,6 +281,27 @@ stays unhit until one is written.
      - A flush in the middle of a group drops every group in flight, and the next job's words are
        exact
      - czf_wprod unit testbench
+     - none
+   * - selection
+     - Chosen users, streams, order, overflow bit and stop reason of czf_sel equal to the
+       selection model, with ``done`` on the cycle of the step times, for C from 1 to 32, S from 1
+       to 16, every ``U_LIMIT`` and ``K_LIMIT``, with and without SNR weighting
+     - czf_sel unit testbench
+     - none
+   * - selection
+     - Nearly collinear candidates, exact twins, a four-stream candidate that repeats a chosen
+       stream, residuals at the q floor, ties and cut ties, every stop condition
+     - czf_sel unit testbench, directed jobs
+     - none
+   * - selection
+     - ``pass_stored`` exactly 3 cycles after the last sample group's last column, and rows taken
+       only from the sample groups
+     - czf_sel unit testbench
+     - none
+   * - abort
+     - A flush or a reset of czf_sel in a pass and in the iterations gives no ``pass_stored`` and
+       no ``done``, and the next job is exact
+     - czf_sel unit testbench
      - none
    * - numerics
      - Inter-stream leakage below -40 dB at the 99th percentile (use case 3)
@@ -570,6 +592,87 @@ stays unhit until one is written.
        with every result and reads 0 with the FIFO empty
      - ``apb_read_timing``, ``limit_bad_mode``, ``limit_recovery``, every job case
      - line and branch of czf_regs
+   * - selection
+     - Candidates pack into passes in index order, at most eight candidates and eight streams a
+       pass: one candidate, one pass of eight, 32 one-stream candidates in four passes, mixed
+       streams packed unevenly, and the six passes of the worst packing
+     - ``sel_one_candidate``, ``sel_one_pass``, ``sel_four_passes``, ``sel_mixed_nc``,
+       ``sel_six_passes``, ``sel_random_16``
+     - ``cg_sel.passes``
+   * - selection
+     - A pass may hold more streams than Nt (eight one-stream candidates at Nt = 2)
+     - ``sel_k_above_nt``, ``sel_random_16``
+     - ``cg_sel.passes``
+   * - selection
+     - The rule bit for bit: orthogonal candidates all chosen and none dropped, an exact twin
+       dropped, a four-stream candidate dropped by the one stream that repeats a chosen
+       candidate, the largest ``SEL_ALPHA2`` below 1.0 accepted and 1.0 refused
+     - ``sel_rule_drops``; the generator checks each condition on the model's trace
+     - ``c_sel_drop``, ``c_sel_drop_partial``
+   * - selection
+     - The argmax takes the lowest index among equal ``cut(M)``, for exact twins and for metrics
+       that differ only in the cleared fraction bits, where the later candidate's metric is the
+       larger
+     - ``sel_rule_ties``; the generator also checks every argmax of every selection case against
+       the metrics of the model's trace
+     - ``c_sel_tie``, ``c_sel_cut_tie``
+   * - selection
+     - A residual below 2^-20 gives q = +0 for its sample, and the job goes on
+     - ``sel_rule_floor``
+     - ``c_sel_floor``
+   * - selection
+     - Every stop condition: no candidate active at an argmax, the metric at or below
+       ``SEL_MIN_METRIC`` (also -0, taken as 0), ``U_LIMIT`` users chosen, and no candidate active
+       after a choice; a job can end ``OK`` with no user chosen
+     - ``sel_stops``, ``sel_one_candidate``, ``sel_random_16``
+     - ``cg_sel.stop``
+   * - selection
+     - SNR weighting from ``JOB_SEL`` with the ``JOB_MODE`` MMSE bit clear, with codes that
+       reverse the choice of unit weights; the MMSE bit and the other ignored fields of
+       ``JOB_MODE`` change nothing
+     - ``sel_snr_weight``, ``sel_random_16``
+     - ``c_sel_snr``
+   * - selection
+     - Every ``BAD_MODE`` and ``BAD_LAYOUT`` cause of a selection job, ``SHORT_REPORT`` judged on
+       the groups up to the last sample, ``STALE`` and their priority, each pushed
+       ``SEL_CHECK_LAT`` after the take; the same conditions past C or past S are accepted
+     - ``sel_checks``
+     - ``cg_result.status``
+   * - selection
+     - Job time: ``T_sel`` and both cycle counts of every selection job that finds the engine
+       idle, also with every read at the memory contract's latency limit and reports far longer
+       than the last sample group, and for the worst size (32 candidates, 16 samples, the last at
+       group 1,023)
+     - every ``sel_*`` case, ``sel_latency_limit``, ``sel_u32_g1024``
+     - ``cg_sel.passes``
+   * - selection
+     - With a memory slower than its contract, each skipped slot adds the P of its own pass, and
+       ``RESULT_SLOT_DELAY`` counts the slots of every pass
+     - ``sel_slow_slots``, with every report beat given on a known cycle, skipping 2 and 1, then 0
+       and 3, slots in passes of K = 8 and 3
+     - ``c_slot_skipped``
+   * - selection
+     - The selection table and the layouts of candidates 0 to C - 1 refuse writes while a
+       selection job is queued and while it runs, and are read at any time; the tone-map slot and
+       user layouts of the staging registers stay free
+     - ``sel_locks``
+     - ``c_sel_table_locked``, ``c_apb_locked_layout``, ``c_apb_locked_descriptor``
+   * - selection
+     - A selection job needs no grant and leaves both bank states unchanged when it ends ``OK``,
+       with an error beat in its second pass and by an abort in a pass and in its iterations; the
+       banks then serve PPDUs
+     - ``sel_banks``
+     - ``c_sel_bank_ready``, ``c_sel_flush_pass``, ``c_sel_flush_iterate``
+   * - selection
+     - Reset in a pass and in the iterations returns the selection table to its reset values, and
+       the selection and weight jobs after it are exact
+     - ``sel_reset``
+     - ``c_sel_flush_pass``, ``c_sel_flush_iterate``, ``c_reset_mid_job``
+   * - selection
+     - Selection and weight jobs alternate in the queue, and the weights are those of the weight
+       jobs alone
+     - ``sel_alternate``, ``sel_locks``, ``sel_banks``
+     - ``cg_queue.jobs``
 
 Interpolation cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -709,6 +812,134 @@ onto it. The cases named hit each point with seed 1.
    * - ``c_limit_abort``, ``c_limit_error``
      - an abort of a granted limited job, an error beat in a limited job
      - ``limit_recovery``
+
+Selection cover points
+~~~~~~~~~~~~~~~~~~~~~~
+
+The selection points follow ``czf_sel_if`` between czf_jobctl and czf_sel, and the event signals
+of czf_sel's control part, each a one-cycle pulse. A job's pass count is taken at ``iterate``. A
+selection job runs from ``start`` until ``done`` or ``flush``, and is in its iterations from
+``iterate``. The cases named hit each point with seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - cover point
+     - condition
+     - hit by
+   * - ``cg_sel.passes``
+     - one, four and six passes in a job (32 streams never need more than six)
+     - ``sel_one_pass``, ``sel_four_passes``, ``sel_six_passes``
+   * - ``cg_sel.stop``
+     - the stop reason at ``done``: no candidate active at the argmax, the metric at the
+       minimum, ``U_LIMIT`` users, no candidate active after a choice
+     - ``sel_stops``
+   * - ``c_sel_floor``
+     - a normalization gave q = +0 for a sample
+     - ``sel_rule_floor``
+   * - ``c_sel_tie``, ``c_sel_cut_tie``
+     - an argmax found a later active candidate with the same ``cut(M)``, and such a tie with
+       different uncut metrics
+     - ``sel_rule_ties``
+   * - ``c_sel_drop``, ``c_sel_drop_partial``
+     - a candidate dropped, and one dropped by some but not all of its streams
+     - ``sel_rule_drops``
+   * - ``c_sel_snr``
+     - ``done`` of a job with SNR weighting
+     - ``sel_snr_weight``
+   * - ``c_sel_flush_pass``, ``c_sel_flush_iterate``
+     - ``flush`` in a pass and in the iterations
+     - ``sel_banks``, ``sel_reset``
+   * - ``c_sel_bank_ready``
+     - a selection job running while a bank is ``READY``
+     - ``sel_banks``
+   * - ``c_sel_table_locked``
+     - a write to the selection table refused by its lock
+     - ``sel_locks``
+
+Selection unit testbench
+------------------------
+
+``dv/unit/sel/czf_sel_tb.sv`` drives czf_sel as czf_jobctl and the front end would and checks
+every job against the selection model. ``dv/model/gen_sel_vectors.py`` writes the jobs: the job
+word, the table, the SNR codes, V's columns at each sample group, and the expected result, which
+is the rule of ``czf_select.py`` applied to the conjugates of those columns. The columns come
+from reconstructed V of random channels, or are written directly for the directed jobs, since
+czf_sel sees only columns.
+
+For each pass the bench pulses ``pass_start`` with the pass's fields and, for pass 0, ``start``
+with the job word. The SNR items of the header step follow one user a cycle, with gaps now and
+then. Every group from 0 to ``s_last`` then delivers one column of each stream of the pass, eight
+cycles apart, with a slot skipped now and then and once in a while a lead of ``T0`` before group
+0. Groups that are not sample groups carry random columns with large exponents, so a row taken
+from them changes the result. The next pass starts in the cycle after ``pass_stored``, and
+``iterate`` comes in the cycle after the last one. Fields that are not valid in a cycle carry
+random values, and the table and the job word change once the result could have been pushed.
+
+The bench checks:
+
+* ``pass_stored`` exactly 3 cycles after the column of the last sample group's last stream, and
+  never otherwise;
+* ``done`` exactly ``D - 1`` cycles after ``iterate``, with ``D`` the sum of the step times of the
+  model's trace, and never otherwise;
+* at ``done``, ``chosen_users``, ``chosen_streams``, ``order`` (zero past the users chosen), the
+  overflow bit and ``stop_reason``, bit for bit, then the results held until the next ``start``;
+* the overflow bit low from the cycle after ``start`` through ``iterate``;
+* each event of czf_sel_ctl pulsing at least once in a job where the model's trace has cause for
+  it and never in a job where it has none, and no event outside the iterations of a job (the
+  window closes 4 cycles after ``done`` or a flush).
+
+A tie is counted, as the ports contract reads, when a later active candidate has the cut metric
+of the candidate that the argmax chooses, also when the job then stops on ``SEL_MIN_METRIC``.
+A flush or a reset is followed by a window in which neither ``pass_stored`` nor ``done`` may
+come, as long as the job would have run, and by a clean job on the same candidates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - jobs
+     - contents
+   * - sweep
+     - C from 1 to 32 with S cycling through 1 to 16, ``U_LIMIT`` and ``K_LIMIT`` over their
+       ranges, Nt from 1 to 8
+   * - collinear
+     - single-stream pairs turned by a small angle, some meeting the drop test and some not
+   * - twins
+     - bitwise copies of candidates of one to four streams, and a copy turned by 90 degrees
+   * - repeat
+     - a four-stream candidate that repeats a chosen stream (partial drop), and the reverse
+   * - floor
+     - a stream that repeats its candidate's previous stream, a zero column, and norms of exactly
+       2^-20 and one unit below
+   * - tie
+     - exact ties, metrics that differ only below bit 8 of the fraction (cut ties, with the larger
+       uncut metric at either index), and a difference in bit 8
+   * - snr
+     - SNR codes -128 and 127, one code a user and one a stream
+   * - stop
+     - every stop reason, and ``SEL_MIN_METRIC`` at the best cut metric and one unit below it
+   * - overflow
+     - an entry whose square overflows, and a weighted metric that overflows
+   * - long
+     - 16 samples up to group 1,023
+   * - abort
+     - a flush and a reset, each in a pass and in the iterations, each followed by a clean job
+   * - random
+     - the rest of the 200, drawn over every parameter, one in twelve of them flushed or reset
+       and followed by a clean job
+
+The generator checks that every directed job still shows the case it was written for, and that
+the set reaches every stop reason, every event and an overflow. It fails otherwise.
+
+With seed 1 the 200 jobs run 868,964 cycles. Verilator builds the bench in about 47 s on four
+jobs and runs it in 8 s, and the event simulator compiles and runs it in 23 s. The generator
+takes about 30 s. Against the first revision of czf_sel, 191 jobs passed in both simulators. The
+other nine failed only on ``event_tie`` (two of them also on ``event_cut_tie``): the unit pulses
+for a tie with the best candidate so far in its scan, and in each of these jobs that candidate
+is later beaten, so the bench, which counts ties with the candidate chosen, expects no pulse.
+The ports contract reads either way, and the bench keeps its reading until it is settled.
 
 Random start
 ------------
@@ -996,11 +1227,15 @@ class. m036 left the table, because its line left czf_wprod_norm with the scale 
 
 In the eight-core ``.ci/run`` of revision 0d5a6f9, 37 of the 43 rows were killed by their tests,
 m009, m038 and m039 were proved equivalent on their own copies, m004 and m018 are waived with the
-reasons in ``dv/mutants/waivers.txt``, and m048 is open. m046, m050 and m051 survived their drawn
+reasons in ``dv/mutants/waivers.txt``, and m048 was open. m046, m050 and m051 survived their drawn
 tests, which run no MMSE job or no limited job, and their rows now name tests chosen after that
 survival, as the mutation rules allow: ``mmse_header_halves`` for m046, ``limit_tight_antenna``
-for m050 and ``limit_random_16`` for m051. All three are killed there. m048 changes a reset value
-that no port can see, and it is listed in ``dv/mutants/open.txt`` with its reason.
+for m050 and ``limit_random_16`` for m051. All three are killed there.
+
+m048 changes a reset value that no port can see. It is now proved equivalent on its copy through a
+harness of czf_wprod_ctl with czf_wprod_limit, the reader of the value, and the runner reports it
+equivalent when run on that row alone. The table therefore counts 37 killed rows, four proved
+equivalent (m009, m038, m039 and m048), two waived and none open.
 
 Continuous integration
 ----------------------

@@ -17,6 +17,12 @@ apart (czf_givens sends one column every eight cycles). Each column is conjugate
 antennas and registered, then written in the same cycle into the H skew buffer and into a small
 RAM of the current group's rows.
 
+While ``cfg.job.sel`` is set, in the passes of a selection job, the unit ignores every column and
+every SNR item. The same beats reach czf_sel, which stores the sample groups. No row is written,
+so no G entry, no λ and nothing further down the weight path follows, and no weight word is
+written. The job word of a pass stays in place from its start to the start of the next job, so
+the gate covers every beat of the pass.
+
 .. list-table:: czf_vcol_if
    :header-rows: 1
    :widths: 18 10 72
@@ -190,7 +196,9 @@ czf_gram_check is bound into the unit and asserts:
   ``K-1``, and a group's rows are complete only when the previous group has finished issuing;
 * entries leave in row-major order of the upper triangle on consecutive cycles of one group, with
   the last flag on ``(K-1, K-1)``;
-* the last entry leaves exactly 59 cycles after the group's last column, and never without one;
+* the last entry leaves exactly 59 cycles after the group's last column, and never without one,
+  outside the passes of a selection job;
+* in a selection pass, no column is taken, no G entry leaves and no λ is converted or valid;
 * every czf_hrow_if read names a group whose rows are still in their slot (the checker keeps the
   group written into each slot), and a row below K;
 * each header-step item has 1 to 4 streams and starts at the row after the previous item's last,

@@ -33,11 +33,14 @@ module czf_regs_check
     input logic                        head_valid,
 
     // Result FIFO
-    input logic [          2:0] result_count,
-    input logic                 result_space,
-    input logic                 result_push,
-    input logic [NGROUPS_W-1:0] result_limited,
-    input logic                 result_pop,
+    input logic [          2:0]             result_count,
+    input logic                             result_space,
+    input logic                             result_push,
+    input logic [NGROUPS_W-1:0]             result_limited,
+    input logic [ COUNT8_W-1:0]             result_sel_users,
+    input logic [ COUNT8_W-1:0]             result_sel_streams,
+    input logic [    NUSER-1:0][CAND_W-1:0] result_sel_order,
+    input logic                             result_pop,
 
     // Tables
     input logic        [ NLAYOUT-1:0]             layout_lock,
@@ -318,10 +321,10 @@ module czf_regs_check
   // The checker keeps the stored bits of JOB_MODE and of every layout register from the accepted
   // writes, with the field masks of the register map. Reads, the layout fields given to the units
   // and the mode bits of a queued job must all match that copy.
-  localparam logic [APB_DATA_W-1:0] JOB_MODE_BITS = 32'h0773_f7ff;
+  localparam logic [APB_DATA_W-1:0] JOB_MODE_BITS = 32'h0777_f7ff;
   localparam logic [APB_DATA_W-1:0] LAYOUT_CFG_BITS = 32'h07ff_007f;  // fields, header bits
   localparam logic [APB_DATA_W-1:0] GROUP_BITS_BITS = 32'h33ff_07ff;  // group bits, SNR fields
-  localparam logic [APB_DATA_W-1:0] VERSION_RELEASE = 32'h0001_0300;  // release 1.3.0
+  localparam logic [APB_DATA_W-1:0] VERSION_RELEASE = 32'h0001_0400;  // release 1.4.0
   localparam int MODE_SU = 12;  // then Frobenius, MMSE and limit
   localparam int MODE_LIMIT = 15;
 
@@ -425,17 +428,43 @@ module czf_regs_check
                      APB_DATA_W'(queue_job[pushed_slot].ant_limit[p]) == limit_shadow_before[p]);
   end
 
-  // RESULT_LIMITED
-  // The checker keeps the count of every pushed result in push order. A read returns the count at
-  // the head in its first access cycle, or zero with no result held.
-  logic [RESQ_DEPTH-1:0][NGROUPS_W-1:0] limited_fifo;
-  logic [   QUEUE_W-1:0]                limited_held;
-  logic [   QUEUE_W-1:0]                limited_kept;
-  logic [ NGROUPS_W-1:0]                start_limited;
-  logic                                 limited_word;
+  // RESULT_LIMITED AND THE SELECTION RESULT
+  // The checker keeps the limited count and the selection fields of every pushed result in push
+  // order, each as its register reads. A read returns the head in its first access cycle, or zero
+  // with no result held.
+  typedef struct packed {
+    logic [APB_DATA_W-1:0] order1;
+    logic [APB_DATA_W-1:0] order0;
+    logic [APB_DATA_W-1:0] sel;
+    logic [APB_DATA_W-1:0] limited;
+  } result_words_t;
+
+  result_words_t [RESQ_DEPTH-1:0] limited_fifo;
+  result_words_t                  pushed_words;
+  logic          [   QUEUE_W-1:0] limited_held;
+  logic          [   QUEUE_W-1:0] limited_kept;
+  result_words_t                  start_limited;
+  logic                           limited_word;
+  logic                           result_sel_word;
+  logic                           order0_word;
+  logic                           order1_word;
+
+  always_comb begin
+    pushed_words = '0;
+    pushed_words.limited[NGROUPS_W-1:0] = result_limited;
+    pushed_words.sel[3:0] = result_sel_users;
+    pushed_words.sel[11:8] = result_sel_streams;
+    for (int i = 0; i < NUSER / 2; i++) begin
+      pushed_words.order0[8*i+:CAND_W] = result_sel_order[i];
+      pushed_words.order1[8*i+:CAND_W] = result_sel_order[NUSER/2+i];
+    end
+  end
 
   assign limited_kept = limited_held - QUEUE_W'(result_pop && (limited_held != '0));
   assign limited_word = (paddr[APB_ADDR_W-1:2] == REG_RESULT_LIMITED[APB_ADDR_W-1:2]);
+  assign result_sel_word = (paddr[APB_ADDR_W-1:2] == REG_RESULT_SEL[APB_ADDR_W-1:2]);
+  assign order0_word = (paddr[APB_ADDR_W-1:2] == REG_RESULT_SEL_ORDER0[APB_ADDR_W-1:2]);
+  assign order1_word = (paddr[APB_ADDR_W-1:2] == REG_RESULT_SEL_ORDER1[APB_ADDR_W-1:2]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -449,7 +478,7 @@ module czf_regs_check
     if (result_pop && (limited_held != '0)) begin
       for (int i = 0; i + 1 < RESQ_DEPTH; i++) limited_fifo[i] <= limited_fifo[i+1];
     end
-    if (result_push) limited_fifo[limited_kept[1:0]] <= result_limited;
+    if (result_push) limited_fifo[limited_kept[1:0]] <= pushed_words;
   end
 
   always_ff @(posedge clk) begin
@@ -457,7 +486,16 @@ module czf_regs_check
   end
 
   a_limited_read :
-  assert property (bus_done && !pwrite && limited_word |-> prdata == APB_DATA_W'(start_limited));
+  assert property (bus_done && !pwrite && limited_word |-> prdata == start_limited.limited);
+
+  a_result_sel_read :
+  assert property (bus_done && !pwrite && result_sel_word |-> prdata == start_limited.sel);
+
+  a_result_order0_read :
+  assert property (bus_done && !pwrite && order0_word |-> prdata == start_limited.order0);
+
+  a_result_order1_read :
+  assert property (bus_done && !pwrite && order1_word |-> prdata == start_limited.order1);
 
   // FIELD BITS
   // The reference sum is taken straight from the register copy of the widths, in 32-bit
@@ -616,6 +654,9 @@ bind czf_regs czf_regs_check u_regs_check (
     .result_space      (jobq.result_space),
     .result_push       (jobq.result_push),
     .result_limited    (jobq.result_limited),
+    .result_sel_users  (jobq.result_sel_users),
+    .result_sel_streams(jobq.result_sel_streams),
+    .result_sel_order  (jobq.result_sel_order),
     .result_pop        (u_jobs.result_pop),
     .layout_lock       (u_tables.layout_lock),
     .slot_lock         (u_tables.slot_lock),
