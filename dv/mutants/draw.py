@@ -12,7 +12,7 @@ ROOT = Path(__file__).resolve().parents[2]
 
 # SOURCES
 SOURCE_GLOBS = ["rtl/*.sv", "rtl/arith/*.sv"]
-UNIT_TESTS = {"arith": "unit:arith", "givens": "unit:givens", "gj": "unit:gj"}
+UNIT_TESTS = {"arith": "unit:arith", "givens": "unit:givens", "gj": "unit:gj", "sel": "unit:sel"}
 
 # Top-level case for a unit without a testbench of its own, used when no coverage survey names a
 # passing case that runs the line.

@@ -28,12 +28,14 @@ BENCHES = {
     "givens": "build/givens/verilator/czf_givens_tb",
     "gj": "build/gj/verilator/czf_gj_tb",
     "wprod": "build/wprod/verilator/czf_wprod_tb",
+    "sel": "build/sel/verilator/czf_sel_tb",
 }
 VECTOR_TARGETS = {
     "arith": "build/arith/vectors/fadd.txt",
     "givens": "build/givens/vectors/givens.txt",
     "gj": "build/gj/vectors/gj.txt",
     "wprod": "build/wprod/vectors/wprod.txt",
+    "sel": "build/sel/vectors/sel.txt",
 }
 
 SUMMARY_RE = re.compile(r"^(\d+) passed, (\d+) failed$", re.MULTILINE)
