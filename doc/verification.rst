@@ -606,7 +606,8 @@ stays unhit until one is written.
    * - selection
      - The rule bit for bit: orthogonal candidates all chosen and none dropped, an exact twin
        dropped, a four-stream candidate dropped by the one stream that repeats a chosen
-       candidate, the largest ``SEL_ALPHA2`` below 1.0 accepted and 1.0 refused
+       candidate, the largest ``SEL_ALPHA2`` below 1.0 accepted and 1.0 refused, and a twin dropped
+       by its residual below 2^-20 of its ``E0`` after earlier choices took most of its energy
      - ``sel_rule_drops``; the generator checks each condition on the model's trace
      - ``c_sel_drop``, ``c_sel_drop_partial``
    * - selection

@@ -609,8 +609,9 @@ def drops_case(seed):
                 "streams, all chosen and none dropped; exact twins among four candidates, one twin dropped by the "
                 "other; a four-stream candidate whose third stream repeats a chosen one-stream candidate, dropped "
                 "by that stream alone (SNR weighting puts the one-stream candidate first); SEL_ALPHA2 of 1.0 "
-                "refused BAD_MODE and the largest float below 1.0 accepted, where only the twin is dropped; results "
-                "and job times exact", [])
+                "refused BAD_MODE and the largest float below 1.0 accepted, where only the twin is dropped, by its "
+                "residual below 2^-20 of its E0 after earlier choices took most of its energy; results and job "
+                "times exact", [])
     groups = 6
     samples = [1, 3, 5]
 
@@ -656,8 +657,15 @@ def drops_case(seed):
         return [predict(case, new_job(0x24, 0xFF, 5, 3), table)]
 
     def only_twin(plans):
-        dropped = [c for _, c, _ in drops(plans[0])]
-        return len(dropped) == 1 and dropped[0] in (1, 3)
+        plan = plans[0]
+        dropped = drops(plan)
+        if len(dropped) != 1 or dropped[0][1] not in (1, 3):
+            return False
+        # the loss test alone would keep the twin
+        n, c, _ = dropped[0]
+        step = plan.result.iterations[n]
+        loss = fp.to_float(np.int64(step.m_before[c][0])) - fp.to_float(np.int64(step.m_after[c][0]))
+        return loss < fp.to_float(np.int64(BELOW_ONE)) * fp.to_float(np.int64(plan.result.e0[c, 0]))
 
     near = search(case, near_build, only_twin)[0]
     refused = predict(case, changed(near.job, tag=0x25), table_with(near.table, alpha2=fp.FP_ONE),
