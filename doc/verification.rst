@@ -668,7 +668,7 @@ stays unhit until one is written.
      - Reset in a pass and in the iterations returns the selection table to its reset values, and
        the selection and weight jobs after it are exact
      - ``sel_reset``
-     - ``c_sel_flush_pass``, ``c_sel_flush_iterate``, ``c_reset_mid_job``
+     - ``c_sel_reset_pass``, ``c_sel_reset_iterate``, ``c_reset_mid_job``
    * - selection
      - Selection and weight jobs alternate in the queue, and the weights are those of the weight
        jobs alone
@@ -845,13 +845,16 @@ selection job runs from ``start`` until ``done`` or ``flush``, and is in its ite
      - ``sel_rule_ties``
    * - ``c_sel_drop``, ``c_sel_drop_partial``
      - a candidate dropped, and one dropped by some but not all of its streams
-     - ``sel_rule_drops``
+     - ``sel_rule_drops``, ``sel_mixed_nc``
    * - ``c_sel_snr``
      - ``done`` of a job with SNR weighting
      - ``sel_snr_weight``
    * - ``c_sel_flush_pass``, ``c_sel_flush_iterate``
      - ``flush`` in a pass and in the iterations
-     - ``sel_banks``, ``sel_reset``
+     - ``sel_banks``
+   * - ``c_sel_reset_pass``, ``c_sel_reset_iterate``
+     - the first cycle of the units' reset in a pass and in the iterations
+     - ``sel_reset``
    * - ``c_sel_bank_ready``
      - a selection job running while a bank is ``READY``
      - ``sel_banks``

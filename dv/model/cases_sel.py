@@ -1245,7 +1245,7 @@ def banks_case(seed):
 
 
 def reset_case(seed):
-    case = Case("sel_reset", seed, "c_sel_flush_pass, c_sel_flush_iterate, c_reset_mid_job: rst_n low in the "
+    case = Case("sel_reset", seed, "c_sel_reset_pass, c_sel_reset_iterate, c_reset_mid_job: rst_n low in the "
                 "second pass of a selection job and, in a second round, in its iterations; the selection table "
                 "and JOB_SEL read their reset values; the same selection job then runs exact, and a weight job "
                 "after it gives exact words", [12])

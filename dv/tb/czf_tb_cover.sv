@@ -975,6 +975,13 @@ module czf_tb_cover
   c_sel_flush_iterate :
   cover property (running && sel_flush && sel_iterating);
 
+  // Sampled in the first cycle of the units' reset, which still holds the values from before it
+  c_sel_reset_pass :
+  cover property ($fell(unit_rst_n) && sel_running && !sel_iterating);
+
+  c_sel_reset_iterate :
+  cover property ($fell(unit_rst_n) && sel_iterating);
+
   c_sel_bank_ready :
   cover property (running && sel_running && (bank_state[0] == BANK_READY || bank_state[1] == BANK_READY));
 
