@@ -8,9 +8,11 @@ inversion in a 25-bit float. The tone path precodes one tone per cycle and deliv
 16 cycles after it enters, in every mode. A tone between the representative tones of two groups
 can take weights interpolated between the two groups' words, at the same rate and latency. A
 job can regularize each stream by the SNR that its user reported (MMSE), and can scale each
-group's weights so that no transmit chain passes its own power limit.
+group's weights so that no transmit chain passes its own power limit. A selection job picks, from
+up to 32 candidate users whose reports are in memory, a set with nearly orthogonal channels for
+the next weight job.
 
-This is release 1.3.0 (`VERSION`). What it leaves open is listed in `doc/known_issues.rst`.
+This is release 1.4.0 (`VERSION`). What it leaves open is listed in `doc/known_issues.rst`.
 
 ```
             APB4                TX vector      TSF
@@ -24,7 +26,8 @@ This is release 1.3.0 (`VERSION`). What it leaves open is listed in `doc/known_i
         └────┬──────┘              └──▲───────┘          └─────────────┘           └────▲─────┘
              │ group tokens           │ weight words                                    │
   AXI4 ◄─ czf_rdma ─► czf_unpack ─► czf_givens ─► czf_gram ─► czf_gj ─► czf_wprod
-                                                                   s_axis (8 streams) ──┘
+             │ passes, choice                  │ columns, codes    s_axis (8 streams) ──┘
+             └──────────────────────────► czf_sel ◄─ selection table (czf_regs)
 ```
 
 ## Features
@@ -47,6 +50,14 @@ This is release 1.3.0 (`VERSION`). What it leaves open is listed in `doc/known_i
   `JOB_ANT_LIMIT` gives for its chain, so the zero-forcing nulls are kept. `RESULT_LIMITED` counts
   the groups that the limits scaled. A limited job refuses a limit that is not positive, and the
   step runs in every job, so the job time does not depend on the limits.
+- Semi-orthogonal user selection: with the `JOB_MODE` select bit, a job takes up to 32 candidates
+  from the selection table, reconstructs their reports at up to 16 sample groups in passes of up
+  to eight streams through the sounding units, and runs greedy selection by modified Gram-Schmidt
+  in czf_sel. Each stream's metric may be weighted by its reported SNR, a candidate is dropped
+  when one of its streams lies too close to the chosen span, and the chosen candidates are
+  returned in order in `RESULT_SEL`, `RESULT_SEL_ORDER0` and `RESULT_SEL_ORDER1`. A selection job
+  writes no weights, needs no bank and never changes a bank state, and its time is a closed form
+  of its passes and of the rows it projects (interface specification, section Selection jobs).
 - One group every `8K` cycles through every sounding unit. Job time is a closed form of K and
   Ngroups (interface specification, section Job time). The worst job takes 67,115 cycles.
 - Two weight banks of 1,024 words of 1,536 bits, with bank states, a two-entry pending queue of TX
