@@ -1,7 +1,7 @@
 Known issues
 ============
 
-This is the list of release 1.3.0. Every item is a missed target, a check that is not run, a
+This is the list of release 1.4.0. Every item is a missed target, a check that is not run, a
 failing test or a weakness found by review. Each has its reason and its best figure where there is
 one. None of them is a data corruption, a hang or a missing feature.
 
@@ -18,6 +18,34 @@ one. None of them is a data corruption, a hang or a missing feature.
        ``make accuracy-rtl`` runs the same 10,000 groups through the RTL at both gains, and the
        weights that come back through the tone path equal the model's, so its figures are the same
        and it fails on the correlated set at the reset gain.
+   * - Selection with unit weights rarely matches float64
+     - The requirements set no target for user selection. ``make accuracy`` runs the bit-true
+       selection and a float64 selection on the same reconstructed V over 100 sets of each setting
+       and prints how often they agree. With SNR weighting they choose the same users in 99% to
+       100% of the sets, but with unit weights only in 47%, 49% and 38% (antenna correlation 0,
+       0.7 and 0.9). Unit-norm rows give every single-stream candidate a metric of about S, the
+       argmax compares metrics with the low 8 fraction bits cleared, and so the first choice is a
+       tie that the lowest index wins, where float64 picks by reconstruction noise. This is the rule
+       as specified (interface specification, section Selection jobs, step 1), not a fault.
+   * - Size of czf_sel
+     - czf_sel synthesizes to 208,335 cells inside the block (``make synth``), about 73% of
+       czf_wprod, where the plan expected a third. Most of it is czf_sel_proj, which holds the
+       16 q rows and a 19-row delay in flops beside its complex multipliers, and the row store takes
+       eight macros because czf_ram_1r1w keeps two copies. czf_sel_proj is past the layout limit of
+       150,000 cells and has no parts, so it is laid out whole under a limit of its own.
+   * - czf_jobctl takes the whole selection table
+     - czf_jobctl reads the selection table as a 2,290-bit input, one candidate a cycle, so the unit
+       has 5,286 ports and is laid out at 13% utilization, sized for its pins.
+   * - Selection cases rest on drawn channels and on the read order
+     - The tie, floor, drop and stop cases of the selection draw channels until one meets the
+       case's condition, up to 40 times, and the generator fails when none does, so another case
+       seed can fail to generate. ``sel_slow_slots`` and the error beat of ``sel_banks`` hold report
+       beats until known cycles and assume that each report is read in one burst with the
+       candidates in index order, as the header-step sweeps do.
+   * - Stop reason when two stop conditions meet
+     - When the choice that reaches ``U_LIMIT`` also leaves no candidate active, czf_sel reports the
+       stop as ``U_LIMIT``, and so does the model. The specification does not rank the two, and only
+       the ``stop_reason`` cover point reads it.
    * - Waived mutants m004 and m018
      - Two rows of the mutant table are waived, each with its reason in ``dv/mutants/waivers.txt``:
        m004 changes which of the rotor's product overflow flags reach its output, and none of them
