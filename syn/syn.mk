@@ -77,8 +77,8 @@ PNR_VARS_czf_wmem_layout := POST_CTS_TCL=$(abspath syn/hold_repair.tcl)
 PNR_VARS_czf_wprod_store := POST_CTS_TCL=$(abspath syn/hold_repair.tcl)
 # czf_winterp has three 1,536-bit word ports, more pins than the edge of a die at 40% takes.
 PNR_VARS_czf_winterp := CORE_UTILIZATION=30
-# czf_jobctl takes the job word in and gives it out, 2,796 pins with the power limits.
-PNR_VARS_czf_jobctl := CORE_UTILIZATION=30
+# czf_jobctl takes the job word in and gives it out, 5,286 pins with the selection fields.
+PNR_VARS_czf_jobctl := CORE_UTILIZATION=13
 
 # The routed design's checks and the equivalence proof, each one line of pnr.rpt. The reader
 # judges the lines and fails on any that is missing, unparsed or not met.
