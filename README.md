@@ -98,7 +98,10 @@ them, and compiles Verilator's generated C++ through a cache that starts empty i
 
 Layout takes each unit of `czf_top` on its own die from one `syn/config.mk` and
 `syn/constraints.sdc`. czf_wprod, past 150,000 cells, is laid out by its eleven parts and holds
-nothing but their instances. The weight memory is laid out as `czf_wmem_layout`, whose banks have
+nothing but their instances. czf_sel, also past the limit, is laid out by its four parts and its
+row store, and its write select of the row store and the OR of its overflow flags are in no
+layout. czf_sel_proj is one datapath of 168,374 cells and is laid out whole, under a limit of its
+own. The weight memory is laid out as `czf_wmem_layout`, whose banks have
 64 words instead of 1,024 but keep the full width, the macro shape, the split into an even and an
 odd half and the tiling across the word, because a full bank is 24 macros. The copy holds 24
 macros, one row of six in each half of each bank. Which tool runs each step is given in
@@ -147,7 +150,7 @@ bit (`make test-wprod` and every top-level case).
 | whole CI run on eight cores (revision 0d5a6f9) | `.ci/run` | 32.4 minutes, 170,632 checks passed; failed in `make coverage` only, on the two cover points of `cover_abort_x_rows` (see above) |
 | whole CI run on two cores (revision a3dc0c6) | `.ci/run` | 81.2 minutes, 170,634 checks passed and none failed; the mutant runs took 43.2 of them |
 | synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 888,792 cells, area 318,896 um2, +50.4 ps by the layout estimate, with gates sized for 98.5% of the period |
-| layout of every unit | `make pnr-UNIT`, `make pnr-table` | 22 of 22 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below) |
+| layout of every unit | `make pnr-UNIT`, `make pnr-table` | 27 of 27 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below); czf_regs, czf_jobctl, czf_gram and the row store of czf_sel laid out on revision 02eb9c4, the parts of czf_sel on revision 4183776 |
 | netlist from unknown values: control outputs in and after reset | `make gate-reset` | 1,413 passed, 0 failed |
 | netlist, case `limit_alternate_banks` (limited and unlimited jobs in turn on both banks), random and unknown start | `make gate-top GATE_CASE=limit_alternate_banks`, `make gate-top-x GATE_CASE=limit_alternate_banks` | 6,457 passed, 0 failed, each |
 
@@ -171,17 +174,23 @@ by ideal clocks with no buffering, which is pessimistic on wide nets, and the wh
 | czf_tone | 146,730 | 19,763 | `u_winterp/tone.weights[1465]` to `product_ir[7][5][26]` | +672 |
 
 Layout of each unit on its own die (`make pnr-UNIT`). Cells and area are those of the routed
-design with its macros, and slacks are in picoseconds. czf_wprod is laid out by its parts and the
-weight memory at 64 words a bank.
+design with its macros, and slacks are in picoseconds. czf_wprod and czf_sel are laid out by their
+parts and the weight memory at 64 words a bank. The rows of release 1.4.0 are those of czf_regs,
+czf_jobctl, czf_gram and czf_sel (`syn/README.rst`, section Results, gives the revisions).
 
 | target | cells | area (um2) | setup WC | hold WC | setup BC | hold BC | router DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
-| pnr-czf_regs | 47,250 | 34,826 | 467.1 | 62.7 | 1,212.9 | 10.6 | 0 | equal |
-| pnr-czf_jobctl | 17,889 | 2,135 | 925.2 | 41.9 | 1,731.0 | 31.2 | 0 | equal |
+| pnr-czf_regs | 61,488 | 36,594 | 603.6 | 54.9 | 1,312.8 | 5.1 | 0 | equal |
+| pnr-czf_jobctl | 30,276 | 3,416 | 809.6 | 32.6 | 1,687.2 | 21.5 | 0 | equal |
 | pnr-czf_rdma | 20,844 | 8,320 | 1,184.1 | 33.6 | 1,935.2 | 9.4 | 0 | equal |
 | pnr-czf_unpack | 12,602 | 1,656 | 1,555.8 | 30.8 | 1,819.4 | 19.3 | 0 | equal |
 | pnr-czf_givens | 128,432 | 18,790 | 1,084.5 | 40.6 | 1,881.9 | 14.9 | 0 | equal |
-| pnr-czf_gram | 83,928 | 16,959 | 678.8 | 43.8 | 1,675.0 | 16.9 | 0 | equal |
+| pnr-czf_gram | 85,625 | 17,089 | 658.3 | 41.5 | 1,682.7 | 16.3 | 0 | equal |
+| pnr-czf_sel_load | 4,438 | 497 | 1,935.4 | 25.1 | 2,231.6 | 32.5 | 0 | equal |
+| pnr-czf_sel_proj | 184,249 | 25,609 | 619.7 | 46.4 | 1,915.8 | 15.9 | 0 | equal |
+| pnr-czf_sel_metric | 27,112 | 3,897 | 1,117.4 | 48.0 | 1,754.0 | 21.0 | 0 | equal |
+| pnr-czf_sel_ctl | 8,707 | 1,096 | 1,577.2 | 41.3 | 2,073.5 | 37.0 | 0 | equal |
+| pnr-czf_ram_1r1w (row store of czf_sel) | 9,250 | 23,311 | 1,603.7 | 41.8 | 2,046.1 | 17.1 | 0 | equal |
 | pnr-czf_gj | 146,245 | 25,640 | 1,178.9 | 35.9 | 1,836.0 | 16.9 | 0 | equal |
 | pnr-czf_wprod_ctl | 10,575 | 1,331 | 1,774.2 | 28.7 | 1,833.0 | 21.1 | 0 | equal |
 | pnr-czf_wprod_w | 59,819 | 7,898 | 1,113.6 | 51.2 | 1,749.2 | 17.0 | 0 | equal |
