@@ -149,29 +149,31 @@ bit (`make test-wprod` and every top-level case).
 | mutants | `make mutants` | 37 of 43 killed (m049, m050 and m051 of the power limits among them), m009, m038 and m039 proved equivalent by proofs run on their copies, m004 and m018 waived, m048 open (see known issues) |
 | whole CI run on eight cores (revision 0d5a6f9) | `.ci/run` | 32.4 minutes, 170,632 checks passed; failed in `make coverage` only, on the two cover points of `cover_abort_x_rows` (see above) |
 | whole CI run on two cores (revision a3dc0c6) | `.ci/run` | 81.2 minutes, 170,634 checks passed and none failed; the mutant runs took 43.2 of them |
-| synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 888,792 cells, area 318,896 um2, +50.4 ps by the layout estimate, with gates sized for 98.5% of the period |
+| synthesis of `czf_top`, slow corner, 3,125 ps (revision 4183776) | `make synth` | 1,110,575 cells, area 372,813 um2, +67.4 ps by the layout estimate, with gates sized for 98.5% of the period |
 | layout of every unit | `make pnr-UNIT`, `make pnr-table` | 27 of 27 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below); czf_regs, czf_jobctl, czf_gram and the row store of czf_sel laid out on revision 02eb9c4, the parts of czf_sel on revision 4183776 |
 | netlist from unknown values: control outputs in and after reset | `make gate-reset` | 1,413 passed, 0 failed |
 | netlist, case `limit_alternate_banks` (limited and unlimited jobs in turn on both banks), random and unknown start | `make gate-top GATE_CASE=limit_alternate_banks`, `make gate-top-x GATE_CASE=limit_alternate_banks` | 6,457 passed, 0 failed, each |
 
-Cells, area and the worst path of each unit inside the synthesized block (`make synth`). Slack is
+Cells, area and the worst path of each unit inside the synthesized block (`make synth`, revision
+4183776). Slack is
 by ideal clocks with no buffering, which is pessimistic on wide nets, and the whole block meets
 3,125 ps by the layout estimate.
 
 | unit | cells | area (um2) | worst path with ideal clocks that ends in the unit | slack (ps) |
 |---|---|---|---|---|
-| czf_regs | 33,722 | 33,571 | `addr[4]` to `u_jobs.result_entry[400]` | +947 |
-| czf_jobctl | 9,924 | 1,474 | `job[77]` to `group_product[65]` | +420 |
-| czf_rdma | 13,038 | 7,289 | `u_issue.pick_user[0]` to `u_issue.req_beat[39]` | +542 |
-| czf_unpack | 10,224 | 1,465 | `u_jobctl/job[587]` to `ready_end[86]` | +1324 |
-| czf_givens | 121,576 | 18,009 | `g_stage[3].u_pe.u_phi.u_sin_y.s1_partial[1][0]` to `g_stage[3].u_pe.u_phi.u_sin_y.y[1]` | -93 |
-| czf_gram | 72,865 | 15,611 | `u_dot.g_product[7].u_cmul.u_real_real.s1_partial[1][0]` to `u_dot.g_product[7].u_cmul.u_real_real.y[12]` | -147 |
-| czf_gj | 131,588 | 23,741 | `u_pivot.g_scale[5].u_scale.u_re.s1_partial[1][0]` to `u_pivot.g_scale[5].u_scale.u_re.y[0]` | -104 |
-| czf_wprod | 285,663 | 56,749 | `u_resid.u_product.g_product[2].u_cmul.u_real_real.s1_partial[1][0]` to `u_resid.u_product.g_product[2].u_cmul.u_real_real.y[3]` | -287 |
-| czf_wmem | 15,735 | 134,361 | `u_seq/u_bank.active` to `g_bank[1].g_half[0].u_ram.g_macros.g_row[0].g_column[5].u_tile.g_256x256.u_macro/ce_in` | +1962 |
-| czf_winterp | 34,724 | 4,708 | `alpha_row[51]` to `tone.weights[1343]` | +1227 |
-| czf_seq | 12,704 | 2,040 | `u_txv.in_tsf[0]` to `u_txv.fmt_oldest[48]` | +663 |
-| czf_tone | 146,730 | 19,763 | `u_winterp/tone.weights[1465]` to `product_ir[7][5][26]` | +672 |
+| czf_regs | 44,038 | 35,033 | `u_tables.sum_layout[1]` to `u_tables.part_sum[6]` | +1084 |
+| czf_jobctl | 15,100 | 2,206 | `job[77]` to `group_product[87]` | +497 |
+| czf_rdma | 12,973 | 7,288 | `u_issue.pick_user[0]` to `u_issue.req_beat[39]` | +650 |
+| czf_unpack | 10,254 | 1,466 | `u_jobctl/job[596]` to `ready_end[151]` | +1272 |
+| czf_givens | 121,539 | 18,017 | `g_stage[3].u_pe.u_phi.u_cos_x.s1_partial[1][0]` to `g_stage[3].u_pe.u_phi.u_cos_x.y[1]` | -113 |
+| czf_gram | 72,750 | 15,611 | `u_dot.g_product[2].u_cmul.u_imag_real.s1_partial[1][0]` to `u_dot.g_product[2].u_cmul.u_imag_real.y[1]` | -233 |
+| czf_sel | 208,335 | 51,789 | `u_proj.g_update[1].u_mul.u_imag_imag.s1_partial[1][0]` to `u_proj.g_update[1].u_mul.u_imag_imag.y[0]` | -66 |
+| czf_gj | 131,436 | 23,736 | `u_array.g_pe[4].u_pe.u_cmul.u_real_imag.s1_partial[0][6]` to `u_array.g_pe[4].u_pe.u_cmul.u_real_imag.y[1]` | -68 |
+| czf_wprod | 284,006 | 56,636 | `u_w.u_dot.g_product[3].u_cmul.u_real_imag.s1_partial[1][0]` to `u_w.u_dot.g_product[3].u_cmul.u_real_imag.y[2]` | -150 |
+| czf_wmem | 15,755 | 134,364 | `u_seq/u_bank.active` to `g_bank[0].g_half[1].u_ram.g_macros.g_row[0].g_column[5].u_tile.g_256x256.u_macro/ce_in` | +1931 |
+| czf_winterp | 34,690 | 4,700 | `alpha_row[59]` to `tone.weights[1475]` | +1159 |
+| czf_seq | 12,751 | 2,046 | `u_txv.in_tsf[0]` to `u_txv.fmt_oldest[63]` | +739 |
+| czf_tone | 146,641 | 19,808 | `u_winterp/tone.weights[840]` to `product_ir[4][3][26]` | +638 |
 
 Layout of each unit on its own die (`make pnr-UNIT`). Cells and area are those of the routed
 design with its macros, and slacks are in picoseconds. czf_wprod and czf_sel are laid out by their
