@@ -151,8 +151,10 @@ bit (`make test-wprod` and every top-level case).
 | whole CI run on two cores (revision a3dc0c6) | `.ci/run` | 81.2 minutes, 170,634 checks passed and none failed; the mutant runs took 43.2 of them |
 | synthesis of `czf_top`, slow corner, 3,125 ps (revision 4183776) | `make synth` | 1,110,575 cells, area 372,813 um2, +67.4 ps by the layout estimate, with gates sized for 98.5% of the period |
 | layout of every unit | `make pnr-UNIT`, `make pnr-table` | 27 of 27 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below); czf_regs, czf_jobctl, czf_gram and the row store of czf_sel laid out on revision 02eb9c4, the parts of czf_sel on revision 4183776 |
-| netlist from unknown values: control outputs in and after reset | `make gate-reset` | 1,413 passed, 0 failed |
-| netlist, case `limit_alternate_banks` (limited and unlimited jobs in turn on both banks), random and unknown start | `make gate-top GATE_CASE=limit_alternate_banks`, `make gate-top-x GATE_CASE=limit_alternate_banks` | 6,457 passed, 0 failed, each |
+| netlist from unknown values: control outputs in and after reset (revision 4183776) | `make gate-reset` | 1,413 passed, 0 failed |
+| netlist, case `sel_banks` (selection jobs beside a finished weight job, ended normally, by SLVERR and by two aborts), random and unknown start (revision 4183776) | `make gate-top GATE_CASE=sel_banks`, `make gate-top-x GATE_CASE=sel_banks` | 2,573 passed, 0 failed, each |
+| netlist, case `sel_alternate` (selection and weight jobs in turn, back to back), random and unknown start (revision 4183776) | `make gate-top GATE_CASE=sel_alternate`, `make gate-top-x GATE_CASE=sel_alternate` | 2,754 passed, 0 failed, each |
+| netlist, case `interp_ng1`, random and unknown start (revision 4183776) | `make gate-top`, `make gate-top-x` | 3,408 passed, 0 failed, each |
 
 Cells, area and the worst path of each unit inside the synthesized block (`make synth`, revision
 4183776). Slack is
