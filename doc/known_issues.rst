@@ -68,10 +68,10 @@ one. None of them is a data corruption, a hang or a missing feature.
        ``r(a)`` each on its own.
    * - Ideal-clock slack of the float multiplier
      - In the synthesized block (``make synth``) the second stage of czf_fmul shows negative slack
-       with ideal clocks and no buffering: -93 ps in czf_givens, -147 ps in czf_gram, -287 ps in
-       czf_wprod (in czf_wprod_resid) and -104 ps in czf_gj. None of these four multipliers changed
-       in release 1.3.0, and the figures move from one synthesis to the next (-86, -48, -102 and
-       -214 ps in release 1.2.0). Every one of them meets both corners after layout (``make pnr-UNIT``), so the figure
+       with ideal clocks and no buffering: -113 ps in czf_givens, -233 ps in czf_gram, -150 ps in
+       czf_wprod (in czf_wprod_w), -68 ps in czf_gj and -66 ps in czf_sel (in czf_sel_proj). None
+       of the first four multipliers changed in release 1.4.0, and the figures move from one
+       synthesis to the next (-93, -147, -287 and -104 ps in release 1.3.0). Every one of them meets both corners after layout (``make pnr-UNIT``), so the figure
        is the pessimism of the ideal model on wide nets. No timing exception is set.
    * - Whole-block margin rests on the synthesis aim
      - ``make synth`` meets 3,125 ps by 50 ps by its estimate of the layout. Synthesis sizes the
@@ -92,8 +92,8 @@ one. None of them is a data corruption, a hang or a missing feature.
    * - Netlist runs
      - The netlist of ``make synth`` runs one top-level case (``interp_ng1`` by default) from a
        random and from an unknown start, and the reset check. For release 1.3.0 the netlist also
-       ran ``limit_alternate_banks`` from both starts, and earlier netlists ran
-       ``mmse_alternate_banks``,
+       ran ``limit_alternate_banks`` from both starts, for release 1.4.0 it ran ``sel_banks`` and
+       ``sel_alternate``, and earlier netlists ran ``mmse_alternate_banks``,
        ``apb_read_timing``, ``interp_unwritten_next`` and ``job_u2s4_g1``. No other case has run
        on a netlist, and no routed netlist has run a test. The two copies of the descriptor table keep their copy
        tables across reset by design, so a netlist started from unknown values reads unknown
