@@ -74,7 +74,7 @@ one. None of them is a data corruption, a hang or a missing feature.
        synthesis to the next (-93, -147, -287 and -104 ps in release 1.3.0). Every one of them meets both corners after layout (``make pnr-UNIT``), so the figure
        is the pessimism of the ideal model on wide nets. No timing exception is set.
    * - Whole-block margin rests on the synthesis aim
-     - ``make synth`` meets 3,125 ps by 50 ps by its estimate of the layout. Synthesis sizes the
+     - ``make synth`` meets 3,125 ps by 67 ps by its estimate of the layout. Synthesis sizes the
        gates for 98.5% of the period (tool notes, section Synthesis and layout). With the RTL of
        release 1.2.0 and the whole period as the aim, the estimate was +3 ps, and the same path,
        from the column register of czf_seq into the products of czf_tone, came out between +3 and
