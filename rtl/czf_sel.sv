@@ -10,7 +10,6 @@ module czf_sel
           czf_snr_if.sel    snr
 );
 
-  localparam int ROW_W = $bits(cfp_t) * NANT;
   localparam int NORM_READ_GAP = 44;
 
   // The candidates of a pass are for the checker, since the first stream places its rows.
@@ -129,35 +128,105 @@ module czf_sel
   );
 
   // ROW STORE
-  // Row stream * 16 + sample. The passes write it through the load path and the iterations
-  // through the projection, never both in one cycle.
-  logic                 proj_we;
-  logic [SEL_ROW_W-1:0] proj_waddr;
-  cfp_t [     NANT-1:0] proj_wdata;
-  logic                 store_we;
-  logic [SEL_ROW_W-1:0] store_waddr;
-  logic [    ROW_W-1:0] store_wdata;
-  logic [    ROW_W-1:0] store_rdata;
+  // Row stream * 16 + sample.
+  logic                    proj_we;
+  logic                    new_valid;
+  logic [SEL_STREAM_W-1:0] new_stream;
+  logic [    SAMPLE_W-1:0] new_sample;
+  cfp_t [        NANT-1:0] x_new;
+  cfp_t [        NANT-1:0] store_rdata;
 
-  assign store_we    = load_we || proj_we;
-  assign store_waddr = proj_we ? proj_waddr : load_waddr;
-  assign store_wdata = proj_we ? proj_wdata : load_wdata;
-
-  czf_ram_1r1w #(
-      .DEPTH(SEL_ROWS),
-      .WIDTH(ROW_W)
-  ) u_rows (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .re   (rd_en),
-      .raddr({rd_stream, rd_sample}),
-      .rdata(store_rdata),
-      .we   (store_we),
-      .waddr(store_waddr),
-      .wdata(store_wdata)
+  czf_sel_rows u_rows (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_we   (load_we),
+      .load_waddr(load_waddr),
+      .load_wdata(load_wdata),
+      .proj_we   (proj_we),
+      .proj_waddr({new_stream, new_sample}),
+      .proj_wdata(x_new),
+      .re        (rd_en),
+      .raddr     ({rd_stream, rd_sample}),
+      .rdata     (store_rdata)
   );
 
-  // PROJECTION
+  // The write port as the checker sees it. The row store forms its own, and these have no load.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                 store_we;
+  logic [SEL_ROW_W-1:0] store_waddr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign store_we    = load_we || proj_we;
+  assign store_waddr = proj_we ? {new_stream, new_sample} : load_waddr;
+
+  // DOT PRODUCT
+  cfp_t [NANT-1:0] q_dot;
+  cfp_t            d;
+  cfp_t [NANT-1:0] x_late;
+  logic            dot_overflow;
+
+  czf_sel_dot u_dot (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (ctl.start),
+      .flush     (ctl.flush),
+      .rd_en     (rd_en),
+      .rd_project(rd_project),
+      .rdata     (store_rdata),
+      .q_dot     (q_dot),
+      .d         (d),
+      .x_late    (x_late),
+      .overflow  (dot_overflow)
+  );
+
+  // UPDATE
+  fp_t  root;
+  logic floor_at_q;
+  logic new_last_sample;
+  logic new_energy;
+  logic new_metric;
+  logic new_e0;
+  logic new_drop;
+  logic new_norm;
+  logic update_overflow;
+
+  czf_sel_update u_update (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (ctl.start),
+      .flush          (ctl.flush),
+      .rd_en          (rd_en),
+      .rd_stream      (rd_stream),
+      .rd_sample      (rd_sample),
+      .rd_last_sample (rd_last_sample),
+      .rd_project     (rd_project),
+      .rd_energy      (rd_energy),
+      .rd_metric      (rd_metric),
+      .rd_e0          (rd_e0),
+      .rd_drop        (rd_drop),
+      .rd_norm        (rd_norm),
+      .rd_scale       (rd_scale),
+      .rdata          (store_rdata),
+      .q_dot          (q_dot),
+      .d              (d),
+      .x_late         (x_late),
+      .root           (root),
+      .floor_at_q     (floor_at_q),
+      .we             (proj_we),
+      .new_valid      (new_valid),
+      .new_stream     (new_stream),
+      .new_sample     (new_sample),
+      .new_last_sample(new_last_sample),
+      .new_energy     (new_energy),
+      .new_metric     (new_metric),
+      .new_e0         (new_e0),
+      .new_drop       (new_drop),
+      .new_norm       (new_norm),
+      .x_new          (x_new),
+      .overflow       (update_overflow)
+  );
+
+  // ENERGY
   logic                    energy_valid;
   fp_t                     energy;
   logic [SEL_STREAM_W-1:0] energy_stream;
@@ -165,31 +234,26 @@ module czf_sel
   logic                    energy_last_sample;
   logic                    energy_e0;
   logic                    energy_drop;
-  logic                    proj_overflow;
+  logic                    energy_overflow;
   logic                    metric_overflow;
 
-  czf_sel_proj #(
+  czf_sel_energy #(
       .NORM_READ_GAP(NORM_READ_GAP)
-  ) u_proj (
+  ) u_energy (
       .clk               (clk),
       .rst_n             (rst_n),
       .start             (ctl.start),
       .flush             (ctl.flush),
-      .rd_en             (rd_en),
-      .rd_stream         (rd_stream),
-      .rd_sample         (rd_sample),
-      .rd_last_sample    (rd_last_sample),
-      .rd_project        (rd_project),
-      .rd_energy         (rd_energy),
-      .rd_metric         (rd_metric),
-      .rd_e0             (rd_e0),
-      .rd_drop           (rd_drop),
-      .rd_norm           (rd_norm),
-      .rd_scale          (rd_scale),
-      .rdata             (store_rdata),
-      .we                (proj_we),
-      .waddr             (proj_waddr),
-      .wdata             (proj_wdata),
+      .new_valid         (new_valid),
+      .new_stream        (new_stream),
+      .new_sample        (new_sample),
+      .new_last_sample   (new_last_sample),
+      .new_energy        (new_energy),
+      .new_metric        (new_metric),
+      .new_e0            (new_e0),
+      .new_drop          (new_drop),
+      .new_norm          (new_norm),
+      .x_new             (x_new),
       .energy_valid      (energy_valid),
       .energy            (energy),
       .energy_stream     (energy_stream),
@@ -197,8 +261,10 @@ module czf_sel
       .energy_last_sample(energy_last_sample),
       .energy_e0         (energy_e0),
       .energy_drop       (energy_drop),
+      .root              (root),
+      .floor_at_q        (floor_at_q),
       .floor_event       (floor_event),
-      .overflow          (proj_overflow)
+      .overflow          (energy_overflow)
   );
 
   // METRICS
@@ -230,6 +296,7 @@ module czf_sel
       .overflow          (metric_overflow)
   );
 
-  assign ctl.overflow = proj_overflow || metric_overflow || argmax_overflow;
+  assign ctl.overflow = dot_overflow || update_overflow || energy_overflow || metric_overflow
+      || argmax_overflow;
 
 endmodule

@@ -60,7 +60,10 @@ rtl/czf_gram_lambda.sv
 rtl/czf_gram.sv
 rtl/czf_snr_pow_rom.sv
 rtl/czf_sel_load.sv
-rtl/czf_sel_proj.sv
+rtl/czf_sel_dot.sv
+rtl/czf_sel_update.sv
+rtl/czf_sel_energy.sv
+rtl/czf_sel_rows.sv
 rtl/czf_sel_metric.sv
 rtl/czf_sel_ctl.sv
 rtl/czf_sel.sv
