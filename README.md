@@ -97,11 +97,11 @@ them, and compiles Verilator's generated C++ through a cache that starts empty i
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the block and on the simulation build, a check that every RTL file is as Verible's formatter writes it, and a check that the sine and SNR tables are as their scripts write them |
 | `make elab` | the elaboration check for latches, combinational loops, undriven and multiply driven nets |
-| `make test` | model self-tests, the czf_arith, czf_givens, czf_gj and czf_wprod unit testbenches (Verilator and the event simulator), every top-level case (Verilator and the event simulator), ten top-level cases from two random starts in each simulator (`test-top-random`, `test-top-random-sim`) and `make accuracy` |
+| `make test` | model self-tests, the czf_arith, czf_givens, czf_gj, czf_wprod and czf_sel unit testbenches (Verilator and the event simulator), every top-level case (Verilator and the event simulator), twelve top-level cases from two random starts in each simulator (`test-top-random`, `test-top-random-sim`) and `make accuracy` |
 | `make formal` | SymbiYosys proofs on czf_seq and czf_regs, and their properties as SVA in the event simulator |
 | `make coverage` | line, branch and cover-point coverage of every test in Verilator, with the exclusions of `dv/cov/exclusions.txt` |
 | `make mutants` | the 43 deliberate test bugs of `dv/mutants/mutants.tsv` (22 control, 21 datapath), each applied to a copy of the RTL and run against its test, and the equivalence proof of each survivor listed in `dv/mutants/equivalent.tsv`, run on that copy |
-| `make accuracy` | the inter-stream leakage measure over 10,000 groups on the bit-true model, and the error of MMSE weights on the same groups against float64 MMSE weights |
+| `make accuracy` | the inter-stream leakage measure over 10,000 groups on the bit-true model, the error of MMSE weights on the same groups against float64 MMSE weights, and how often the bit-true selection chooses as a float64 selection on the same reconstructed V |
 | `make accuracy-rtl` | the same measures on the weights that the RTL returns through the tone path, 30 jobs of up to 1,024 groups (outside CI, about 14 minutes with its build) |
 | `make synth` | synthesis of the whole block at the slow corner, with figures per unit |
 | `make pnr`, `make pnr-UNIT`, `make pnr-table` | layout unit by unit and its table (outside CI, see `syn/README.rst`) |
