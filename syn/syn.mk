@@ -67,22 +67,19 @@ PNR_PARTS_czf_wprod := czf_wprod_ctl czf_wprod_w czf_wprod_resid czf_wprod_fix c
 # The weight memory at full depth is 48 macros, so layout takes czf_wmem_layout, whose 64-word
 # banks keep the full width, the macro shape and the tiling across the word.
 PNR_PARTS_czf_wmem := czf_wmem_layout
-# czf_sel is its four parts and the row store, laid out as czf_ram_1r1w with the depth and width
-# that czf_sel gives it.
-PNR_PARTS_czf_sel := czf_sel_load czf_sel_proj czf_sel_metric czf_sel_ctl czf_ram_1r1w
-SYN_PARAMS_czf_ram_1r1w := DEPTH=512 WIDTH=400
-# czf_sel_proj is one datapath with no parts of its own above the arithmetic units, so it is
-# laid out whole with a limit of its own.
-PNR_MAX_CELLS_czf_sel_proj := 180000
+# czf_sel holds only the instances of its parts and the OR of their overflow flags.
+PNR_PARTS_czf_sel := czf_sel_load czf_sel_dot czf_sel_update czf_sel_energy czf_sel_metric \
+	czf_sel_ctl czf_sel_rows
 PNR_UNITS := $(foreach unit,$(SYN_UNITS),$(or $(PNR_PARTS_$(unit)),$(unit)))
 PNR_TABLE = $(PYTHON) syn/pnr_table.py
 
 # Settings of the stock flow for one unit, each with its reason.
 # Units whose ports drive macro data pins straight need a hold buffer on each such pin: the
-# reduced weight memory, the store of czf_wprod once it is a RAM, and the row store of czf_sel.
+# reduced weight memory, the store of czf_wprod once it is a RAM, and the row store of czf_sel,
+# whose write select is the only logic between its ports and the macros.
 PNR_VARS_czf_wmem_layout := POST_CTS_TCL=$(abspath syn/hold_repair.tcl)
 PNR_VARS_czf_wprod_store := POST_CTS_TCL=$(abspath syn/hold_repair.tcl)
-PNR_VARS_czf_ram_1r1w := POST_CTS_TCL=$(abspath syn/hold_repair.tcl)
+PNR_VARS_czf_sel_rows := POST_CTS_TCL=$(abspath syn/hold_repair.tcl)
 # czf_winterp has three 1,536-bit word ports, more pins than the edge of a die at 40% takes.
 PNR_VARS_czf_winterp := CORE_UTILIZATION=30
 # czf_jobctl takes the job word in and gives it out, 5,286 pins with the selection fields.
@@ -127,8 +124,8 @@ pnr-%: $(SYN_DIR)/lists/%.f
 	printf '%-14s %s s\n' "time synthesis" $$(( $$(date +%s) - start )) > $(SYN_DIR)/$*/pnr.rpt
 	$(call syn_check,$(SYN_DIR)/$*)
 	cells=$$(sed -n 's/^cells //p' $(SYN_DIR)/$*/summary.txt); \
-	limit=$(or $(PNR_MAX_CELLS_$*),$(PNR_MAX_CELLS)); test "$$cells" -le $$limit || \
-	{ echo "$* has $$cells cells, past $$limit: lay it out by its parts"; exit 1; }
+	test "$$cells" -le $(PNR_MAX_CELLS) || \
+	{ echo "$* has $$cells cells, past $(PNR_MAX_CELLS): lay it out by its parts"; exit 1; }
 	start=$$(date +%s); \
 	timeout $(PNR_TIMEOUT) $(ORFS) DESIGN_NAME=$* WORK_HOME=$(abspath $(SYN_DIR)/$*/flow) \
 	  VERILOG_FILES=$(abspath $(SYN_DIR)/$*/$*.v) SYNTH_NETLIST_FILES=$(abspath $(SYN_DIR)/$*/$*.v) \
