@@ -109,10 +109,9 @@ them, and compiles Verilator's generated C++ through a cache that starts empty i
 
 Layout takes each unit of `czf_top` on its own die from one `syn/config.mk` and
 `syn/constraints.sdc`. czf_wprod, past 150,000 cells, is laid out by its eleven parts and holds
-nothing but their instances. czf_sel, also past the limit, is laid out by its four parts and its
-row store, and its write select of the row store and the OR of its overflow flags are in no
-layout. czf_sel_proj is one datapath of 168,374 cells and is laid out whole, under a limit of its
-own. The weight memory is laid out as `czf_wmem_layout`, whose banks have
+nothing but their instances. czf_sel, also past the limit, is laid out by its seven parts, the row
+store czf_sel_rows among them, and only the OR of its overflow flags is in no layout. The weight
+memory is laid out as `czf_wmem_layout`, whose banks have
 64 words instead of 1,024 but keep the full width, the macro shape, the split into an even and an
 odd half and the tiling across the word, because a full bank is 24 macros. The copy holds 24
 macros, one row of six in each half of each bank. Which tool runs each step is given in
@@ -160,33 +159,33 @@ bit (`make test-wprod` and every top-level case).
 | mutants | `make mutants` | 37 of 43 killed (m049, m050 and m051 of the power limits among them), m009, m038 and m039 proved equivalent by proofs run on their copies, m004 and m018 waived, m048 open (see known issues) |
 | whole CI run on eight cores (revision 0d5a6f9) | `.ci/run` | 32.4 minutes, 170,632 checks passed; failed in `make coverage` only, on the two cover points of `cover_abort_x_rows` (see above) |
 | whole CI run on two cores (revision a3dc0c6) | `.ci/run` | 81.2 minutes, 170,634 checks passed and none failed; the mutant runs took 43.2 of them |
-| synthesis of `czf_top`, slow corner, 3,125 ps (revision 4183776) | `make synth` | 1,110,575 cells, area 372,813 um2, +67.4 ps by the layout estimate, with gates sized for 98.5% of the period |
-| layout of every unit | `make pnr-UNIT`, `make pnr-table` | 27 of 27 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below); czf_regs, czf_jobctl, czf_gram and the row store of czf_sel laid out on revision 02eb9c4, the parts of czf_sel on revision 4183776 |
+| synthesis of `czf_top`, slow corner, 3,125 ps (revision 3441220) | `make synth` | 1,112,346 cells, area 372,842 um2, +75.3 ps by the layout estimate, with gates sized for 98.5% of the period |
+| layout of every unit | `make pnr-UNIT`, `make pnr-table` | 29 of 29 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below); czf_regs, czf_jobctl and czf_gram laid out on revision 02eb9c4, czf_sel_load, czf_sel_metric and czf_sel_ctl on revision 4183776, czf_sel_dot, czf_sel_update, czf_sel_energy and czf_sel_rows on revision 3441220 |
 | netlist from unknown values: control outputs in and after reset (revision 4183776) | `make gate-reset` | 1,413 passed, 0 failed |
 | netlist, case `sel_banks` (selection jobs beside a finished weight job, ended normally, by SLVERR and by two aborts), random and unknown start (revision 4183776) | `make gate-top GATE_CASE=sel_banks`, `make gate-top-x GATE_CASE=sel_banks` | 2,573 passed, 0 failed, each |
 | netlist, case `sel_alternate` (selection and weight jobs in turn, back to back), random and unknown start (revision 4183776) | `make gate-top GATE_CASE=sel_alternate`, `make gate-top-x GATE_CASE=sel_alternate` | 2,754 passed, 0 failed, each |
 | netlist, case `interp_ng1`, random and unknown start (revision 4183776) | `make gate-top`, `make gate-top-x` | 3,408 passed, 0 failed, each |
 
 Cells, area and the worst path of each unit inside the synthesized block (`make synth`, revision
-4183776). Slack is
+3441220). Slack is
 by ideal clocks with no buffering, which is pessimistic on wide nets, and the whole block meets
 3,125 ps by the layout estimate.
 
 | unit | cells | area (um2) | worst path with ideal clocks that ends in the unit | slack (ps) |
 |---|---|---|---|---|
-| czf_regs | 44,038 | 35,033 | `u_tables.sum_layout[1]` to `u_tables.part_sum[6]` | +1084 |
-| czf_jobctl | 15,100 | 2,206 | `job[77]` to `group_product[87]` | +497 |
-| czf_rdma | 12,973 | 7,288 | `u_issue.pick_user[0]` to `u_issue.req_beat[39]` | +650 |
-| czf_unpack | 10,254 | 1,466 | `u_jobctl/job[596]` to `ready_end[151]` | +1272 |
-| czf_givens | 121,539 | 18,017 | `g_stage[3].u_pe.u_phi.u_cos_x.s1_partial[1][0]` to `g_stage[3].u_pe.u_phi.u_cos_x.y[1]` | -113 |
-| czf_gram | 72,750 | 15,611 | `u_dot.g_product[2].u_cmul.u_imag_real.s1_partial[1][0]` to `u_dot.g_product[2].u_cmul.u_imag_real.y[1]` | -233 |
-| czf_sel | 208,335 | 51,789 | `u_proj.g_update[1].u_mul.u_imag_imag.s1_partial[1][0]` to `u_proj.g_update[1].u_mul.u_imag_imag.y[0]` | -66 |
-| czf_gj | 131,436 | 23,736 | `u_array.g_pe[4].u_pe.u_cmul.u_real_imag.s1_partial[0][6]` to `u_array.g_pe[4].u_pe.u_cmul.u_real_imag.y[1]` | -68 |
-| czf_wprod | 284,006 | 56,636 | `u_w.u_dot.g_product[3].u_cmul.u_real_imag.s1_partial[1][0]` to `u_w.u_dot.g_product[3].u_cmul.u_real_imag.y[2]` | -150 |
-| czf_wmem | 15,755 | 134,364 | `u_seq/u_bank.active` to `g_bank[0].g_half[1].u_ram.g_macros.g_row[0].g_column[5].u_tile.g_256x256.u_macro/ce_in` | +1931 |
-| czf_winterp | 34,690 | 4,700 | `alpha_row[59]` to `tone.weights[1475]` | +1159 |
-| czf_seq | 12,751 | 2,046 | `u_txv.in_tsf[0]` to `u_txv.fmt_oldest[63]` | +739 |
-| czf_tone | 146,641 | 19,808 | `u_winterp/tone.weights[840]` to `product_ir[4][3][26]` | +638 |
+| czf_regs | 44,052 | 35,052 | `u_tables.sum_layout[2]` to `u_tables.part_sum[6]` | +777 |
+| czf_jobctl | 15,126 | 2,213 | `job[77]` to `group_product[87]` | +474 |
+| czf_rdma | 13,031 | 7,292 | `u_issue.pick_user[0]` to `u_issue.req_beat[39]` | +639 |
+| czf_unpack | 10,258 | 1,473 | `u_jobctl/job[599]` to `ready_end[174]` | +1301 |
+| czf_givens | 121,874 | 18,039 | `g_stage[0].u_pe.u_psi_im.u_cos_y.s1_partial[1][0]` to `g_stage[0].u_pe.u_psi_im.u_cos_y.y[2]` | -146 |
+| czf_gram | 72,754 | 15,607 | `u_dot.g_product[3].u_cmul.u_imag_imag.s1_partial[1][0]` to `u_dot.g_product[3].u_cmul.u_imag_imag.y[1]` | -119 |
+| czf_sel | 208,621 | 51,743 | `u_update.g_update[1].u_mul.u_imag_real.s1_partial[0][6]` to `u_update.g_update[1].u_mul.u_imag_real.y[1]` | -157 |
+| czf_gj | 131,778 | 23,732 | `u_array.g_pe[3].u_pe.u_cmul.u_real_imag.s1_partial[1][0]` to `u_array.g_pe[3].u_pe.u_cmul.u_real_imag.y[1]` | -139 |
+| czf_wprod | 284,743 | 56,668 | `u_resid.u_product.g_product[4].u_cmul.u_real_imag.s1_partial[1][0]` to `u_resid.u_product.g_product[4].u_cmul.u_real_imag.y[1]` | -161 |
+| czf_wmem | 15,757 | 134,364 | `u_seq/u_bank.active` to `g_bank[1].g_half[0].u_ram.g_macros.g_row[0].g_column[5].u_tile.g_256x256.u_macro/ce_in` | +1938 |
+| czf_winterp | 34,634 | 4,695 | `alpha_row[48]` to `tone.weights[1343]` | +1245 |
+| czf_seq | 12,747 | 2,045 | `u_txv.in_tsf[0]` to `u_txv.fmt_oldest[63]` | +737 |
+| czf_tone | 146,669 | 19,806 | `u_winterp/tone.weights[133]` to `product_ri[0][5][26]` | +648 |
 
 Layout of each unit on its own die (`make pnr-UNIT`). Cells and area are those of the routed
 design with its macros, and slacks are in picoseconds. czf_wprod and czf_sel are laid out by their
@@ -201,11 +200,13 @@ czf_jobctl, czf_gram and czf_sel (`syn/README.rst`, section Results, gives the r
 | pnr-czf_unpack | 12,602 | 1,656 | 1,555.8 | 30.8 | 1,819.4 | 19.3 | 0 | equal |
 | pnr-czf_givens | 128,432 | 18,790 | 1,084.5 | 40.6 | 1,881.9 | 14.9 | 0 | equal |
 | pnr-czf_gram | 85,625 | 17,089 | 658.3 | 41.5 | 1,682.7 | 16.3 | 0 | equal |
-| pnr-czf_sel_load | 4,438 | 497 | 1,935.4 | 25.1 | 2,231.6 | 32.5 | 0 | equal |
-| pnr-czf_sel_proj | 184,249 | 25,609 | 619.7 | 46.4 | 1,915.8 | 15.9 | 0 | equal |
-| pnr-czf_sel_metric | 27,112 | 3,897 | 1,117.4 | 48.0 | 1,754.0 | 21.0 | 0 | equal |
-| pnr-czf_sel_ctl | 8,707 | 1,096 | 1,577.2 | 41.3 | 2,073.5 | 37.0 | 0 | equal |
-| pnr-czf_ram_1r1w (row store of czf_sel) | 9,250 | 23,311 | 1,603.7 | 41.8 | 2,046.1 | 17.1 | 0 | equal |
+| pnr-czf_sel_load (revision 4183776) | 4,438 | 497 | 1,935.4 | 25.1 | 2,231.6 | 32.5 | 0 | equal |
+| pnr-czf_sel_dot | 84,301 | 11,204 | 708.6 | 47.0 | 1,667.4 | 16.9 | 0 | equal |
+| pnr-czf_sel_update | 94,851 | 12,586 | 597.7 | 40.7 | 1,636.7 | 17.3 | 0 | equal |
+| pnr-czf_sel_energy | 28,261 | 3,697 | 1,025.9 | 41.0 | 1,822.6 | 20.4 | 0 | equal |
+| pnr-czf_sel_metric (revision 4183776) | 27,112 | 3,897 | 1,117.4 | 48.0 | 1,754.0 | 21.0 | 0 | equal |
+| pnr-czf_sel_ctl (revision 4183776) | 8,707 | 1,096 | 1,577.2 | 41.3 | 2,073.5 | 37.0 | 0 | equal |
+| pnr-czf_sel_rows | 10,180 | 23,372 | 1,361.9 | 8.6 | 1,944.2 | 5.7 | 0 | equal |
 | pnr-czf_gj | 146,245 | 25,640 | 1,178.9 | 35.9 | 1,836.0 | 16.9 | 0 | equal |
 | pnr-czf_wprod_ctl | 10,575 | 1,331 | 1,774.2 | 28.7 | 1,833.0 | 21.1 | 0 | equal |
 | pnr-czf_wprod_w | 59,819 | 7,898 | 1,113.6 | 51.2 | 1,749.2 | 17.0 | 0 | equal |
