@@ -161,9 +161,9 @@ bit (`make test-wprod` and every top-level case).
 | whole CI run on two cores (revision a3dc0c6) | `.ci/run` | 81.2 minutes, 170,634 checks passed and none failed; the mutant runs took 43.2 of them |
 | synthesis of `czf_top`, slow corner, 3,125 ps (revision 3441220) | `make synth` | 1,112,346 cells, area 372,842 um2, +75.3 ps by the layout estimate, with gates sized for 98.5% of the period |
 | layout of every unit | `make pnr-UNIT`, `make pnr-table` | 29 of 29 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below); czf_regs, czf_jobctl and czf_gram laid out on revision 02eb9c4, czf_sel_load, czf_sel_metric and czf_sel_ctl on revision 4183776, czf_sel_dot, czf_sel_update, czf_sel_energy and czf_sel_rows on revision 3441220 |
-| netlist from unknown values: control outputs in and after reset (revision 4183776) | `make gate-reset` | 1,413 passed, 0 failed |
-| netlist, case `sel_banks` (selection jobs beside a finished weight job, ended normally, by SLVERR and by two aborts), random and unknown start (revision 4183776) | `make gate-top GATE_CASE=sel_banks`, `make gate-top-x GATE_CASE=sel_banks` | 2,573 passed, 0 failed, each |
-| netlist, case `sel_alternate` (selection and weight jobs in turn, back to back), random and unknown start (revision 4183776) | `make gate-top GATE_CASE=sel_alternate`, `make gate-top-x GATE_CASE=sel_alternate` | 2,754 passed, 0 failed, each |
+| netlist from unknown values: control outputs in and after reset (revision 3441220) | `make gate-reset` | 1,413 passed, 0 failed |
+| netlist, case `sel_banks` (selection jobs beside a finished weight job, ended normally, by SLVERR and by two aborts), random and unknown start (revision 3441220) | `make gate-top GATE_CASE=sel_banks`, `make gate-top-x GATE_CASE=sel_banks` | 2,573 passed, 0 failed, each |
+| netlist, case `sel_alternate` (selection and weight jobs in turn, back to back), random and unknown start (revision 3441220) | `make gate-top GATE_CASE=sel_alternate`, `make gate-top-x GATE_CASE=sel_alternate` | 2,754 passed, 0 failed, each |
 | netlist, case `interp_ng1`, random and unknown start (revision 4183776) | `make gate-top`, `make gate-top-x` | 3,408 passed, 0 failed, each |
 
 Cells, area and the worst path of each unit inside the synthesized block (`make synth`, revision
