@@ -28,11 +28,11 @@ one. None of them is a data corruption, a hang or a missing feature.
        tie that the lowest index wins, where float64 picks by reconstruction noise. This is the rule
        as specified (interface specification, section Selection jobs, step 1), not a fault.
    * - Size of czf_sel
-     - czf_sel synthesizes to 208,335 cells inside the block (``make synth``), about 73% of
-       czf_wprod, where the plan expected a third. Most of it is czf_sel_proj, which holds the
-       16 q rows and a 19-row delay in flops beside its complex multipliers, and the row store takes
-       eight macros because czf_ram_1r1w keeps two copies. czf_sel_proj is past the layout limit of
-       150,000 cells and has no parts, so it is laid out whole under a limit of its own.
+     - czf_sel synthesizes to 208,621 cells inside the block (``make synth``), about 73% of
+       czf_wprod, where the plan expected a third. Most of it is the row pipeline of czf_sel_dot and
+       czf_sel_update, which holds the 16 q rows and a 19-row delay in flops beside its complex
+       multipliers, and the row store takes eight macros because czf_ram_1r1w keeps two copies.
+       czf_sel is past the layout limit of 150,000 cells and is laid out by its seven parts.
    * - czf_jobctl takes the whole selection table
      - czf_jobctl reads the selection table as a 2,290-bit input, one candidate a cycle, so the unit
        has 5,286 ports and is laid out at 13% utilization, sized for its pins.
@@ -68,13 +68,14 @@ one. None of them is a data corruption, a hang or a missing feature.
        ``r(a)`` each on its own.
    * - Ideal-clock slack of the float multiplier
      - In the synthesized block (``make synth``) the second stage of czf_fmul shows negative slack
-       with ideal clocks and no buffering: -113 ps in czf_givens, -233 ps in czf_gram, -150 ps in
-       czf_wprod (in czf_wprod_w), -68 ps in czf_gj and -66 ps in czf_sel (in czf_sel_proj). None
+       with ideal clocks and no buffering: -146 ps in czf_givens, -119 ps in czf_gram, -161 ps in
+       czf_wprod (in czf_wprod_resid), -139 ps in czf_gj and -157 ps in czf_sel (in
+       czf_sel_update). None
        of the first four multipliers changed in release 1.4.0, and the figures move from one
        synthesis to the next (-93, -147, -287 and -104 ps in release 1.3.0). Every one of them meets both corners after layout (``make pnr-UNIT``), so the figure
        is the pessimism of the ideal model on wide nets. No timing exception is set.
    * - Whole-block margin rests on the synthesis aim
-     - ``make synth`` meets 3,125 ps by 67 ps by its estimate of the layout. Synthesis sizes the
+     - ``make synth`` meets 3,125 ps by 75 ps by its estimate of the layout. Synthesis sizes the
        gates for 98.5% of the period (tool notes, section Synthesis and layout). With the RTL of
        release 1.2.0 and the whole period as the aim, the estimate was +3 ps, and the same path,
        from the column register of czf_seq into the products of czf_tone, came out between +3 and
