@@ -1211,7 +1211,7 @@ whose notes in ``dv/mutants`` give the details). Each row of ``dv/mutants/mutant
 the fault and the test that must fail. The runner applies the row to a copy of the RTL, builds the
 test from that copy and runs it, and never changes the RTL itself.
 
-The table holds 43 rows, 22 in control logic and 21 in the datapath. The lines are drawn by
+The table holds 51 rows, 26 in control logic and 25 in the datapath. The lines are drawn by
 ``draw.py`` with a seeded shuffle, and each fault comes from a fixed list of operators. Draws only
 append rows, the table is committed before its new rows run, and a row leaves the table only when
 it no longer builds or its line is gone.
@@ -1227,7 +1227,8 @@ The four rows m040 to m043 were drawn from the lines of weight interpolation onl
 notes in ``dv/mutants`` give the command), and each names ``ppdu_random_alpha_200``. The four rows
 m044 to m047 were drawn from the lines of MMSE regularization only, and the four rows m048 to m051
 from the lines of the power limits only, each on a survey of every top-level case, two from each
-class. m036 left the table, because its line left czf_wprod_norm with the scale set.
+class. The eight rows m052 to m059 were drawn from the lines of user selection only, four from each
+class, on a survey of the 20 selection cases. Rows of czf_sel name the czf_sel unit testbench. m036 left the table, because its line left czf_wprod_norm with the scale set.
 
 In the eight-core ``.ci/run`` of revision 0d5a6f9, 37 of the 43 rows were killed by their tests,
 m009, m038 and m039 were proved equivalent on their own copies, m004 and m018 are waived with the
@@ -1238,8 +1239,13 @@ for m050 and ``limit_random_16`` for m051. All three are killed there.
 
 m048 changes a reset value that no port can see. It is now proved equivalent on its copy through a
 harness of czf_wprod_ctl with czf_wprod_limit, the reader of the value, and the runner reports it
-equivalent when run on that row alone. The table therefore counts 37 killed rows, four proved
-equivalent (m009, m038, m039 and m048), two waived and none open.
+equivalent when run on that row alone.
+
+Of the selection rows, ``dv/mutants/run.py --ids m052 ... m059`` killed m054 to m059 with their drawn
+tests. m052 and m053 survived theirs (``sel_checks`` runs no sounding job into the STALE test, and
+``jobs_back_to_back`` runs no selection job), and their rows now name ``jobs_back_to_back`` and
+``sel_checks``, chosen after that survival, where both are killed. The table therefore counts 45
+killed rows, four proved equivalent (m009, m038, m039 and m048), two waived and none open.
 
 Continuous integration
 ----------------------
