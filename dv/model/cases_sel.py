@@ -1328,13 +1328,15 @@ def alternate_case(seed):
 
 
 def random_case(seed, count=16):
-    case = Case("sel_random_%d" % count, seed, "cg_sel.stop, cg_sel.passes: %d selection jobs of random antenna "
+    case = Case("sel_random_%d" % count, seed, "cg_sel.stop, cg_sel.passes: at least %d selection jobs of random antenna "
                 "mask, candidates, streams, samples, limits, thresholds and SNR weighting, on channels of random "
                 "kind and correlation (iid, orthogonal, shared and antenna-correlated), some with exact twins, "
                 "with the ignored fields of JOB_MODE random: results and job times exact" % count, [])
     rng = case.rng
     plans = []
-    for n in range(count):
+    # Jobs are drawn past the count, up to twice it, until three stop reasons have been reached.
+    n = 0
+    while n < count or (len({one.result.stop for one in plans}) < 3 and n < 2 * count):
         reset_layouts(case)
         nt = int(rng.choice([1, 2, 3, 4, 4, 6, 8, 8]))
         mask = mask_of(nt, rng)
@@ -1364,6 +1366,7 @@ def random_case(seed, count=16):
         plan = predict(case, job, table)
         plan.layouts = list(case.layouts)
         plans.append(plan)
+        n += 1
     assert len({one.result.stop for one in plans}) >= 3
     case.preamble()
     for plan in plans:
