@@ -46,17 +46,29 @@ one. None of them is a data corruption, a hang or a missing feature.
      - When the choice that reaches ``U_LIMIT`` also leaves no candidate active, czf_sel reports the
        stop as ``U_LIMIT``, and so does the model. The specification does not rank the two, and only
        the ``stop_reason`` cover point reads it.
+   * - Branch coverage below release 1.3.0
+     - ``make coverage`` on revision 6333c5f counted 99.0% of branches (1,191 of 1,203), against
+       99.4% in release 1.3.0. Beside the six arms of czf_seq_txv of earlier releases, five missed
+       branches set the float-overflow flag of czf_sel's parts (czf_sel_ctl, czf_sel_dot,
+       czf_sel_energy, czf_sel_metric, czf_sel_update), which no row of a reconstructed report can
+       raise and which only the czf_sel unit testbench raises, with rows written directly. The sixth
+       is the field-pair refusal of a selection pass that is not the job's last
+       (czf_jobctl_sel), which ``sel_checks`` reaches only through the last pass. Lines were at
+       90.2% there, all of the misses in the SNR_POW table, which ``sel_snr_table`` now covers; no
+       coverage run was made after that case was added.
    * - Waived mutants m004 and m018
      - Two rows of the mutant table are waived, each with its reason in ``dv/mutants/waivers.txt``:
        m004 changes which of the rotor's product overflow flags reach its output, and none of them
        can be raised by a V built from rotations and unit phases, and m018 changes a reset value that
        only enables a read whose data nothing takes. Neither is killed by a test or proved equivalent.
-   * - Eight-core CI time of an earlier revision
-     - The eight-core time of ``.ci/run`` in the README (32.4 minutes, aim about 30) was measured
-       on revision 0d5a6f9, whose coverage run missed the two cover points of
-       ``cover_abort_x_rows``, because that case still placed its aborts by the word time of
-       release 1.2.0. The fix changes that case only, and the two-core run of the fixed revision
-       a3dc0c6 passes in 81.2 minutes. The fixed revision was not measured on eight cores.
+   * - CI of release 1.4.0 measured once, on eight cores
+     - ``.ci/run`` ran on eight cores on revision 6333c5f in 40.0 minutes. It failed in ``make test`` on
+       one model self-test: ``test_case_files`` generates every case from seed 3, and
+       ``sel_random_16`` could not reach three stop reasons from that seed. Revision a9a4bfe fixes
+       the case generator and keeps the stimulus of seed 1, and was not run through CI. The
+       two-core time of ``.ci/run`` (limit 90 minutes) was not measured for this release. The
+       release adds the czf_sel unit testbench, 20 top-level cases, one random-start case and eight
+       mutant rows to the 81.2 minutes that two cores took for release 1.3.0.
    * - Overflow sources of czf_wprod not driven alone
      - The czf_wprod unit testbench raises the residual's overflow only through ``X λ`` and the
        correction's only through ``W E``. The ``H W`` product, the residual's two adds and the

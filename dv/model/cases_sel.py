@@ -819,6 +819,29 @@ def snr_case(seed):
     return case
 
 
+def snr_table_case(seed):
+    case = Case("sel_snr_table", seed, "c_sel_snr: every SNR code through the SNR weight of a selection job, in "
+                "eight jobs of 32 one-stream candidates with one code each, codes -128 to 127 in order; results and "
+                "job times exact", [])
+    groups = 2
+    plans = []
+    for job_index in range(8):
+        reset_layouts(case)
+        vs = iid_vs(case.rng, [1] * 32, 8, groups)
+        codes = [[(32 * job_index + c) - 128] for c in range(32)]
+        table = new_table(place(case, vs, 8, snr=True, snr_codes=codes, shapes=[0] * 32), [0])
+        plan = predict(case, new_job(0x70 + job_index, 0xFF, 32, 1, u_limit=1, snr=True), table)
+        plan.layouts = list(case.layouts)
+        plans.append(plan)
+    begin(case)
+    for plan in plans:
+        case.program_layouts(plan.layouts)
+        check_argmax(plan)
+        run_sel(case, plan)
+    finish(case)
+    return case
+
+
 # CHECKS
 
 
@@ -1406,6 +1429,7 @@ def cases():
         "sel_rule_floor": floor_case,
         "sel_stops": stops_case,
         "sel_snr_weight": snr_case,
+        "sel_snr_table": snr_table_case,
         "sel_checks": checks_case,
         "sel_latency_limit": latency_case,
         "sel_slow_slots": slow_case,
