@@ -146,7 +146,7 @@ top-level case, but `make accuracy-rtl` was not run on its RTL.
 | worst MMSE job time, every report 4 bytes below a 4 KB boundary, reads at 256 cycles | `make test`, case `mmse_u8s1_g1024_4k` | equal to the formula, 36,946 passed, 0 failed |
 | random MMSE and fixed jobs, 16 jobs of random mode, SNR mode, position and code, random limits on half of them | `make test`, case `mmse_random_16` | 27,250 passed, 0 failed, every weight and tone bit-exact |
 | job time against the formula | `make test`, every job case | equal to the cycle, both counts, reads at random latency up to 256 cycles |
-| top-level cases in each simulator | `make test-top`, `make test-top-sim` | 126 passed, 0 failed in each on revision 6333c5f; `sel_snr_table`, added after it, passed in Verilator (798 passed, 0 failed) and was not run in the event simulator |
+| top-level cases in each simulator | `make test-top`, `make test-top-sim` | 126 passed, 0 failed in each on revision 6333c5f; `sel_snr_table`, added after it, passed in each simulator on its own (798 passed, 0 failed) |
 | selection jobs, worst size (32 candidates, last sample at group 1,023) | `make test`, case `sel_u32_g1024` | equal to the time formula, 180 passed, 0 failed |
 | random selection jobs, 16 jobs of random mode, candidates, limits and channel correlation | `make test`, case `sel_random_16` | 1,621 passed, 0 failed, every result field and job time exact |
 | czf_sel against the model, 200 jobs (C of 1 to 32, S of 1 to 16, twins, repeated streams, floors, ties, every stop, flushes and resets) | `make test-sel` | 200 passed, 0 failed in each simulator |
