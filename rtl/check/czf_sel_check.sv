@@ -39,6 +39,8 @@ module czf_sel_check
     input logic [SEL_ROW_W-1:0] store_raddr,
     input logic                 store_we,
     input logic [SEL_ROW_W-1:0] store_waddr,
+    input logic                 load_we,
+    input logic                 proj_we,
 
     // Internal
     input logic [      2:0] step,
@@ -196,6 +198,11 @@ module czf_sel_check
   assert property (@(posedge clk) disable iff (!judge) store_re |-> written[store_raddr])
   else $error("czf_sel: row %0d read before this job wrote it", store_raddr);
 
+  // The store's one write port is shared by the passes and the write-back without arbitration.
+  a_one_writer :
+  assert property (@(posedge clk) disable iff (!judge) !(load_we && proj_we))
+  else $error("czf_sel: pass row and projected row written in one cycle");
+
   a_no_read_write_collision :
   assert property (@(posedge clk) disable iff (!judge) store_re && store_we |-> store_raddr != store_waddr)
   else $error("czf_sel: row %0d read and written in one cycle", store_raddr);
@@ -342,6 +349,8 @@ bind czf_sel czf_sel_check u_check (
     .store_raddr      ({rd_stream, rd_sample}),
     .store_we         (store_we),
     .store_waddr      (store_waddr),
+    .load_we          (load_we),
+    .proj_we          (proj_we),
     .step             (u_ctl.step),
     .active           (u_ctl.active),
     .star_nc          (u_ctl.star_nc),
