@@ -50,6 +50,7 @@ class SelPlan:
     job: sel.SelJob
     table: sel.SelTable
     result: sel.SelResult
+    layouts: list = None  # programmed before the job when set
 
     @property
     def status(self):
@@ -434,6 +435,29 @@ def clear_result(case):
     case.read(REG_RESULT_SEL, 0)
 
 
+def doorbell_sel(case, plan):
+    """Write the plan's table where it differs, stage its job and ring the doorbell."""
+    program_table(case, plan.table)
+    stage_sel(case, plan.job)
+    case.fw("doorbell")
+
+
+def take_result(case, plan, timeout, job_cycles=None, reads=(), **fields):
+    """Wait for a selection job's interrupt, check its head result and clear it.
+
+    job_cycles: the time from the doorbell that the testbench counts too, where it applies. reads:
+    (address, value, mask) of registers read before the interrupt status. fields: those of sel_result.
+    """
+    case.fw("wait_irq %d" % timeout)
+    if job_cycles is not None:
+        case.fw("expect_job_cycles %d" % job_cycles)
+    for address, value, mask in reads:
+        case.read(address, value, mask)
+    case.read(REG_IRQ_STATUS, 1, 1)
+    sel_result(case, plan, **fields)
+    clear_result(case)
+
+
 def wait_sel(case, plan, formula=True, last_doorbell=True, extra_timeout=0):
     """Wait for a selection job that ends OK, check its result and pop it.
 
@@ -443,48 +467,56 @@ def wait_sel(case, plan, formula=True, last_doorbell=True, extra_timeout=0):
     result = plan.result
     assert result.status == model.JOB_OK
     cycles = result.cycles_doorbell
-    case.fw("wait_irq %d" % (cycles + SEL_IRQ_MARGIN + extra_timeout))
-    if formula and last_doorbell:
-        case.fw("expect_job_cycles %d" % cycles)
-    case.read(REG_IRQ_STATUS, 1, 1)
-    sel_result(case, plan, cycles_doorbell=cycles if formula else None, cycles_dispatch=result.cycles_dispatch,
-               slot_delay=result.slot_delay)
-    clear_result(case)
+    take_result(case, plan, cycles + SEL_IRQ_MARGIN + extra_timeout, cycles if formula and last_doorbell else None,
+                cycles_doorbell=cycles if formula else None, cycles_dispatch=result.cycles_dispatch,
+                slot_delay=result.slot_delay)
 
 
 def run_sel(case, plan):
-    program_table(case, plan.table)
-    stage_sel(case, plan.job)
-    case.fw("doorbell")
+    doorbell_sel(case, plan)
     wait_sel(case, plan)
+
+
+def run_plans(case, plans):
+    """Run OK jobs one after another, each with its own layouts where it has them."""
+    for plan in plans:
+        if plan.layouts is not None:
+            case.program_layouts(plan.layouts)
+        check_argmax(plan)
+        run_sel(case, plan)
 
 
 def failed_sel(case, plan):
     """Doorbell a selection job that fails a check on an idle engine, and check its result."""
     assert plan.status != model.JOB_OK
-    program_table(case, plan.table)
-    stage_sel(case, plan.job)
-    case.fw("doorbell")
+    doorbell_sel(case, plan)
     cycles = refusal_time(plan.c)
     assert plan.result.cycles_doorbell == cycles
-    case.fw("wait_irq %d" % (cycles + 20))
-    case.fw("expect_job_cycles %d" % cycles)
     case.faults |= 1 << FAULT_JOB_ERROR
-    case.read(REG_IRQ_STATUS, 1, 1)
-    sel_result(case, plan, cycles_doorbell=cycles, cycles_dispatch=0, overflow=False)
-    clear_result(case)
+    take_result(case, plan, cycles + 20, cycles, cycles_doorbell=cycles, cycles_dispatch=0, overflow=False)
 
 
 def ended_sel(case, plan, status, cycles, **fields):
     """A selection job that ends with an error status `cycles` after its doorbell access."""
-    case.fw("wait_irq %d" % (cycles + 20))
-    case.fw("expect_job_cycles %d" % cycles)
     case.faults |= 1 << FAULT_JOB_ERROR
     if status == model.JOB_AXI_ERROR:
         case.faults |= 1 << FAULT_AXI_ERROR
-    case.read(REG_IRQ_STATUS, 1, 1)
-    sel_result(case, plan, status=status, cycles_doorbell=cycles, cycles_dispatch=cycles - 9 - plan.c, **fields)
-    clear_result(case)
+    take_result(case, plan, cycles + 20, cycles, status=status, cycles_doorbell=cycles,
+                cycles_dispatch=cycles - 9 - plan.c, **fields)
+
+
+def settle(case):
+    """Idle after a job that ended in error, then check that the block is idle."""
+    case.fw("idle 300")
+    idle_status(case)
+    case.status()
+
+
+def weight_ppdu(case, plan, ready, done):
+    """Hand the tone thread a weight job's bank to commit and run a PPDU on, and wait until it has."""
+    case.signal(ready, "fw")
+    commit(case, plan, ready, done)
+    case.wait(done, "fw")
 
 
 def idle_status(case):
@@ -672,9 +704,7 @@ def drops_case(seed):
                       expect=model.JOB_BAD_MODE)
 
     begin(case)
-    for plan in (orthogonal, twins, repeat, near):
-        check_argmax(plan)
-        run_sel(case, plan)
+    run_plans(case, (orthogonal, twins, repeat, near))
     failed_sel(case, refused)
     read_table(case, 5)
     finish(case)
@@ -714,9 +744,7 @@ def ties_case(seed):
 
     cut_tie = search(case, cut_build, larger_later)[0]
     begin(case)
-    for plan in (exact, cut_tie):
-        check_argmax(plan)
-        run_sel(case, plan)
+    run_plans(case, (exact, cut_tie))
     finish(case)
     return case
 
@@ -785,9 +813,7 @@ def stops_case(seed):
         assert plan.result.stop == stop, (plan.job.tag, plan.result.stop, stop)
     assert len(plans[3][0].result.order) >= 1 and len(plans[1][0].result.iterations) >= 2
     begin(case)
-    for plan, _ in plans:
-        check_argmax(plan)
-        run_sel(case, plan)
+    run_plans(case, [plan for plan, _ in plans])
     finish(case)
     return case
 
@@ -812,9 +838,7 @@ def snr_case(seed):
     assert 1 in weighted.result.order and 0 not in weighted.result.order
     assert ignored.result.order == unit.result.order
     begin(case)
-    for plan in (unit, weighted, ignored):
-        check_argmax(plan)
-        run_sel(case, plan)
+    run_plans(case, (unit, weighted, ignored))
     finish(case)
     return case
 
@@ -834,10 +858,7 @@ def snr_table_case(seed):
         plan.layouts = list(case.layouts)
         plans.append(plan)
     begin(case)
-    for plan in plans:
-        case.program_layouts(plan.layouts)
-        check_argmax(plan)
-        run_sel(case, plan)
+    run_plans(case, plans)
     finish(case)
     return case
 
@@ -1029,9 +1050,7 @@ def latency_case(seed):
              predict(case, new_job(0x12, 0xFF, len(ncs), 2, u_limit=6), short_table)]
     assert [one.k for one in pass_list(plans[0])] == [8, 5]
     begin(case)
-    for plan in plans:
-        check_argmax(plan)
-        run_sel(case, plan)
+    run_plans(case, plans)
     finish(case)
     return case
 
@@ -1087,19 +1106,14 @@ def slow_case(seed):
 
     begin(case)
     for n, plan in enumerate(plans):
-        program_table(case, plan.table)
-        stage_sel(case, plan.job)
-        case.fw("doorbell")
+        doorbell_sel(case, plan)
         case.signal("slow%d" % n, "fw")
         result = plan.result
-        case.fw("wait_irq %d" % (result.cycles_doorbell + 200))
-        case.fw("expect_job_cycles %d" % result.cycles_doorbell)
-        case.read(REG_COUNT_SLOT_DELAY, result.slot_delay)
-        case.read(REG_FAULT, 1 << FAULT_SLOT_DELAY, 1 << FAULT_SLOT_DELAY)
-        case.read(REG_IRQ_STATUS, 1, 1)
-        sel_result(case, plan, cycles_doorbell=result.cycles_doorbell, cycles_dispatch=result.cycles_dispatch,
-                   slot_delay=result.slot_delay)
-        clear_result(case)
+        cycles = result.cycles_doorbell
+        reads = [(REG_COUNT_SLOT_DELAY, result.slot_delay, 0xFFFFFFFF),
+                 (REG_FAULT, 1 << FAULT_SLOT_DELAY, 1 << FAULT_SLOT_DELAY)]
+        take_result(case, plan, cycles + 200, cycles, reads, cycles_doorbell=cycles,
+                    cycles_dispatch=result.cycles_dispatch, slot_delay=result.slot_delay)
         case.write(REG_COUNT_SLOT_DELAY, 0)
         case.write(REG_FAULT, 1 << FAULT_SLOT_DELAY)
     finish(case)
@@ -1175,9 +1189,7 @@ def locks_case(seed):
     # free again
     run_sel(case, second)
     read_table(case, 6)
-    case.signal("selected", "fw")
-    commit(case, weight, "selected", "tones_done")
-    case.wait("tones_done", "fw")
+    weight_ppdu(case, weight, "selected", "tones_done")
     finish(case)
     return case
 
@@ -1223,40 +1235,28 @@ def banks_case(seed):
 
     setup(case, [first, second])
     case.run_job(first)
-    case.signal("first_done", "fw")
-    commit(case, first, "first_done", "first_used")
-    case.wait("first_used", "fw")
+    weight_ppdu(case, first, "first_done", "first_used")
     case.run_job(second)
     assert case.table.state == [model.BANK_READY, model.BANK_USED] and case.table.active == 1
     case.status()
 
-    program_table(case, ok.table)
-    stage_sel(case, ok.job)
-    case.fw("doorbell")
+    doorbell_sel(case, ok)
     case.fw("idle 100")
     case.status_fields(queue=0, busy=1, results=0)
     wait_sel(case, ok)
     case.status()
 
-    program_table(case, failing.table)
-    stage_sel(case, failing.job)
-    case.fw("doorbell")
+    doorbell_sel(case, failing)
     case.signal("failing", "fw")
     ended_sel(case, failing, model.JOB_AXI_ERROR, error_cycle + model.ERR_LAT + model.PUSH_TO_IRQ)
-    case.fw("idle 300")
-    idle_status(case)
-    case.status()
+    settle(case)
 
     for plan, cycle in ((in_pass, abort_pass), (in_iterations, abort_iterations)):
-        program_table(case, plan.table)
-        stage_sel(case, plan.job)
-        case.fw("doorbell")
+        doorbell_sel(case, plan)
         case.fw("idle %d" % (cycle - APB_WRITE_CYCLES))
         case.write(REG_CTRL, CTRL_ABORT)
         ended_sel(case, plan, model.JOB_ABORTED, cycle + model.ERR_LAT + model.PUSH_TO_IRQ)
-        case.fw("idle 300")
-        idle_status(case)
-        case.status()
+        settle(case)
     case.signal("selected", "fw")
 
     # a PPDU on the active bank, then the READY bank committed
@@ -1284,9 +1284,7 @@ def reset_case(seed):
 
     setup(case, weights[:1])
     for n, low in enumerate(lows):
-        program_table(case, plan.table)
-        stage_sel(case, plan.job)
-        case.fw("doorbell")
+        doorbell_sel(case, plan)
         case.fw("idle %d" % (low - 1))
         case.fw("reset 3")
         case.signal("reset%d_out" % n, "fw")
@@ -1302,9 +1300,7 @@ def reset_case(seed):
         case.program_layouts(registers_only=True)
         run_sel(case, plan)
         case.run_job(weights[n])
-        case.signal("weight%d_done" % n, "fw")
-        commit(case, weights[n], "weight%d_done" % n, "weight%d_used" % n)
-        case.wait("weight%d_used" % n, "fw")
+        weight_ppdu(case, weights[n], "weight%d_done" % n, "weight%d_used" % n)
     finish(case)
     return case
 
@@ -1322,9 +1318,7 @@ def alternate_case(seed):
     s2 = predict(case, new_job(0xB2, 0xFF, 5, 2, u_limit=2, k_limit=3), table)
 
     setup(case, [w1, w2])
-    program_table(case, table)
-    stage_sel(case, s1.job)
-    case.fw("doorbell")
+    doorbell_sel(case, s1)
     case.stage(w1)
     case.fw("doorbell")
     stage_sel(case, s2.job)
@@ -1340,9 +1334,7 @@ def alternate_case(seed):
     wait_sel(case, s2, formula=False)
     case.grant(w2)
     case.wait_job(w2, formula=False, extra_timeout=2 * s2.result.cycles_doorbell)
-    case.signal("w2_done", "fw")
-    commit(case, w2, "w2_done", "tones_done")
-    case.wait("tones_done", "fw")
+    weight_ppdu(case, w2, "w2_done", "tones_done")
     finish(case)
     return case
 
@@ -1392,10 +1384,7 @@ def random_case(seed, count=16):
         n += 1
     assert len({one.result.stop for one in plans}) >= 3
     case.preamble()
-    for plan in plans:
-        case.program_layouts(plan.layouts)
-        check_argmax(plan)
-        run_sel(case, plan)
+    run_plans(case, plans)
     finish(case)
     return case
 
