@@ -712,17 +712,21 @@ def test_snr_lin_against_decimal():
     assert (np.diff(fp.to_float(model.SNR_LIN)) < 0).all()
 
 
-def test_snr_lin_table_of_the_rtl():
-    # The RTL's table is a generated constant file; every one of its 256 entries must be the model's.
-    path = Path(__file__).resolve().parents[2] / "rtl" / "czf_snr_rom.sv"
+def rtl_snr_table(module):
+    """Entries of a generated SNR table in rtl/ by signed code, every one of the 256 codes present."""
+    path = Path(__file__).resolve().parents[2] / "rtl" / (module + ".sv")
     entries = {}
     for line in path.read_text().splitlines():
         match = re.match(r"\s*8'h([0-9a-f]{2}):\s*data = 25'h([0-9a-f]+);", line)
         if match:
             entries[int(match.group(1), 16)] = int(match.group(2), 16)
-    assert sorted(entries) == list(range(256))
-    for index, value in entries.items():
-        code = index - 256 if index >= 128 else index
+    assert sorted(entries) == list(range(256)), module
+    return {index - 256 if index >= 128 else index: value for index, value in entries.items()}
+
+
+def test_snr_lin_table_of_the_rtl():
+    # The RTL's table is a generated constant file; every one of its 256 entries must be the model's.
+    for code, value in rtl_snr_table("czf_snr_rom").items():
         assert value == int(model.snr_lin(code)), code
 
 

@@ -1,8 +1,6 @@
 from decimal import Decimal, localcontext
 from fractions import Fraction
 import math
-from pathlib import Path
-import re
 
 import numpy as np
 import pytest
@@ -11,6 +9,7 @@ import czf_channel as ch
 import czf_float as fp
 import czf_model as model
 import czf_select as sel
+from test_model import rtl_snr_table
 
 HALF = 126 << 16  # 0.5
 ALPHA2_MAX = (126 << 16) | 0xFFFF  # 1 - 2^-17
@@ -743,14 +742,5 @@ def test_snr_pow_spot_values():
 
 
 def test_snr_pow_table_of_the_rtl():
-    # The RTL's table is a generated constant file; every one of its 256 entries must be the model's.
-    path = Path(__file__).resolve().parents[2] / "rtl" / "czf_snr_pow_rom.sv"
-    entries = {}
-    for line in path.read_text().splitlines():
-        match = re.match(r"\s*8'h([0-9a-f]{2}):\s*data = 25'h([0-9a-f]+);", line)
-        if match:
-            entries[int(match.group(1), 16)] = int(match.group(2), 16)
-    assert sorted(entries) == list(range(256))
-    for index, value in entries.items():
-        code = index - 256 if index >= 128 else index
+    for code, value in rtl_snr_table("czf_snr_pow_rom").items():
         assert value == int(sel.snr_pow(code)), code
