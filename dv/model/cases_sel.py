@@ -502,7 +502,8 @@ def ended_sel(case, plan, status, cycles, **fields):
     if status == model.JOB_AXI_ERROR:
         case.faults |= 1 << FAULT_AXI_ERROR
     take_result(case, plan, cycles + 20, cycles, status=status, cycles_doorbell=cycles,
-                cycles_dispatch=cycles - 9 - plan.c, **fields)
+                cycles_dispatch=cycles - model.TAKE_LAT - sel.SEL_CHECK_BASE - plan.c,
+                **fields)
 
 
 def settle(case):
