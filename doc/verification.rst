@@ -640,6 +640,13 @@ stays unhit until one is written.
      - ``sel_checks``
      - ``cg_result.status``
    * - selection
+     - ``BAD_LAYOUT`` from the fields of a pass that is not the job's last, the first of two and
+       the middle of three, each one field pair over its ``P`` while the other passes fit and pushed
+       ``SEL_CHECK_LAT`` after the take; the same candidates with the field pairs of every pass
+       equal to its ``P``, odd field counts among them, are accepted and exact
+     - ``sel_pass_fields``
+     - ``cg_result.status``
+   * - selection
      - Job time: ``T_sel`` and both cycle counts of every selection job that finds the engine
        idle, also with every read at the memory contract's latency limit and reports far longer
        than the last sample group, and for the worst size (32 candidates, 16 samples, the last at

@@ -1009,6 +1009,91 @@ def checks_case(seed):
     return case
 
 
+# THE FIELDS OF A PASS
+# Candidates of (streams, fields) that pack into passes of K = 5, 5 and 4, whose field pairs fill each
+# period exactly: 10 + 30 = 40, 24 + 16 = 40 and 32. The refusals lengthen one layout of a pass that is
+# not the job's last by one pair.
+PASS_FIELD_CANDIDATES = [(1, 20), (4, 59), (4, 47), (1, 32), (4, 63)]
+PASS_FIELD_REFUSALS = [(4, 1, 61), (5, 3, 33)]  # (C, candidate whose layout is lengthened, its fields)
+
+
+def fields_layout(nt, nc, fields, shape):
+    """A layout of exactly `fields` fields: the angles between skip fields, alternating with the shape."""
+    angles = len(ch.angle_order(nt, nc))
+    if shape % 2 == 0:
+        return ch.make_layout(nt, nc, ch.CODEBOOKS[1], header_bits=40 + 8 * nc,
+                              skip_after=[1] * (fields - angles), pad_bits=3)
+    return ch.make_layout(nt, nc, ch.CODEBOOKS[0], header_bits=8 * nc, skip_before=[4],
+                          skip_after=[1] * (fields - angles - 1))
+
+
+def lengthened(regs, fields):
+    """The layout with one-bit skip fields appended up to `fields`, its group bits grown to hold them."""
+    extra = fields - regs.num_fields
+    return model.LayoutRegs(list(regs.entries) + [2 << 14] * extra, regs.header_bits, regs.group_bits + extra,
+                            regs.snr_pos, regs.snr_mode)
+
+
+def pass_pairs(plan, layouts):
+    """(sum over its candidates of ceil(FIELDS(c) / 2), P) of each pass of the job."""
+    cands = plan.table.candidates
+    return [(sum(-(-layouts[cands[c].layout].num_fields // 2) for c in one.candidates), one.period)
+            for one in pass_list(plan)]
+
+
+def pass_fields_case(seed):
+    case = Case("sel_pass_fields", seed, "cg_result.status: BAD_LAYOUT of a selection job from the fields of a "
+                "pass that is not its last, the first of two and the middle of three, with 41 field pairs "
+                "against P = 40 while every other pass fits, refused %d + C cycles after the doorbell with no "
+                "choice; the same candidates with that layout back to its own length fill every period exactly "
+                "(odd field counts rounded up) and are accepted; results and job times exact"
+                % (model.TAKE_LAT + sel.SEL_CHECK_BASE + model.PUSH_TO_IRQ), [], use_cases=[5])
+    nt = 8
+    mask = mask_of(nt)
+    last = 4
+    ncs = [nc for nc, _ in PASS_FIELD_CANDIDATES]
+    vs = iid_vs(case.rng, ncs, nt, last + 3)
+    layouts = [fields_layout(nt, nc, fields, c) for c, (nc, fields) in enumerate(PASS_FIELD_CANDIDATES)]
+    cands = place(case, vs, nt, layouts=layouts)
+    assert len({cand.layout for cand in cands}) == len(cands)
+    table = new_table(cands, spread_samples(case.rng, 3, last))
+    own = list(case.layouts)
+
+    # each refusal, then the same candidates accepted
+    steps = []
+    tags = iter(range(0xA1, 0x100))
+    for count, c, fields in PASS_FIELD_REFUSALS:
+        index = cands[c].layout
+        long_layouts = list(own)
+        long_layouts[index] = lengthened(own[index], fields)
+        case.layouts = long_layouts
+        job = new_job(next(tags), mask, count, 3)
+        refused = predict(case, job, table, expect=model.JOB_BAD_LAYOUT)
+        case.layouts = own
+        accepted = predict(case, changed(job, tag=next(tags)), table)
+
+        # only the pass of candidate c is over its period, and it is not the last
+        over = [n for n, (pairs, period) in enumerate(pass_pairs(refused, long_layouts)) if pairs > period]
+        runs = pass_list(refused)
+        assert len(over) == 1 and c in runs[over[0]].candidates and over[0] < len(runs) - 1, over
+        assert model.layout_bits(long_layouts[index]) <= long_layouts[index].group_bits
+        assert all(pairs == period for pairs, period in pass_pairs(accepted, own))
+        assert [one.k for one in pass_list(accepted)] == [5, 5, 4][:len(runs)]
+        steps.append((index, long_layouts[index], refused, accepted))
+
+    begin(case)
+    for index, long_layout, refused, accepted in steps:
+        put_layout(case, index, long_layout)
+        failed_sel(case, refused)
+        put_layout(case, index, own[index])
+        check_argmax(accepted)
+        run_sel(case, accepted)
+        idle_status(case)
+    read_table(case, len(cands))
+    finish(case)
+    return case
+
+
 # MEMORY AT AND BEYOND ITS CONTRACT
 
 
@@ -1431,6 +1516,7 @@ def cases():
         "sel_snr_weight": snr_case,
         "sel_snr_table": snr_table_case,
         "sel_checks": checks_case,
+        "sel_pass_fields": pass_fields_case,
         "sel_latency_limit": latency_case,
         "sel_slow_slots": slow_case,
         "sel_locks": locks_case,
