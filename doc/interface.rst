@@ -854,8 +854,9 @@ A selection job is checked in the same order of priority as a sounding job:
    or ``SEL_MIN_METRIC`` is negative (sign set and exponent not 0). A count of no candidate, more
    than 32 candidates, no sample or more than 16 samples cannot be written.
 2. ``BAD_LAYOUT``: the rule of a sounding job applied to every candidate ``c < C`` as to a user,
-   with the SNR rule of an MMSE job when SNR weighting is set, and the fields of each pass
-   (section Passes) within its own period, ``sum over its candidates of ceil(FIELDS(c) / 2) <= P``.
+   with the SNR rule of an MMSE job when SNR weighting is set, or the fields of some pass
+   (section Passes) do not fit its own period, that is
+   ``sum over its candidates of ceil(FIELDS(c) / 2) > P``.
 3. ``SHORT_REPORT``: ``SEL_LEN(c) < ceil((HEADER_BITS(c) + (s_last + 1) * GROUP_BITS(c)) / 8)``
    for some candidate, so a report needs only the groups up to the last sample group.
 4. ``STALE``: as for a sounding job.
