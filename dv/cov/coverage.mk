@@ -19,15 +19,17 @@ COV_ARITH := $(COV_BUILD)/arith/czf_arith_tb
 COV_GIVENS := $(COV_BUILD)/givens/czf_givens_tb
 COV_GJ := $(COV_BUILD)/gj/czf_gj_tb
 COV_WPROD := $(COV_BUILD)/wprod/czf_wprod_tb
+COV_SEL := $(COV_BUILD)/sel/czf_sel_tb
 COV_VECTORS := $(COV_BUILD)/vectors/arith/fadd.txt $(COV_BUILD)/vectors/givens/givens.txt \
-  $(COV_BUILD)/vectors/gj/gj.txt $(COV_BUILD)/vectors/wprod/wprod.txt
+  $(COV_BUILD)/vectors/gj/gj.txt $(COV_BUILD)/vectors/wprod/wprod.txt \
+  $(COV_BUILD)/vectors/sel/sel.txt
 
 .PHONY: coverage
 
 # With the seed of test-top the runs read its generated cases.
 COV_CASES_FROM := $(if $(filter $(TOP_SEED),$(COV_SEED)),$(TB_CASES))
 
-coverage: $(COV_TOP) $(COV_ARITH) $(COV_GIVENS) $(COV_GJ) $(COV_WPROD) $(COV_VECTORS) \
+coverage: $(COV_TOP) $(COV_ARITH) $(COV_GIVENS) $(COV_GJ) $(COV_WPROD) $(COV_SEL) $(COV_VECTORS) \
   $(if $(COV_CASES_FROM),$(TB_CASE_LIST)) | $(LOGS)
 	sh dv/cov/run_coverage.sh $(COV_BUILD) $(COV_SEED) $(COV_MAX_CYCLES) $(COV_JOBS) \
 	  $(VERILATOR_COVERAGE) $(COV_CASES_FROM) 2>&1 | tee $(LOGS)/coverage.log
@@ -57,6 +59,11 @@ $(COV_GJ): $(GJ_TB_FILES)
 $(COV_WPROD): $(WPROD_TB_FILES)
 	mkdir -p $(@D)
 	$(VERILATOR) $(WPROD_VERILATOR_FLAGS) $(COV_FLAGS) $(WPROD_TB_FILES) --top-module czf_wprod_tb \
+	  -Mdir $(@D) -o $(@F) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+$(COV_SEL): $(SEL_TB_FILES) $(RTL_F) $(CHECK_F)
+	mkdir -p $(@D)
+	$(VERILATOR) $(SEL_VERILATOR_FLAGS) $(COV_FLAGS) $(SEL_TB_FILES) --top-module czf_sel_tb \
 	  -Mdir $(@D) -o $(@F) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 # UNIT VECTORS
@@ -93,4 +100,12 @@ else
 $(COV_BUILD)/vectors/wprod/wprod.txt: $(WPROD_MODEL)
 	$(PYTHON) dv/model/gen_unit_vectors.py --unit wprod --out $(@D) --seed $(COV_SEED) \
 	  --count $(WPROD_COUNT)
+endif
+
+ifeq ($(COV_SEED),$(SEL_SEED))
+$(COV_BUILD)/vectors/sel/sel.txt: $(SEL_VECTORS)/sel.txt
+	mkdir -p $(@D) && cp $(<D)/* $(@D)/
+else
+$(COV_BUILD)/vectors/sel/sel.txt: $(SEL_MODEL)
+	$(PYTHON) dv/model/gen_sel_vectors.py --out $(@D) --seed $(COV_SEED) --count $(SEL_COUNT)
 endif

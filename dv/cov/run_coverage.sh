@@ -30,6 +30,7 @@ unit givens "$build/givens/czf_givens_tb" +VECTORS="$build/vectors/givens/givens
 unit gj "$build/gj/czf_gj_tb" +vectors="$build/vectors/gj/gj.txt" +seed="$seed"
 unit wprod "$build/wprod/czf_wprod_tb" +verilator+quiet +vectors="$build/vectors/wprod/wprod.txt" \
   +seed="$seed"
+unit sel "$build/sel/czf_sel_tb" +verilator+quiet +vectors="$build/vectors/sel/sel.txt" +seed="$seed"
 
 # TOP-LEVEL CASES
 # The runs link to the cases of test-top when SOURCE names them, and generate their own otherwise.
