@@ -185,6 +185,26 @@ def print_files(kept, rtl_files):
         print("  %-36s %3d  %s" % (source, len(missed[source]), " ".join(map(str, lines))))
 
 
+def print_missed(kept):
+    """Every missed point with its kind, branch arm and source line."""
+    texts = {}
+    missed = sorted((fields["f"], int(fields["l"]), int(fields["n"]), fields["t"],
+                     fields.get("o", "")) for fields, count in kept if count == 0)
+    print("")
+    print("Missed points: %d" % len(missed))
+    for source, line, column, kind, arm in missed:
+        if source not in texts:
+            try:
+                with open(source) as handle:
+                    texts[source] = handle.read().splitlines()
+            except OSError:
+                texts[source] = []
+        lines = texts[source]
+        text = lines[line - 1].strip() if 0 < line <= len(lines) else "(source line not found)"
+        label = kind if kind == "line" else "%s %s" % (kind, arm)
+        print("  %s:%d@%d %s: %s" % (source, line, column, label, text))
+
+
 def tool_summary(tool, path):
     """Line and branch figures as the coverage tool prints them for PATH."""
     result = subprocess.run([tool, path], capture_output=True, text=True, check=False)
@@ -284,6 +304,7 @@ def main():
     subprocess.run([args.tool, "--annotate", os.path.join(args.out, "annotate"),
                     "--annotate-min", "1", filtered], capture_output=True, check=False)
     print_files(kept, rtl_files)
+    print_missed(kept)
 
     # The totals are the coverage tool's own figures for the kept points.
     totals = tool_summary(args.tool, filtered)
