@@ -531,7 +531,8 @@ def snr_jobs(rng):
 
 
 def overflow_jobs(rng):
-    """An entry whose square overflows, and a metric that overflows in its SNR weight."""
+    """An entry whose square overflows, a metric that overflows in its SNR weight, a sample whose
+    rows overflow in the projection, and a candidate whose streams' metrics overflow in their sum."""
     jobs = []
     job = random_job(rng, "overflow", cands=4, nt=4, samples=3, snr=False, u_limit=8)
     job.columns[0][1, 1, 2] = fp.from_float(2.0 ** 70)
@@ -540,6 +541,24 @@ def overflow_jobs(rng):
     job = random_job(rng, "overflow", cands=3, nt=2, samples=2, snr=True, u_limit=8)
     job.codes[0] = [127] * job.nc[0]
     job.columns[0][0, 0, 0] = fp.from_float(2.0 ** 60)
+    job.evaluate()
+    jobs.append(job)
+
+    # One sample of stream 0 near the top of the range, so that the dot product, the update and
+    # the argmax scan overflow as well.
+    job = random_job(rng, "overflow", cands=3, nt=4, samples=2, snr=False, u_limit=3, k_limit=4)
+    for part in job.columns:
+        part[0, 0] = fp.from_float(fp.to_float(part[0, 0]) * 2.0 ** 126)
+    job.evaluate()
+    jobs.append(job)
+
+    # Two streams of candidate 0 with metrics of 2^128.5 each, so that only their sum M(c)
+    # overflows, at the argmax.
+    job = random_job(rng, "overflow", cands=3, nt=4, samples=2, snr=False, u_limit=3, k_limit=4)
+    while job.nc[0] < 2:
+        job = random_job(rng, "overflow", cands=3, nt=4, samples=2, snr=False, u_limit=3, k_limit=4)
+    for part in job.columns:
+        part[0:2] = fp.from_float(fp.to_float(part[0:2]) * 2.0 ** 63.75)
     job.evaluate()
     jobs.append(job)
     return jobs
