@@ -30,6 +30,14 @@ BENCHES = {
     "wprod": "build/wprod/verilator/czf_wprod_tb",
     "sel": "build/sel/verilator/czf_sel_tb",
 }
+# The top-level copies keep module boundaries (-fno-inline) and leave out the DFG pass (-fno-dfg),
+# whose temporaries are numbered across the whole model. Otherwise a fault in one module renumbers
+# members of other modules' classes, every generated file includes their headers through the
+# precompiled header, and the whole testbench is compiled again. The unmutated copy is built with
+# the same flags, so its objects no longer come from the repository's own build.
+BENCH_FLAGS = {
+    "top": "-fno-inline -fno-dfg",
+}
 VECTOR_TARGETS = {
     "arith": "build/arith/vectors/fadd.txt",
     "givens": "build/givens/vectors/givens.txt",
@@ -203,8 +211,8 @@ def run(command, cwd, log_path, timeout, grace=0, environment=None):
 
 
 def build(directory, bench, jobs, timeout, verilator, reuse_from=None):
-    """Builds a testbench in a copy with the flags of the repository's own build, so that every
-    generated file that the mutant leaves alone comes from the compiler cache."""
+    """Builds a testbench in a copy by the repository's own make rules, so that every generated
+    file that the mutant leaves alone comes from the compiler cache."""
     binary = directory / BENCHES[bench]
     binary.parent.mkdir(parents=True, exist_ok=True)
     if reuse_from is not None:
@@ -525,7 +533,8 @@ def main():
     waivers = read_records(Path(args.waivers), 2)
     equivalent = read_records(Path(args.equivalent), 2)
     open_rows = read_records(Path(args.open), 2)
-    verilator = f"{args.verilator} -Wno-fatal"
+    def mutant_verilator(bench):
+        return " ".join(filter(None, [args.verilator, "-Wno-fatal", BENCH_FLAGS.get(bench)]))
 
     # UNMUTATED BUILD
     # Every named test must pass on the unmutated RTL, or none of its kills would mean anything.
@@ -541,7 +550,8 @@ def main():
     build_jobs = 1 if SLOTS.shared() else args.make_jobs
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(benches)) as pool:
         built = dict(zip(benches, pool.map(
-            lambda bench: SLOTS.run(build, base, bench, build_jobs, args.build_timeout, verilator),
+            lambda bench: SLOTS.run(build, base, bench, build_jobs, args.build_timeout,
+                                    mutant_verilator(bench)),
             benches)))
     for bench, (state, _) in built.items():
         if state != "built":
@@ -577,8 +587,8 @@ def main():
         if row["test"] in problems:
             return row, "not-run", moved + problems[row["test"]], 0.0
         bench, _ = parse_test(row["test"])
-        state, build_seconds = build(directory, bench, 1, args.build_timeout, verilator,
-                                     reuse_from=base)
+        state, build_seconds = build(directory, bench, 1, args.build_timeout,
+                                     mutant_verilator(bench), reuse_from=base)
         if state != "built":
             return row, state, moved + f"see {directory / f'build_{bench}.log'}", build_seconds
         outcome, detail, seconds = run_test(directory / BENCHES[bench], row["test"], base,
