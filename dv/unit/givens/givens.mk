@@ -1,7 +1,7 @@
 # Unit testbench of czf_givens, included by the top Makefile and run from the repository root.
 # The vectors come from the reference model.
 
-GIVENS_BUILD ?= build/givens
+GIVENS_BUILD ?= $(BUILD)/givens
 GIVENS_VECTORS ?= $(GIVENS_BUILD)/vectors
 GIVENS_SEED ?= 1
 GIVENS_COUNT ?= 400
