@@ -46,29 +46,19 @@ one. None of them is a data corruption, a hang or a missing feature.
      - When the choice that reaches ``U_LIMIT`` also leaves no candidate active, czf_sel reports the
        stop as ``U_LIMIT``, and so does the model. The specification does not rank the two, and only
        the ``stop_reason`` cover point reads it.
-   * - Branch coverage below release 1.3.0
-     - ``make coverage`` on revision 6333c5f counted 99.0% of branches (1,191 of 1,203), against
-       99.4% in release 1.3.0. Beside the six arms of czf_seq_txv of earlier releases, five missed
-       branches set the float-overflow flag of czf_sel's parts (czf_sel_ctl, czf_sel_dot,
-       czf_sel_energy, czf_sel_metric, czf_sel_update), which no row of a reconstructed report can
-       raise and which only the czf_sel unit testbench raises, with rows written directly. The sixth
-       is the field-pair refusal of a selection pass that is not the job's last
-       (czf_jobctl_sel), which ``sel_checks`` reaches only through the last pass. Lines were at
-       90.2% there, all of the misses in the SNR_POW table, which ``sel_snr_table`` now covers; no
-       coverage run was made after that case was added.
    * - Waived mutants m004 and m018
      - Two rows of the mutant table are waived, each with its reason in ``dv/mutants/waivers.txt``:
        m004 changes which of the rotor's product overflow flags reach its output, and none of them
        can be raised by a V built from rotations and unit phases, and m018 changes a reset value that
        only enables a read whose data nothing takes. Neither is killed by a test or proved equivalent.
-   * - CI of release 1.4.0 measured once, on eight cores
-     - ``.ci/run`` ran on eight cores on revision 6333c5f in 40.0 minutes. It failed in ``make test`` on
-       one model self-test: ``test_case_files`` generates every case from seed 3, and
-       ``sel_random_16`` could not reach three stop reasons from that seed. Revision a9a4bfe fixes
-       the case generator and keeps the stimulus of seed 1, and was not run through CI. The
-       two-core time of ``.ci/run`` (limit 90 minutes) was not measured for this release. The
-       release adds the czf_sel unit testbench, 20 top-level cases, one random-start case and eight
-       mutant rows to the 81.2 minutes that two cores took for release 1.3.0.
+   * - Two-core CI close to its limit
+     - ``.ci/run`` on revision aee7f1f took 87.5 minutes on two cores, against a limit of 90, and
+       31.9 minutes on eight. On two cores ``make test`` ended after 59 minutes and ``make
+       mutants`` after 88, and the last top-level row, m053, compiles the whole testbench again on
+       one job slot, because its fault reorders the members of czf_jobctl_sel. Every top-level case
+       also runs twice in Verilator, once in ``make test-top`` and once with counters in ``make
+       coverage``, which costs about 10 processor-minutes more than one covered run. A slower
+       machine or a few more cases can take the run past 90 minutes.
    * - Overflow sources of czf_wprod not driven alone
      - The czf_wprod unit testbench raises the residual's overflow only through ``X λ`` and the
        correction's only through ``W E``. The ``H W`` product, the residual's two adds and the

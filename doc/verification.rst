@@ -932,7 +932,9 @@ come, as long as the job would have run, and by a clean job on the same candidat
    * - stop
      - every stop reason, and ``SEL_MIN_METRIC`` at the best cut metric and one unit below it
    * - overflow
-     - an entry whose square overflows, and a weighted metric that overflows
+     - an entry whose square overflows, a weighted metric that overflows, a sample scaled near
+       the top of the range whose rows overflow in the dot product and the update, and two streams
+       whose metrics overflow only in their sum at the argmax
    * - long
      - 16 samples up to group 1,023
    * - abort
@@ -1116,11 +1118,12 @@ i.i.d. and 5.65e-4 correlated over its 10,000 groups. ``make accuracy-rtl`` runs
 ``JOB_GAIN`` 1.25 with one code a user and job, and its figures are 5.64e-4 i.i.d. and 5.63e-4
 correlated, equal to the model's on the same jobs.
 
-On revision 8b30d29 all 30 jobs passed with every one of their 8,192 probe tones bit-exact, and the
-RTL's weight words equal the model's for all 15,000 groups of the two gains and the MMSE jobs. The
-run ends with ``45 passed, 1 failed``, the failure being the correlated set at the reset gain (see
-the known issues). With the testbench built, the run took 4 minutes 34 seconds on 3 cores, and
-the whole target took 7.4 minutes from a build folder that held an earlier build of the testbench. The target
+On revision 74ae998, whose RTL of the block is that of release 1.4.0, all 30 jobs passed with
+every one of their 8,192 probe tones bit-exact, and the RTL's weight words equal the model's for
+all 15,000 groups of the two gains and the MMSE jobs. The run ends with ``45 passed, 1 failed``,
+the failure being the correlated set at the reset gain (see the known issues). With the testbench
+built, the run took 849 seconds on 3 cores of a machine shared with other work, and the whole
+target took 27.6 minutes with a cold build of the testbench. The target
 is therefore not part of ``make test``. ``ACCURACY_RTL_GAINS=1.25`` runs the operating gain
 only, and ``ACCURACY_RTL_JOBS`` sets the number of parallel jobs (default 3).
 
@@ -1132,7 +1135,7 @@ of this plan. The target is defined in ``dv/cov/coverage.mk``, included by the t
 after the unit and top-level makefiles. The target does the following, in order:
 
 * builds the top-level testbench, with ``dv/tb/czf_tb_cover.sv`` bound into ``czf_top``, and the
-  four unit testbenches in Verilator with ``--coverage-line --coverage-user``;
+  five unit testbenches in Verilator with ``--coverage-line --coverage-user``;
 * runs the unit testbenches on model vectors and every top-level case that the model lists, in
   parallel (``COV_JOBS``, default ``JOBS``), each case writing its own data. With the seed of
   ``test-top`` the case folders hold links to the cases that ``make cases`` generated;
@@ -1183,9 +1186,9 @@ Code is never excluded only because no test reaches it.
 Results
 -------
 
-The figures below come from ``make coverage`` with seed 1 over the 106 top-level cases and the four
-unit testbenches, in the two-core ``.ci/run`` of revision a3dc0c6 of release 1.3.0, whose RTL and
-tests are those of the release. The data of 110 runs was merged.
+The figures below come from ``make coverage`` with seed 1 over the 128 top-level cases and the five
+unit testbenches, in the eight-core ``.ci/run`` of revision aee7f1f of release 1.4.0. The data of
+133 runs was merged.
 
 .. list-table::
    :header-rows: 1
@@ -1195,20 +1198,22 @@ tests are those of the release. The data of 110 runs was merged.
      - result
      - limit
    * - line coverage of the RTL
-     - 100% (1,686 of 1,686 points)
+     - 100% (2,146 of 2,146 points)
      - 90%
    * - branch coverage of the RTL
-     - 99.4% (985 of 991 points)
+     - 99.5% (1,197 of 1,203 points)
      - 90%
    * - cover points of this plan
-     - 141 of 141 hit, none open
+     - 155 of 155 hit, none open
      - all
 
 The six missed branch points are the ``if`` arms of ``response_code`` in czf_seq_txv, each of
 which returns from the function. Verilator 5.052 does not count such an arm, so they read zero
 however often they run. ``cg_txv.code`` samples the response code and hits all seven codes. They
-are not excluded, so the figure is the one that Verilator reports. ``mem_equal_shares`` reaches
-the equal-share lines of czf_rdma_plan, and ``dv/cov/open_points.txt`` lists no point.
+are not excluded, so the figure is the one that Verilator reports. The float-overflow branches of
+czf_sel's parts are reached only by the czf_sel unit testbench, whose overflow jobs write rows that
+no reconstructed report can hold. ``mem_equal_shares`` reaches the equal-share lines of
+czf_rdma_plan, and ``dv/cov/open_points.txt`` lists no point.
 
 Mutation tests
 --------------
@@ -1253,6 +1258,7 @@ tests. m052 and m053 survived theirs (``sel_checks`` runs no sounding job into t
 ``jobs_back_to_back`` runs no selection job), and their rows now name ``jobs_back_to_back`` and
 ``sel_checks``, chosen after that survival, where both are killed. The table therefore counts 45
 killed rows, four proved equivalent (m009, m038, m039 and m048), two waived and none open.
+In the eight-core ``.ci/run`` of revision aee7f1f every row ran with that result.
 
 Continuous integration
 ----------------------

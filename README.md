@@ -102,7 +102,7 @@ them, and compiles Verilator's generated C++ through a cache that starts empty i
 | `make coverage` | line, branch and cover-point coverage of every test in Verilator, with the exclusions of `dv/cov/exclusions.txt` |
 | `make mutants` | the 51 deliberate test bugs of `dv/mutants/mutants.tsv` (26 control, 25 datapath), each applied to a copy of the RTL and run against its test, and the equivalence proof of each survivor listed in `dv/mutants/equivalent.tsv`, run on that copy |
 | `make accuracy` | the inter-stream leakage measure over 10,000 groups on the bit-true model, the error of MMSE weights on the same groups against float64 MMSE weights, and how often the bit-true selection chooses as a float64 selection on the same reconstructed V |
-| `make accuracy-rtl` | the same measures on the weights that the RTL returns through the tone path, 30 jobs of up to 1,024 groups (outside CI, about 14 minutes with its build) |
+| `make accuracy-rtl` | the same measures on the weights that the RTL returns through the tone path, 30 jobs of up to 1,024 groups (outside CI, 28 minutes with a cold build on three cores of a machine shared with other work) |
 | `make synth` | synthesis of the whole block at the slow corner, with figures per unit |
 | `make pnr`, `make pnr-UNIT`, `make pnr-table` | layout unit by unit and its table (outside CI, see `syn/README.rst`) |
 | `make gate-reset`, `make gate-top`, `make gate-top-x` | the netlist of `make synth` in the event simulator: reset from unknown values, and one top-level case from a random and from an unknown start (outside CI) |
@@ -122,19 +122,14 @@ Python 3.11 with NumPy, SciPy and pytest runs the model (`dv/requirements.txt`).
 ## Measured results
 
 The figures of release 1.4.0, each with the target that measured it. The CI figures come from
-`.ci/run` on a fresh clone with an empty `HOME` on all eight cores of the development machine,
-with nothing else running, on revision 6333c5f. That run failed in `make test` on one model
-self-test only: `test_case_files` generates every case from seed 3, and `sel_random_16` could not
-reach three stop reasons from that seed. Revision a9a4bfe draws that case's jobs past its count
-until it does, which leaves the case of seed 1 that CI runs unchanged in every stimulus line, and
-`test_case_files` passes there; CI was not run again on it. The two-core time of `.ci/run` was not
-measured for this release (known issues).
-Synthesis, the layouts of the changed units and the netlist runs ran on revisions whose RTL,
-synthesis script and layout settings are those of this revision. Units whose RTL did not change
-keep their layouts of an earlier release (`syn/README.rst`, section Results). `make
-accuracy-rtl` ran on revision 3154516, which holds the RTL of release 1.3.0 with czf_wprod_ctl's
-defaults derived. The weight jobs of this release give the same words and tones in every
-top-level case, but `make accuracy-rtl` was not run on its RTL.
+`.ci/run` on a fresh clone of revision aee7f1f with an empty `HOME`, once on all eight cores of
+the development machine and once on two of them (`taskset -c 0,1`), with nothing else running.
+The commits after it change documents only. Synthesis, the layouts of the changed units and the
+netlist runs ran on revisions whose RTL, synthesis script and layout settings are those of this
+revision. Units whose RTL did not change keep their layouts of an earlier release
+(`syn/README.rst`, section Results). `make accuracy-rtl` ran on revision 74ae998, whose RTL of
+the block is that of this revision, since the commits after it change only a bound checker, tests
+and scripts.
 
 | figure | target | result |
 |---|---|---|
@@ -146,23 +141,23 @@ top-level case, but `make accuracy-rtl` was not run on its RTL.
 | worst MMSE job time, every report 4 bytes below a 4 KB boundary, reads at 256 cycles | `make test`, case `mmse_u8s1_g1024_4k` | equal to the formula, 36,946 passed, 0 failed |
 | random MMSE and fixed jobs, 16 jobs of random mode, SNR mode, position and code, random limits on half of them | `make test`, case `mmse_random_16` | 27,250 passed, 0 failed, every weight and tone bit-exact |
 | job time against the formula | `make test`, every job case | equal to the cycle, both counts, reads at random latency up to 256 cycles |
-| top-level cases in each simulator | `make test-top`, `make test-top-sim` | 126 passed, 0 failed in each on revision 6333c5f; `sel_snr_table`, added after it, passed in each simulator on its own (798 passed, 0 failed) |
+| top-level cases in each simulator | `make test-top`, `make test-top-sim` | 128 passed, 0 failed in each |
 | selection jobs, worst size (32 candidates, last sample at group 1,023) | `make test`, case `sel_u32_g1024` | equal to the time formula, 180 passed, 0 failed |
 | random selection jobs, 16 jobs of random mode, candidates, limits and channel correlation | `make test`, case `sel_random_16` | 1,621 passed, 0 failed, every result field and job time exact |
-| czf_sel against the model, 200 jobs (C of 1 to 32, S of 1 to 16, twins, repeated streams, floors, ties, every stop, flushes and resets) | `make test-sel` | 200 passed, 0 failed in each simulator |
+| czf_sel against the model, 201 jobs (C of 1 to 32, S of 1 to 16, twins, repeated streams, floors, ties, every stop, overflows, flushes and resets) | `make test-sel` | 201 passed, 0 failed in each simulator |
 | selection against a float64 selection on the same reconstructed V, 100 sets a setting (no target) | `make accuracy` (bit-true model) | same users in 47%, 49% and 38% of the sets with unit weights (antenna correlation 0, 0.7, 0.9), 100%, 99% and 99% with SNR weights |
 | top-level cases from random initial values, 12 cases from 2 starts | `make test-top-random`, `make test-top-random-sim` | 24 passed, 0 failed in each simulator |
 | czf_wprod against the model, 1,558 words of 206 jobs (78 limited, 39 with λ by row), 16 jobs with an overflow, 18 flushed jobs | `make test-wprod` | 1,592 passed, 0 failed in each simulator |
 | inter-stream leakage, 99th percentile, 10,000 groups, `JOB_GAIN` 1.25 | `make accuracy` (bit-true model) | -42.1 dB i.i.d. (70 saturated parts), -40.6 dB correlated (25 saturated parts) |
-| the same, on the RTL's own weights (revision 3154516) | `make accuracy-rtl` | `JOB_GAIN` 1.25: -42.1 dB i.i.d., -40.6 dB correlated, both met; 1.0: -40.4 dB and -38.8 dB, the correlated set misses; all 20,000 weight words of both gains bit-exact with the model |
+| the same, on the RTL's own weights (revision 74ae998) | `make accuracy-rtl` | `JOB_GAIN` 1.25: -42.1 dB i.i.d., -40.6 dB correlated, both met; 1.0: -40.4 dB and -38.8 dB, the correlated set misses; all 20,000 weight words of both gains bit-exact with the model |
 | MMSE weights against float64 MMSE, 99th percentile of the relative error, `JOB_LAMBDA` 8, codes over 0 to 40 dB (no target) | `make accuracy` (bit-true model) | 5.66e-4 i.i.d., 5.65e-4 correlated |
 | limited jobs, `JOB_ANT_LIMIT` 8, 8, 6, 6, 4, 4, 3 and 3, `JOB_GAIN` 1.25, the same 10,000 groups (no target) | `make accuracy` (bit-true model) | leakage at the 99th percentile -41.6 dB i.i.d. and -40.3 dB correlated over all groups, -39.6 dB and -38.4 dB over the limited groups (21.6% and 16.8%); power given up 0.17 dB and 0.12 dB, 0.85 dB and 0.79 dB in the limited groups; no row above its bound |
-| the same MMSE measure, on the RTL's own weights, 10 MMSE jobs at `JOB_GAIN` 1.25 (revision 3154516) | `make accuracy-rtl` | 5.64e-4 i.i.d., 5.63e-4 correlated, all 10,000 weight words bit-exact with the model |
-| line and branch coverage of `rtl/` | `make coverage` | revision 6333c5f: 90.2% of lines (1,936 of 2,147) and 99.0% of branches (1,191 of 1,203), all cover points of the plan; the 211 missed lines were the SNR_POW table, which `sel_snr_table` (added after that run) covers but for its default arm, now excluded like that of SNR_LIN; the 12 missed branches are in the known issues |
+| the same MMSE measure, on the RTL's own weights, 10 MMSE jobs at `JOB_GAIN` 1.25 (revision 74ae998) | `make accuracy-rtl` | 5.64e-4 i.i.d., 5.63e-4 correlated, all 10,000 weight words bit-exact with the model |
+| line and branch coverage of `rtl/` | `make coverage` | 100% of lines (2,146 of 2,146) and 99.5% of branches (1,197 of 1,203), 155 of 155 cover points of the plan; the six missed branches are the `if` arms of czf_seq_txv that return from a function, which Verilator does not count (see `doc/verification.rst`, section Coverage) |
 | formal proofs | `make formal` | 17 of 17 (15 unbounded proofs and 2 cover runs) |
 | mutants | `make mutants` | 45 of 51 killed (m052 to m059 of user selection among them), m009, m038, m039 and m048 proved equivalent by proofs run on their copies, m004 and m018 waived |
-| whole CI run on eight cores (revision 6333c5f) | `.ci/run` | 40.0 minutes, summary 171,133 passed and 2 failed; the one failing target was `make test`, on the model self-test `test_case_files` (see above), and every other target passed |
-| whole CI run on two cores | `.ci/run` | not measured for this release (81.2 minutes on revision a3dc0c6 of release 1.3.0) |
+| whole CI run on eight cores | `.ci/run` | 31.9 minutes, summary 171,140 passed and 0 failed |
+| whole CI run on two cores | `.ci/run` | 87.5 minutes against the limit of 90, summary 171,140 passed and 0 failed (margin in the known issues) |
 | synthesis of `czf_top`, slow corner, 3,125 ps (revision 3441220) | `make synth` | 1,112,346 cells, area 372,842 um2, +75.3 ps by the layout estimate, with gates sized for 98.5% of the period |
 | layout of every unit | `make pnr-UNIT`, `make pnr-table` | 29 of 29 units and parts route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (table below); czf_regs, czf_jobctl and czf_gram laid out on revision 02eb9c4, czf_sel_load, czf_sel_metric and czf_sel_ctl on revision 4183776, czf_sel_dot, czf_sel_update, czf_sel_energy and czf_sel_rows on revision 3441220 |
 | netlist from unknown values: control outputs in and after reset (revision 3441220) | `make gate-reset` | 1,413 passed, 0 failed |
