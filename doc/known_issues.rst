@@ -53,9 +53,10 @@ one. None of them is a data corruption, a hang or a missing feature.
        only enables a read whose data nothing takes. Neither is killed by a test or proved equivalent.
    * - Two-core CI close to its limit
      - ``.ci/run`` on revision aee7f1f took 87.5 minutes on two cores, against a limit of 90, and
-       31.9 minutes on eight. On two cores ``make test`` ended after 59 minutes and ``make
-       mutants`` after 88, and the last top-level row, m053, compiles the whole testbench again on
-       one job slot, because its fault reorders the members of czf_jobctl_sel. Every top-level case
+       31.9 minutes on eight. On two cores ``make test`` ended after 61 minutes, and ``make
+       mutants`` started after 49, when ``make coverage`` ended, and took 38. Its last top-level
+       row, m053, compiles the whole testbench again on one job slot, because its fault reorders
+       the members of czf_jobctl_sel. Every top-level case
        also runs twice in Verilator, once in ``make test-top`` and once with counters in ``make
        coverage``, which costs about 10 processor-minutes more than one covered run. A slower
        machine or a few more cases can take the run past 90 minutes.
