@@ -946,7 +946,8 @@ come, as long as the job would have run, and by a clean job on the same candidat
 The generator checks that every directed job still shows the case it was written for, and that
 the set reaches every stop reason, every event and an overflow. It fails otherwise.
 
-With seed 1 the 200 jobs run 868,964 cycles. Verilator builds the bench in about 47 s on four
+With seed 1 the 201 jobs run 817,395 cycles in the event simulator and 810,879 in Verilator, whose
+random gaps and fills are drawn by each simulator's own generator. Verilator builds the bench in about 47 s on four
 jobs and runs it in 8 s, and the event simulator compiles and runs it in 23 s. The generator
 takes about 30 s. Against the first revision of czf_sel, 191 jobs passed in both simulators. The
 other nine failed only on ``event_tie`` (two of them also on ``event_cut_tie``): the unit pulses
