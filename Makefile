@@ -112,6 +112,14 @@ include dv/unit/givens/givens.mk
 include dv/unit/gj/gj.mk
 include dv/unit/wprod/wprod.mk
 include dv/unit/sel/sel.mk
+
+# Every unit testbench of test with its vectors
+UNIT_BENCHES := $(ARITH_BUILD)/verilator/czf_arith_tb $(ARITH_VECTORS)/fadd.txt \
+  $(GIVENS_BUILD)/verilator/czf_givens_tb $(GIVENS_VECTORS)/givens.txt \
+  $(GJ_BUILD)/verilator/czf_gj_tb $(GJ_VECTORS)/gj.txt \
+  $(WPROD_BUILD)/verilator/czf_wprod_tb $(WPROD_VECTORS)/wprod.txt \
+  $(SEL_BUILD)/verilator/czf_sel_tb $(SEL_VECTORS)/sel.txt
+
 include dv/tb/tb.mk
 include dv/model/accuracy_rtl.mk
 include dv/gate/gate.mk
@@ -123,11 +131,7 @@ test: test-model test-arith test-givens test-gj test-wprod test-sel test-top tes
   test-top-random test-top-random-sim accuracy
 
 # Every Verilator testbench of test with its unit vectors, which the mutant runner reuses
-benches: $(TB_BINARY) $(ARITH_BUILD)/verilator/czf_arith_tb $(ARITH_VECTORS)/fadd.txt \
-  $(GIVENS_BUILD)/verilator/czf_givens_tb $(GIVENS_VECTORS)/givens.txt \
-  $(GJ_BUILD)/verilator/czf_gj_tb $(GJ_VECTORS)/gj.txt \
-  $(WPROD_BUILD)/verilator/czf_wprod_tb $(WPROD_VECTORS)/wprod.txt \
-  $(SEL_BUILD)/verilator/czf_sel_tb $(SEL_VECTORS)/sel.txt
+benches: $(TB_BINARY) $(UNIT_BENCHES)
 
 clean:
 	rm -rf $(BUILD)

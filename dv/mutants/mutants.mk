@@ -26,14 +26,9 @@ MUTANT_ARGS = --table $(MUTANT_TABLE) --out $(MUTANT_OUT) --jobs $(MUTANT_JOBS) 
 # repository are built. Its top-level testbench is built with flags of its own (see run.py), so
 # the run does not wait for the repository's one.
 MUTANT_INPUTS = $(if $(filter $(SEED),$(TOP_SEED)),--cases $(TB_CASES)) --inputs $(BUILD)
-MUTANT_BENCHES = $(ARITH_BUILD)/verilator/czf_arith_tb $(ARITH_VECTORS)/fadd.txt \
-  $(GIVENS_BUILD)/verilator/czf_givens_tb $(GIVENS_VECTORS)/givens.txt \
-  $(GJ_BUILD)/verilator/czf_gj_tb $(GJ_VECTORS)/gj.txt \
-  $(WPROD_BUILD)/verilator/czf_wprod_tb $(WPROD_VECTORS)/wprod.txt \
-  $(SEL_BUILD)/verilator/czf_sel_tb $(SEL_VECTORS)/sel.txt
 
 # MUTANT_UNITS limits the run to the units whose own tests pass so far.
-mutants: $(MUTANT_BENCHES) $(if $(filter $(SEED),$(TOP_SEED)),$(TB_CASE_LIST)) | $(LOGS)
+mutants: $(UNIT_BENCHES) $(if $(filter $(SEED),$(TOP_SEED)),$(TB_CASE_LIST)) | $(LOGS)
 	$(PYTHON) dv/mutants/run.py $(MUTANT_ARGS) 2>&1 | tee $(LOGS)/mutants.log
 
 # Coverage of every top-level case on the unmutated RTL, read by draw.py --survey.
