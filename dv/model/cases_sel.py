@@ -1052,7 +1052,7 @@ def fields_layout(nt, nc, fields, shape):
 def lengthened(regs, fields):
     """The layout with one-bit skip fields appended up to `fields`, its group bits grown to hold them."""
     extra = fields - regs.num_fields
-    return model.LayoutRegs(list(regs.entries) + [2 << 14] * extra, regs.header_bits, regs.group_bits + extra,
+    return model.LayoutRegs(list(regs.entries) + [ch.Field(ch.FIELD_SKIP, 1).entry()] * extra, regs.header_bits, regs.group_bits + extra,
                             regs.snr_pos, regs.snr_mode)
 
 

@@ -554,9 +554,10 @@ def overflow_jobs(rng):
 
     # Two streams of candidate 0 with metrics of 2^128.5 each, so that only their sum M(c)
     # overflows, at the argmax.
-    job = random_job(rng, "overflow", cands=3, nt=4, samples=2, snr=False, u_limit=3, k_limit=4)
-    while job.nc[0] < 2:
+    while True:
         job = random_job(rng, "overflow", cands=3, nt=4, samples=2, snr=False, u_limit=3, k_limit=4)
+        if job.nc[0] >= 2:
+            break
     for part in job.columns:
         part[0:2] = fp.from_float(fp.to_float(part[0:2]) * 2.0 ** 63.75)
     job.evaluate()
