@@ -124,7 +124,10 @@ Python 3.11 with NumPy, SciPy and pytest runs the model (`dv/requirements.txt`).
 The figures of release 1.4.0, each with the target that measured it. The CI figures come from
 `.ci/run` on a fresh clone of revision aee7f1f with an empty `HOME`, once on all eight cores of
 the development machine and once on two of them (`taskset -c 0,1`), with nothing else running.
-The commits after it change documents only. Synthesis, the layouts of the changed units and the
+The commits after it change documents, and two that give `make benches` and `make mutants`
+one list of the unit testbenches and tidy two test generators. Their prerequisites and generated
+files are unchanged, `make test-model` and `make test-sel` passed on them, and CI was not run
+again. Synthesis, the layouts of the changed units and the
 netlist runs ran on revisions whose RTL, synthesis script and layout settings are those of this
 revision. Units whose RTL did not change keep their layouts of an earlier release
 (`syn/README.rst`, section Results). `make accuracy-rtl` ran on revision 74ae998, whose RTL of
