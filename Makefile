@@ -161,6 +161,10 @@ ci-start: | $(LOGS)
 
 ci-test ci-coverage ci-mutants: ci-cases ci-benches
 
+# Coverage takes the data of the top-level cases from the runs of test (dv/tb/tb.mk), so it starts
+# after test, and the mutant rows take the slots that it would have held.
+ci-coverage: ci-test
+
 $(CI_WRAPPERS): ci-%: ci-start
 	@start=$$(date +%s); status=0; \
 	$(MAKE) --no-print-directory -k $* || status=$$?; \

@@ -14,7 +14,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 COV_FLAGS := --coverage-line --coverage-user --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=-O1 \
   --output-groups $(JOBS)
 
-COV_TOP := $(COV_BUILD)/top/czf_tb
+COV_TOP := $(TB_COVER_BINARY)
 COV_ARITH := $(COV_BUILD)/arith/czf_arith_tb
 COV_GIVENS := $(COV_BUILD)/givens/czf_givens_tb
 COV_GJ := $(COV_BUILD)/gj/czf_gj_tb
@@ -26,11 +26,13 @@ COV_VECTORS := $(COV_BUILD)/vectors/arith/fadd.txt $(COV_BUILD)/vectors/givens/g
 
 .PHONY: coverage
 
-# With the seed of test-top the runs read its generated cases.
-COV_CASES_FROM := $(if $(filter $(TOP_SEED),$(COV_SEED)),$(TB_CASES))
+# With the seed and the watchdog of test-top the data of the top-level cases is that of its runs,
+# which run in the same build. Otherwise the cases are generated and run here.
+COV_CASES_FROM := $(if $(filter $(TOP_SEED),$(COV_SEED)),$(if $(filter $(TOP_MAX_CYCLES), \
+  $(COV_MAX_CYCLES)),$(TB_CASES)))
 
 coverage: $(COV_TOP) $(COV_ARITH) $(COV_GIVENS) $(COV_GJ) $(COV_WPROD) $(COV_SEL) $(COV_VECTORS) \
-  $(if $(COV_CASES_FROM),$(TB_CASE_LIST)) | $(LOGS)
+  $(if $(COV_CASES_FROM),$(TB_TOP_RUNS)) | $(LOGS)
 	sh dv/cov/run_coverage.sh $(COV_BUILD) $(COV_SEED) $(COV_MAX_CYCLES) $(COV_JOBS) \
 	  $(VERILATOR_COVERAGE) $(COV_CASES_FROM) 2>&1 | tee $(LOGS)/coverage.log
 

@@ -33,28 +33,38 @@ unit wprod "$build/wprod/czf_wprod_tb" +verilator+quiet +vectors="$build/vectors
 unit sel "$build/sel/czf_sel_tb" +verilator+quiet +vectors="$build/vectors/sel/sel.txt" +seed="$seed"
 
 # TOP-LEVEL CASES
-# The runs link to the cases of test-top when SOURCE names them, and generate their own otherwise.
+# When SOURCE names the cases of test-top, their runs in the same build already wrote the data, and
+# the results are read from there. Otherwise the cases are generated and run here.
 if [ -n "$source" ]; then
-  sh dv/tb/run_cases.sh --link "$source" "$build/cases" $(cat "$source/names.txt")
+  cases=$source
+  passed=$(grep -c '^PASS' "$cases/results.txt")
+  count=$(grep -c . "$cases/names.txt")
+  echo "cases of test-top: $passed passed, $((count - passed)) failed"
 else
-  sh dv/tb/run_cases.sh --generate "$build/cases" "$seed" "$jobs" >"$build/generate.log" 2>&1
+  cases=$build/cases
+  sh dv/tb/run_cases.sh --generate "$cases" "$seed" "$jobs" >"$build/generate.log" 2>&1
+  COV_TB_BINARY=$build/top/czf_tb
+  export COV_TB_BINARY
+  sh dv/tb/run_cases.sh dv/cov/cov_tb.sh "$cases" "$seed" "$max_cycles" "$jobs" |
+    sed -e 's/^\([0-9]* passed, [0-9]* failed\)$/cases: \1/'
 fi
-COV_TB_BINARY=$build/top/czf_tb
-export COV_TB_BINARY
-sh dv/tb/run_cases.sh dv/cov/cov_tb.sh "$build/cases" "$seed" "$max_cycles" "$jobs" |
-  sed -e 's/^\([0-9]* passed, [0-9]* failed\)$/cases: \1/'
 
 # MERGE
 # A failed run stopped early or disagreed with the model, so its data is left out. Every case
-# holds every point of the block, so one passed case is needed to know them all.
-cases=0
-for name in $(sed -n 's/^PASS \([^:]*\):.*/\1/p' "$build/cases/results.txt"); do
-  if [ -s "$build/cases/$name/coverage.dat" ]; then
-    ln -sf "../cases/$name/coverage.dat" "$runs/$name.dat"
-    cases=$((cases + 1))
+# holds every point of the block, so one passed case is needed to know them all. A passed run
+# always writes its data, so one without data fails the target.
+top=0
+for name in $(sed -n 's/^PASS \([^:]*\):.*/\1/p' "$cases/results.txt"); do
+  data=$(cd "$cases/$name" 2>/dev/null && pwd)/coverage.dat
+  if [ ! -s "$data" ]; then
+    echo "case $name passed but wrote no coverage data"
+    echo "0 passed, 1 failed"
+    exit 1
   fi
+  ln -sf "$data" "$runs/$name.dat"
+  top=$((top + 1))
 done
-if [ "$cases" -eq 0 ]; then
+if [ "$top" -eq 0 ]; then
   echo "no top-level case passed, so the points of the block are unknown"
   echo "0 passed, 1 failed"
   exit 1

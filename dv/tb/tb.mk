@@ -49,9 +49,20 @@ cases: $(TB_CASE_LIST)
 $(TB_CASE_LIST): $(TB_MODEL_SOURCES) dv/tb/run_cases.sh | $(LOGS)
 	sh dv/tb/run_cases.sh --generate $(TB_CASES) $(TOP_SEED) $(TOP_JOBS) 2>&1 | tee $(LOGS)/cases.log
 
-test-top: $(TB_BINARY) $(TB_CASE_LIST) | $(LOGS)
-	sh dv/tb/run_cases.sh $(TB_BINARY) $(TB_CASES) $(TOP_SEED) $(TOP_MAX_CYCLES) $(TOP_JOBS) \
-	  2>&1 | tee $(LOGS)/test_top.log
+# Each case runs once, in the build with coverage counters (dv/cov/coverage.mk), and writes its
+# coverage.dat beside its run.log, so that make coverage takes the data of these runs instead of
+# running every case again. make test and make test-top always run the cases. Any other goal, make
+# coverage among them, takes the runs in $(TB_TOP_RUNS) when they are newer than the testbench and
+# the cases, and runs them otherwise.
+TB_COVER_BINARY := $(BUILD)/cov/top/czf_tb
+TB_TOP_RUNS := $(TB_CASES)/results.txt
+TB_TOP_FORCE := $(if $(filter all test test-top,$(or $(MAKECMDGOALS),all)),FORCE)
+
+test-top: $(TB_TOP_RUNS)
+
+$(TB_TOP_RUNS): $(TB_COVER_BINARY) $(TB_CASE_LIST) $(TB_TOP_FORCE) | $(LOGS)
+	COV_TB_BINARY=$(TB_COVER_BINARY) sh dv/tb/run_cases.sh dv/cov/cov_tb.sh $(TB_CASES) $(TOP_SEED) \
+	  $(TOP_MAX_CYCLES) $(TOP_JOBS) 2>&1 | tee $(LOGS)/test_top.log
 
 # EVENT SIMULATOR
 # Each run is a target of its own, so that the runs take the job slots of the make above. A status
