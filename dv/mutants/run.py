@@ -471,6 +471,25 @@ def prove(row, recorded, directory, table, timeout):
     return False, f"proof {result} (exit {status}) in {seconds:.0f} s, see {log_path}"
 
 
+# ROW TIMES
+# Each run writes the wall-clock seconds of each row (copy, build, test and proof) to times.tsv in
+# its folder. The committed table holds those of an earlier run, and the rows start longest first,
+# so that the last slots to free hold short rows. A row that the table lacks starts first, because
+# its time is unknown.
+def read_times(path):
+    times = {}
+    if path.exists():
+        for line in path.read_text(encoding="utf-8").splitlines():
+            parts = line.split("\t")
+            if len(parts) == 2 and not line.startswith("#"):
+                times[parts[0]] = float(parts[1])
+    return times
+
+
+def longest_first(rows, times):
+    return sorted(rows, key=lambda row: -times.get(row["id"], float("inf")))
+
+
 # WAIVERS AND EQUIVALENCE RECORDS
 def read_records(path, fields):
     records = {}
@@ -506,6 +525,8 @@ def main():
     parser.add_argument("--equivalent", default=str(HERE / "equivalent.tsv"))
     parser.add_argument("--open", default=str(HERE / "open.txt"),
                         help="survivors that are known issues, each with its reason")
+    parser.add_argument("--times", default=str(HERE / "times.tsv"),
+                        help="seconds of each row in an earlier run, which sets the order")
     parser.add_argument("--survey", action="store_true",
                         help="write the coverage survey for draw.py instead of running mutants")
     parser.add_argument("--cases", type=Path,
@@ -607,11 +628,23 @@ def main():
             detail += ", " + proof_detail
         return row, outcome, moved + detail, build_seconds + seconds
 
+    def timed(row):
+        start = time.monotonic()
+        result = mutant(row)
+        return result, time.monotonic() - start
+
     results = []
+    row_times = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, detail, seconds in pool.map(lambda row: SLOTS.run(mutant, row), rows):
+        for (row, outcome, detail, seconds), total in pool.map(
+                lambda row: SLOTS.run(timed, row), longest_first(rows, read_times(Path(args.times)))):
             results.append((row, outcome, detail))
-            log(f"  {row['id']} {outcome} ({seconds:.0f} s)")
+            row_times.append((row["id"], total))
+            log(f"  {row['id']} {outcome} ({seconds:.0f} s, {total:.0f} s in all)")
+    (out / "times.tsv").write_text("".join(f"{i}\t{t:.0f}\n" for i, t in sorted(row_times)),
+                                   encoding="utf-8")
+    order = {row["id"]: index for index, row in enumerate(rows)}
+    results.sort(key=lambda result: order[result[0]["id"]])
 
     # RESULTS
     passed = failed = 0
