@@ -1137,9 +1137,11 @@ after the unit and top-level makefiles. The target does the following, in order:
 
 * builds the top-level testbench, with ``dv/tb/czf_tb_cover.sv`` bound into ``czf_top``, and the
   five unit testbenches in Verilator with ``--coverage-line --coverage-user``;
-* runs the unit testbenches on model vectors and every top-level case that the model lists, in
-  parallel (``COV_JOBS``, default ``JOBS``), each case writing its own data. With the seed of
-  ``test-top`` the case folders hold links to the cases that ``make cases`` generated;
+* runs the unit testbenches on model vectors, and takes the data of every top-level case that the
+  model lists from the runs of ``test-top``, which run in this build and write
+  ``build/cases/NAME/coverage.dat``. ``make coverage`` runs the cases itself when those runs are
+  older than the build or the cases, and generates and runs its own cases (``COV_JOBS`` at once,
+  default ``JOBS``) when ``COV_SEED`` or ``COV_MAX_CYCLES`` differs from that of ``test-top``;
 * merges the data of the runs that passed with ``verilator_coverage``;
 * keeps the points of the files of ``rtl/czf_top.f`` that lie under ``rtl/``, which leaves out the
   testbench, the bound checkers and the macro models;
@@ -1163,6 +1165,13 @@ Cover points are sampled in the clock domain of the block while its units are ou
 except those that look at reset itself. ``dv/tb/czf_tb_cover.sv`` reads the ports and, where a
 rule is not visible at the ports, unit signals through the hierarchy of ``czf_top``. It checks
 nothing, and the testbench runs the same with or without it.
+
+The counters slow a run down by about 2.3 times, so ``test-top`` runs every case once in this build
+rather than once without counters and again here. On revision 15ba230 the 128 cases took 294
+processor-seconds without counters and 670 with them (``job_u8s1_g1024`` 12.4 and 27.1 s,
+``ppdu_random_alpha_200`` 15.2 and 30.3 s, ``sel_u32_g1024`` 25.3 and 53.0 s). A build at ``-Os``
+with each file compiled on its own ran as slowly (26.0, 29.7 and 52.1 s), so the counters
+themselves cost the time. The random-start runs keep the build without counters.
 
 Exclusions
 ~~~~~~~~~~
@@ -1277,8 +1286,9 @@ that read its results, and the run fails when any target or any check fails.
 Two targets come first, because the others read what they make:
 
 * ``make cases`` generates every top-level case once, into ``build/cases``. ``test-top`` and
-  ``test-top-sim`` run there. The random-start runs, the coverage runs and the unmutated copy of
-  the mutant runner use folders of their own with links to those files, so that their logs stay
+  ``test-top-sim`` run there, and ``make coverage`` reads the data of the runs of ``test-top``,
+  so ``ci`` starts coverage after test. The random-start runs and the unmutated copy of the
+  mutant runner use folders of their own with links to those files, so that their logs stay
   apart.
 * ``make benches`` builds the Verilator testbenches of ``make test``, whose objects the mutant
   runner's unmutated copy then finds in the compiler cache, and the unit vectors, which coverage
