@@ -51,15 +51,26 @@ one. None of them is a data corruption, a hang or a missing feature.
        m004 changes which of the rotor's product overflow flags reach its output, and none of them
        can be raised by a V built from rotations and unit phases, and m018 changes a reset value that
        only enables a read whose data nothing takes. Neither is killed by a test or proved equivalent.
-   * - Two-core CI close to its limit
+   * - Two-core CI not measured since the runs were shared
      - ``.ci/run`` on revision aee7f1f took 87.5 minutes on two cores, against a limit of 90, and
-       31.9 minutes on eight. On two cores ``make test`` ended after 61 minutes, and ``make
-       mutants`` started after 49, when ``make coverage`` ended, and took 38. Its last top-level
-       row, m053, compiles the whole testbench again on one job slot, because its fault reorders
-       the members of czf_jobctl_sel. Every top-level case
-       also runs twice in Verilator, once in ``make test-top`` and once with counters in ``make
-       coverage``, which costs about 10 processor-minutes more than one covered run. A slower
-       machine or a few more cases can take the run past 90 minutes.
+       31.9 minutes on eight. Since then every top-level case runs once, in the build with
+       coverage counters, where it ran twice (plain in ``make test-top`` and counted in ``make
+       coverage``), and the mutant rows start longest first by ``dv/mutants/times.tsv``. On this
+       revision's parent e225fce, which has the shared runs but not yet the row times, ``.ci/run``
+       took 16.6 minutes on eight cores with other work running on the machine, 171,140 passed and
+       0 failed. It has not been run on two cores since the change. On 15ba230, before it, two
+       pinned cores of the same machine took 54.1 minutes, so the machine of these figures is
+       faster than that of aee7f1f, and the 87.5 minutes remain the only two-core figure near the
+       limit. The counters make each top-level run about 2.3 times as slow as the plain build
+       (294 processor-seconds for all 128 cases plain, 670 counted), so ``make test`` itself is
+       slower than before and the saving is the plain run that no longer happens.
+   * - Coverage reuses the runs of test
+     - ``make coverage`` takes the data of the top-level runs from ``build/cases`` when its
+       ``results.txt`` is newer than the testbench and the cases, and ``make ci`` orders coverage
+       after test for that reason. Two separate makes of ``test`` and ``coverage`` started at the
+       same time would run the cases twice into the same folders. After a failed ``make
+       test-top`` a later ``make coverage`` merges the passed cases only, and ``results.txt`` does
+       not record the seed, so a different ``TOP_SEED`` is not seen by the freshness check.
    * - Overflow sources of czf_wprod not driven alone
      - The czf_wprod unit testbench raises the residual's overflow only through ``X λ`` and the
        correction's only through ``W E``. The ``H W`` product, the residual's two adds and the

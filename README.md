@@ -97,9 +97,9 @@ them, and compiles Verilator's generated C++ through a cache that starts empty i
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the block and on the simulation build, a check that every RTL file is as Verible's formatter writes it, and a check that the sine and SNR tables are as their scripts write them |
 | `make elab` | the elaboration check for latches, combinational loops, undriven and multiply driven nets |
-| `make test` | model self-tests, the czf_arith, czf_givens, czf_gj, czf_wprod and czf_sel unit testbenches (Verilator and the event simulator), every top-level case (Verilator and the event simulator), twelve top-level cases from two random starts in each simulator (`test-top-random`, `test-top-random-sim`) and `make accuracy` |
+| `make test` | model self-tests, the czf_arith, czf_givens, czf_gj, czf_wprod and czf_sel unit testbenches (Verilator and the event simulator), every top-level case (Verilator, in the build with coverage counters, and the event simulator), twelve top-level cases from two random starts in each simulator (`test-top-random`, `test-top-random-sim`) and `make accuracy` |
 | `make formal` | SymbiYosys proofs on czf_seq and czf_regs, and their properties as SVA in the event simulator |
-| `make coverage` | line, branch and cover-point coverage of every test in Verilator, with the exclusions of `dv/cov/exclusions.txt` |
+| `make coverage` | line, branch and cover-point coverage of every test in Verilator, with the exclusions of `dv/cov/exclusions.txt`; the top-level cases' data is that of their runs in `make test` |
 | `make mutants` | the 51 deliberate test bugs of `dv/mutants/mutants.tsv` (26 control, 25 datapath), each applied to a copy of the RTL and run against its test, and the equivalence proof of each survivor listed in `dv/mutants/equivalent.tsv`, run on that copy |
 | `make accuracy` | the inter-stream leakage measure over 10,000 groups on the bit-true model, the error of MMSE weights on the same groups against float64 MMSE weights, and how often the bit-true selection chooses as a float64 selection on the same reconstructed V |
 | `make accuracy-rtl` | the same measures on the weights that the RTL returns through the tone path, 30 jobs of up to 1,024 groups (outside CI, 28 minutes with a cold build on three cores of a machine shared with other work) |
@@ -126,8 +126,12 @@ The figures of release 1.4.0, each with the target that measured it. The CI figu
 the development machine and once on two of them (`taskset -c 0,1`), with nothing else running.
 The commits after it change documents, and two that give `make benches` and `make mutants`
 one list of the unit testbenches and tidy two test generators. Their prerequisites and generated
-files are unchanged, `make test-model` and `make test-sel` passed on them, and CI was not run
-again. Synthesis, the layouts of the changed units and the
+files are unchanged, `make test-model` and `make test-sel` passed on them. Three later commits
+run each top-level case once, in the build with coverage counters, for both `make test` and `make
+coverage`, and start the mutant rows longest first. `.ci/run` on a fresh clone of e225fce, which
+has the shared runs but not the row times, took 16.6 minutes on eight cores with other work on the
+machine and passed 171,140 checks with 0 failed. The two-core figure below is still that of
+aee7f1f (`doc/known_issues.rst`). Synthesis, the layouts of the changed units and the
 netlist runs ran on revisions whose RTL, synthesis script and layout settings are those of this
 revision. Units whose RTL did not change keep their layouts of an earlier release
 (`syn/README.rst`, section Results). `make accuracy-rtl` ran on revision 74ae998, whose RTL of
