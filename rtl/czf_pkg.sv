@@ -2,11 +2,15 @@
 package czf_pkg;
 
   // SIZES
-  localparam int NANT = 8;  // transmit chains
+  localparam int NANT = 16;  // physical transmit chains
+  localparam int NLANE = 8;  // lanes of the sounding datapath, one beat of a vector over antennas
   localparam int NSTREAM = 8;  // spatial streams
   localparam int NUSER = 8;
   localparam int MAX_NC = 4;  // streams per user
-  localparam int ANT_W = 3;
+  localparam int ANT_W = 4;  // physical antenna
+  localparam int LANE_W = 3;  // compact antenna within a beat
+  localparam int ANT_COUNT_W = 5;  // holds 0..16
+  localparam int SOUND_ANT_MAX = 8;  // antennas a job may use until the sounding path takes 16
   localparam int STREAM_W = 3;
   localparam int USER_W = 3;
   localparam int COUNT8_W = 4;  // holds 0..8
@@ -17,8 +21,8 @@ package czf_pkg;
   localparam int NGROUPS_W = 11;  // holds 1..1024
   localparam int NLAYOUT = 8;
   localparam int LAYOUT_W = 3;
-  localparam int NFIELD = 64;  // descriptor entries a layout
-  localparam int FIELD_W = 6;
+  localparam int NFIELD = 128;  // descriptor entries a layout
+  localparam int FIELD_W = 7;
   localparam int NSLOT = 4;  // tone-map slots
   localparam int SLOT_W = 2;
   localparam int NBANK = 2;
@@ -45,7 +49,8 @@ package czf_pkg;
   localparam int AXI_ADDR_W = 40;
   localparam int AXI_DATA_W = 128;
   localparam int AXI_ID_W = 4;
-  localparam int AXIS_DATA_W = 256;
+  localparam int AXIS_DATA_W = 256;  // tone input, eight streams
+  localparam int AXIS_OUT_DATA_W = 512;  // tone output, sixteen antennas
   localparam int AXIS_USER_W = 16;
   localparam int TSF_W = 64;
   localparam int REPORT_LEN_W = 20;  // report bytes a user
@@ -88,13 +93,16 @@ package czf_pkg;
   // WEIGHTS
   localparam int WQ_W = 12;  // Q1.11
   localparam int WCOEF_W = 2 * WQ_W;
-  localparam int WWORD_W = NANT * NSTREAM * WCOEF_W;  // 1,536
+  localparam int WWORD_W = NANT * NSTREAM * WCOEF_W;  // 3,072
+  localparam int WHALF_W = WWORD_W / 2;  // antennas 0 to 7 or 8 to 15, 1,536
+  localparam int NHALF = 2;  // half-words a word
   localparam int WMEM_DEPTH = MAX_GROUPS;
   localparam int WMEM_HALF_DEPTH = WMEM_DEPTH / 2;  // words of one parity half
   localparam int ALPHA_W = 8;  // interpolation fraction, alpha/256
 
   typedef logic signed [WQ_W-1:0] wq_t;
   typedef logic [WWORD_W-1:0] wword_t;
+  typedef logic [WHALF_W-1:0] whalf_t;
 
   // TONES
   localparam int IQ_W = 16;
@@ -169,13 +177,19 @@ package czf_pkg;
     FIELD_RSVD = 2'd3
   } field_type_e;
 
+  // The row's bit 3 sits in what release 1.x kept reserved, so its layouts keep their meaning.
   typedef struct packed {
-    field_type_e      kind;
-    logic [3:0]       width_m1;  // width - 1
-    logic [ANT_W-1:0] row;
-    logic [ANT_W-1:0] col;
-    logic [3:0]       reserved;
+    field_type_e kind;
+    logic [3:0]  width_m1;  // width - 1
+    logic [2:0]  row_low;
+    logic [2:0]  col;
+    logic        row_high;
+    logic [2:0]  reserved;
   } desc_entry_t;
+
+  localparam int DESC_ROW_W = 4;
+  localparam int PHI_MAX_ROW = 14;
+  localparam int PSI_MAX_ROW = 15;
 
   localparam int PHI_MAX_WIDTH = 9;
   localparam int PSI_MAX_WIDTH = 7;
@@ -193,7 +207,7 @@ package czf_pkg;
   } snr_mode_e;
 
   typedef struct packed {
-    logic [FIELD_W:0]     num_fields;   // 1..64
+    logic [FIELD_W:0]     num_fields;   // 1..128
     logic [10:0]          header_bits;  // 0..1024
     logic [10:0]          group_bits;   // 1..1024
     logic [SNR_POS_W-1:0] snr_pos;      // header bit of the first code
@@ -253,7 +267,7 @@ package czf_pkg;
     logic [7:0]                         id;
     logic [TSF_W-1:0]                   tsf;
     logic [NANT-1:0]                    ant_mask;
-    logic [COUNT8_W-1:0]                nt;            // popcount of ant_mask
+    logic [ANT_COUNT_W-1:0]             nt;            // popcount of ant_mask
     logic [COUNT8_W-1:0]                users;         // 1..8
     logic [COUNT8_W-1:0]                k;             // total streams
     logic [PERIOD_W-1:0]                period;        // 8K
@@ -366,15 +380,18 @@ package czf_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RESULT_SEL_ORDER0 = 18'h001e0;
   localparam logic [APB_ADDR_W-1:0] REG_RESULT_SEL_ORDER1 = 18'h001e4;
   localparam logic [APB_ADDR_W-1:0] REG_LAYOUT_BASE = 18'h00200;  // 8 bytes a layout
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_ANT_HI = 18'h00240;  // antennas 8 to 15
+  localparam logic [APB_ADDR_W-1:0] REG_JOB_ANT_LIMIT_HI = 18'h00260;  // antennas 8 to 15
   localparam logic [APB_ADDR_W-1:0] SEL_CAND_BASE = 18'h00400;  // 16 bytes a candidate
   localparam logic [APB_ADDR_W-1:0] SEL_SAMPLE_BASE = 18'h00600;  // 4 bytes a sample group
   localparam logic [APB_ADDR_W-1:0] REG_SEL_ALPHA2 = 18'h00640;
   localparam logic [APB_ADDR_W-1:0] REG_SEL_MIN_METRIC = 18'h00644;
   localparam logic [APB_ADDR_W-1:0] DESC_WINDOW_BASE = 18'h01000;  // 128 bytes a layout
+  localparam logic [APB_ADDR_W-1:0] DESC_WINDOW_HI_BASE = 18'h01400;  // entries 64 to 127
   localparam logic [APB_ADDR_W-1:0] TMAP_WINDOW_BASE = 18'h10000;  // 16 KiB a slot
 
   localparam logic [31:0] ID_VALUE = 32'h435a_4642;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0400;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0500;
 
   // CTRL bits, each a pulse on write
   localparam int CTRL_ABORT = 0;
@@ -388,10 +405,10 @@ package czf_pkg;
   localparam int IRQ_FAULT = 1;
 
   // DERIVED VALUES
-  function automatic logic [COUNT8_W-1:0] popcount8(input logic [7:0] value);
-    logic [COUNT8_W-1:0] count;
+  function automatic logic [ANT_COUNT_W-1:0] popcount_ant(input logic [NANT-1:0] value);
+    logic [ANT_COUNT_W-1:0] count;
     count = '0;
-    for (int i = 0; i < 8; i++) count = count + COUNT8_W'(value[i]);
+    for (int i = 0; i < NANT; i++) count = count + ANT_COUNT_W'(value[i]);
     return count;
   endfunction
 

@@ -10,6 +10,7 @@ interface czf_jobq_if;
   logic head_flushed;  // marked by CTRL.FLUSH while queued
   job_t head;
   logic [COUNT_W-1:0] head_stamp;  // cycle of the doorbell access
+  logic [NLAYOUT-1:0] head_layouts;  // layouts the head names, its candidates' for a selection job
   logic pop;
 
   // Shared time base and limits
@@ -57,6 +58,7 @@ interface czf_jobq_if;
       output head_flushed,
       output head,
       output head_stamp,
+      output head_layouts,
       input pop,
       output cycle,
       output csi_max_age,
@@ -93,6 +95,7 @@ interface czf_jobq_if;
       input head_flushed,
       input head,
       input head_stamp,
+      input head_layouts,
       output pop,
       input cycle,
       input csi_max_age,

@@ -3,21 +3,22 @@ interface czf_tone_if;
   import czf_pkg::*;
 
   localparam int PRODUCT_LAT = 5;  // valid to m_axis_tvalid
+  localparam int PARTS = NHALF;  // parts of czf_tone, one per antenna half
 
   // From czf_seq
-  logic                      valid;
-  logic   [ AXIS_DATA_W-1:0] columns;  // the beat's lanes moved to the W columns they feed
-  logic   [ AXIS_USER_W-1:0] user;
-  logic                      last;
-  logic                      zero;  // muted, out of range, unoccupied or no group
-  logic   [        NANT-1:0] ant_mask;
-  logic   [TONE_SHIFT_W-1:0] shift;
+  logic valid;
+  logic [PARTS-1:0][AXIS_DATA_W-1:0] columns;  // lanes moved to their W columns, a copy a part
+  logic [AXIS_USER_W-1:0] user;
+  logic last;
+  logic zero;  // muted, out of range, unoccupied or no group
+  logic [NANT-1:0] ant_mask;
+  logic [TONE_SHIFT_W-1:0] shift;
 
   // From czf_winterp
-  wword_t                    weights;
+  wword_t weights;
 
   // From czf_tone
-  logic                      sat;  // pulse, an output tone saturated
+  logic sat;  // pulse, an output tone saturated
 
   modport seq(
       output valid,

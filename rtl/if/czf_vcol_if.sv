@@ -10,7 +10,7 @@ interface czf_vcol_if;
   logic [STREAM_W-1:0] stream;  // row of H, users in order
   logic                first;  // stream 0 of this group
   logic                last;  // stream K-1 of this group
-  cfp_t [    NANT-1:0] data;  // active antennas 0..Nt-1, zero above
+  cfp_t [   NLANE-1:0] data;  // active antennas 0..Nt-1, zero above
 
   modport givens(
       output valid,
