@@ -1,7 +1,8 @@
 Interface specification
 =======================
 
-Cleat-ZFBF precodes one tone per cycle for up to eight transmit chains. A sounding job turns the
+Cleat-ZFBF precodes one tone per cycle for up to sixteen transmit chains. A job uses up to eight
+of them, any eight, until the sounding path takes sixteen. A sounding job turns the
 users' compressed beamforming reports into one weight word per feedback group and writes it into
 the shadow weight bank. The tone path multiplies each tone by the weights of its group, taken from
 the bank that its PPDU committed, and delivers it exactly ``L`` cycles later. This document
@@ -116,7 +117,7 @@ Ports
      - tone output, the input's ``tvalid`` and ``tlast`` delayed by ``L``
    * - ``m_axis_tdata``
      - out
-     - 256
+     - 512
      - antenna ``p`` at bits ``32p+31:32p``, I in the low 16 bits
    * - ``m_axis_tuser``
      - out
@@ -136,7 +137,7 @@ Ports
      - FFT size code (0 to 4 for 256 to 4,096)
    * - ``txv_ant_mask``
      - in
-     - 8
+     - 16
      - antennas driven
    * - ``txv_users``
      - in
@@ -226,7 +227,7 @@ seen at the tone or TX-vector ports one cycle after the event.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010400 (release 1.4.0: major in 31:16, minor in 15:8, patch in 7:0)
+     - 0x00010500 (release 1.5.0: major in 31:16, minor in 15:8, patch in 7:0)
    * - 0x008
      - ``CTRL``
      - WO
@@ -266,7 +267,8 @@ seen at the tone or TX-vector ports one cycle after the event.
    * - 0x100
      - ``JOB_MODE``
      - RW
-     - antenna mask (7:0), users minus one (10:8), SU (12), Frobenius (13), MMSE (14), limit
+     - antenna mask of antennas 0 to 7 (7:0), users minus one (10:8), SU (12), Frobenius (13),
+       MMSE (14), limit
        (15), tone-map slot (17:16), select (18), FFT size code (22:20), grouping code (26:24, 0
        to 4 for Ng of 1 to 16)
    * - 0x104
@@ -302,7 +304,7 @@ seen at the tone or TX-vector ports one cycle after the event.
    * - 0x120 + 4p
      - ``JOB_ANT_LIMIT``
      - RW
-     - power limit of physical antenna ``p`` as a float (24:0), reset 1.0
+     - power limit of physical antenna ``p`` (0 to 7) as a float (24:0), reset 1.0
    * - 0x140 + 16u
      - ``USER_ADDR_LO``
      - RW
@@ -363,11 +365,19 @@ seen at the tone or TX-vector ports one cycle after the event.
    * - 0x200 + 8l
      - ``LAYOUT_CFG``
      - RW, locked
-     - fields of layout ``l`` (6:0, 1 to 64), header bits (26:16, 0 to 1,024)
+     - fields of layout ``l`` (7:0, 1 to 128), header bits (26:16, 0 to 1,024)
    * - 0x204 + 8l
      - ``LAYOUT_GROUP_BITS``
      - RW, locked
      - bits of one group (10:0, 1 to 1,024), SNR position (25:16, 0 to 1,023), SNR mode (29:28)
+   * - 0x240
+     - ``JOB_ANT_HI``
+     - RW
+     - antenna mask of antennas 8 to 15 (7:0)
+   * - 0x260 + 4(p - 8)
+     - ``JOB_ANT_LIMIT``
+     - RW
+     - power limit of physical antenna ``p`` (8 to 15) as a float (24:0), reset 1.0
    * - 0x400 + 16c
      - ``SEL_ADDR_LO``
      - RW, locked
@@ -399,14 +409,20 @@ seen at the tone or TX-vector ports one cycle after the event.
    * - 0x1000 + 128l + 4j
      - descriptor window
      - RW, locked
-     - entries ``2j`` (15:0) and ``2j+1`` (31:16) of layout ``l``
+     - entries ``2j`` (15:0) and ``2j+1`` (31:16) of layout ``l``, ``j`` 0 to 31
+   * - 0x1400 + 128l + 4j
+     - second descriptor window
+     - RW, locked
+     - entries ``64+2j`` (15:0) and ``65+2j`` (31:16) of layout ``l``, ``j`` 0 to 31
    * - 0x10000 + 0x4000s + 4t
      - tone-map window
      - RW, locked
      - entry of tone ``t`` in slot ``s``: group (9:0), occupied (11), α (23:16)
 
-Every register without a stated reset value resets to 0. The staging registers (0x100 to 0x14C)
-can be written at any time. The selection table (0x400 to 0x644) is locked against writes while
+Every register without a stated reset value resets to 0. The staging registers (0x100 to 0x14C,
+``JOB_ANT_HI`` and the limits at 0x260 to 0x27C) can be written at any time. The job's antenna
+mask is ``JOB_ANT_HI`` (7:0) above ``JOB_MODE`` (7:0), so firmware that writes neither
+``JOB_ANT_HI`` nor the upper limits runs on antennas 0 to 7 as before. The selection table (0x400 to 0x644) is locked against writes while
 a selection job is queued or running, from the cycle after its doorbell access through the cycle
 of its result push, and it can be read at any time. The doorbell copies them, with
 the TSF of the doorbell's access cycle, into the job queue. Reading ``RESULT_*`` with the FIFO
@@ -495,18 +511,19 @@ A descriptor entry is 16 bits:
    * - 13:10
      - width − 1
      - field width, 1 to 16 bits
-   * - 9:7
+   * - 3, 9:7
      - row
-     - ``k`` of φ\ :sub:`k,i` or ``l`` of ψ\ :sub:`l,i`, counted from 0
+     - ``k`` of φ\ :sub:`k,i` or ``l`` of ψ\ :sub:`l,i`, counted from 0; bit 3 is row bit 3
    * - 6:4
      - col
      - ``i``, counted from 0
-   * - 3:0
+   * - 2:0
      - reserved
      - written as 0
 
-An entry is valid when its type is not 3 and, for φ, ``col <= row <= 6`` and the width is at most
-9, and for ψ, ``col < row`` and the width is at most 7. Skip entries are valid at any width. A
+The row's bit 3 was reserved in release 1.x, whose layouts wrote it as 0, so they keep their
+meaning. An entry is valid when its type is not 3 and, for φ, ``col <= row <= 14`` and the width
+is at most 9, and for ψ, ``col < row <= 15`` and the width is at most 7. Skip entries are valid at any width. A
 layout's entries beyond its field count are not read. The fields of a group must fit in it: the
 widths of entries 0 to ``FIELDS - 1`` may add up to at most ``GROUP_BITS``, and a job whose layout
 does not meet this is refused at dispatch (``BAD_LAYOUT``).
@@ -591,8 +608,8 @@ Firmware writes the staging registers and the doorbell. The job enters the four-
 The job at the head is taken when the engine is idle, no result is waiting for a free FIFO entry,
 and no read beat is owed. It is then checked, in this order of priority:
 
-1. ``BAD_MODE``: the antenna mask is zero, a user has more streams than Nt, the total K is above 8
-   or above Nt, Ngroups is 0 or above 1,024, a code is out of range, or SU is set with more than
+1. ``BAD_MODE``: the antenna mask is zero, Nt is above 8, a user has more streams than Nt, the
+   total K is above 8 or above Nt, Ngroups is 0 or above 1,024, a code is out of range, or SU is set with more than
    one user. A job with the limit bit set is also refused when the limit of an antenna in its mask
    is not a positive float, that is when its sign is set or its exponent is 0. Limits of antennas
    outside the mask are not looked at.
@@ -611,7 +628,7 @@ Checks 1 to 3 look only at the job's users, 0 to the user count minus one, and t
 
 A doorbell that finds the engine idle has its job taken in the next cycle. A job that fails ends
 there, with its result pushed ``CHECK_LAT`` = 6 cycles after it was taken, so ``irq`` rises 9
-cycles after the doorbell of a job that found the engine idle. A layout of more than 64 fields, or
+cycles after the doorbell of a job that found the engine idle. A layout of more than 128 fields, or
 of more than 1,024 header or group bits, fails ``BAD_LAYOUT``. No
 read is issued and no bank changes. A job leaves the queue when it is taken, so ``STATUS`` no longer counts it. A job that passes requests a dispatch grant from the bank
 table. The grant moves the shadow bank to ``WRITING`` and records it in the job. The grant is
@@ -640,7 +657,8 @@ T_HDR)`` or earlier, with ``T_HDR`` = 4. With eight users the beat must therefor
 before the slot, and with one user 9 cycles before it. Otherwise the slot is skipped and the next
 slot, ``P`` cycles later, is judged by the same rule.
 
-The job ends when the weight word of its last group is written. In the next cycle the result is
+The job ends when the weight word of its last group is written, that is its second half-word
+(section Weights). In the next cycle the result is
 pushed, or held until the result FIFO has room, and the shadow bank becomes ``READY`` from the
 cycle after that. ``JOB_DONE`` is set
 in the cycle after the push, and ``irq`` follows one cycle later.
@@ -805,7 +823,7 @@ Job and table
 ~~~~~~~~~~~~~
 
 A job with ``JOB_MODE`` select (18) set is a selection job. It takes its antenna mask from
-``JOB_MODE`` (7:0), its tag from ``JOB_ID`` and its TSF from the doorbell, like any job, and its
+``JOB_ANT_HI`` and ``JOB_MODE`` (7:0), its tag from ``JOB_ID`` and its TSF from the doorbell, like any job, and its
 parameters from ``JOB_SEL``, which is staged and queued with it:
 
 .. list-table::
@@ -847,8 +865,8 @@ Checks
 
 A selection job is checked in the same order of priority as a sounding job:
 
-1. ``BAD_MODE``: SU is set, the antenna mask is zero, ``N > 32``, some candidate ``c < C`` has
-   ``Nc(c) > Nt``, ``K_LIMIT > Nt``, the sample groups are not strictly increasing
+1. ``BAD_MODE``: SU is set, the antenna mask is zero, Nt is above 8, ``N > 32``, some candidate
+   ``c < C`` has ``Nc(c) > Nt``, ``K_LIMIT > Nt``, the sample groups are not strictly increasing
    (``SEL_SAMPLE(i) >= SEL_SAMPLE(i + 1)`` for some ``i < S - 1``), ``SEL_ALPHA2`` is not a
    positive float below 1.0 (its sign is set, its exponent is 0, or its exponent is 127 or more),
    or ``SEL_MIN_METRIC`` is negative (sign set and exponent not 0). A count of no candidate, more
@@ -1115,8 +1133,10 @@ from 0, the steps are, for ``i`` from ``m - 1`` down to 0:
    with the complex multiply above (the row value is ``x``, the phase is ``y``).
 
 The steps of one ``i`` for ``l`` run in descending order, and the phase multiplies of step 2 are
-independent of one another. The descriptor must name every angle of the user's ``(Nt, Nc)`` once.
-If it does not, the weights of that user are undefined, but the job still ends on time.
+independent of one another. The descriptor must name every angle of the user's ``(Nt, Nc)`` once,
+and no angle outside that set (a row at or above ``Nt``, possible with the 4-bit row). If it does
+not, the weights of that user are undefined, but the weights of every other user are unaffected
+and the job still ends on time.
 
 The reconstructed columns are orthonormal to within ``2^-10`` in every entry of ``V^H V - I``.
 
@@ -1157,8 +1177,10 @@ order and streams within a user in order, and row ``k`` of ``H`` is the conjugat
 Dot products over ``a`` run over ``a < Nt`` and those over ``m`` or ``k`` over ``k < K``, with the
 other terms +0.
 
-The weight word of a group is 1,536 bits. The coefficient of physical antenna ``p`` and column
-``c`` is at bits ``24(8p + c)`` upward, I in the low 12 bits, Q in the high 12. Active antenna
+The weight word of a group is 3,072 bits. The coefficient of physical antenna ``p`` (0 to 15)
+and column ``c`` is at bits ``24(8p + c)`` upward, I in the low 12 bits, Q in the high 12. The
+word is written as two half-words of 1,536 bits, antennas 0 to 7 and antennas 8 to 15, and both
+are written for every group of every job, so no row of an earlier job survives in a word. Active antenna
 ``a`` is placed at the physical antenna of the ``a``-th set bit of the mask. Rows of antennas
 outside the mask and columns ``c >= K`` are zero. Group ``g`` is written at address ``g`` of the
 shadow bank.
@@ -1346,7 +1368,7 @@ cycle. The first failing check in this order gives the code:
      - ``tsf - bank TSF > CSI_MAX_AGE`` (unsigned 64-bit)
    * - 4
      - ``MODE``
-     - the FFT size or antenna mask differs from the bank's, a PPDU user names a job user at or
+     - the FFT size or any of the 16 bits of the antenna mask differs from the bank's, a PPDU user names a job user at or
        above the bank's user count, two PPDU users name one job user, or ``nss`` differs from that
        job user's streams
    * - 6
@@ -1402,7 +1424,7 @@ For a valid tone with index ``t`` in a PPDU that is not muted:
 * otherwise the tone's weights come from the configuration's bank, as below.
 
 The weight of the tone is formed from ``w0``, the word of group ``g``, and ``w1``, the word of
-group ``g + 1``, part by part. For each of the 128 real parts (I and Q of every antenna and
+group ``g + 1``, part by part. For each of the 256 real parts (I and Q of every antenna and
 column), with ``w0`` and ``w1`` taken as 12-bit two's complement:
 
 ``w = w0 + ((α · (w1 - w0) + 128) >>> 8)``
