@@ -69,6 +69,7 @@ module czf_regs
   logic       csr_area;
   logic       job_area;
   logic       layout_area;
+  logic       ant_area;
   logic       sel_area;
   logic       desc_area;
   logic       tmap_area;
@@ -83,13 +84,20 @@ module czf_regs
   assign csr_area = (addr[APB_ADDR_W-1:8] == REG_ID[APB_ADDR_W-1:8]);
   assign job_area = (addr[APB_ADDR_W-1:8] == REG_JOB_MODE[APB_ADDR_W-1:8]);
   assign layout_area = (addr[APB_ADDR_W-1:6] == REG_LAYOUT_BASE[APB_ADDR_W-1:6]);
+  assign ant_area = (addr[APB_ADDR_W-1:6] == REG_JOB_ANT_HI[APB_ADDR_W-1:6]);
   assign sel_area = (addr[APB_ADDR_W-1:10] == SEL_CAND_BASE[APB_ADDR_W-1:10]);
-  assign desc_area = (addr[APB_ADDR_W-1:10] == DESC_WINDOW_BASE[APB_ADDR_W-1:10]);
+  assign desc_area = (addr[APB_ADDR_W-1:11] == DESC_WINDOW_BASE[APB_ADDR_W-1:11]);
   assign tmap_area = (addr[APB_ADDR_W-1:16] == TMAP_WINDOW_BASE[APB_ADDR_W-1:16]);
   assign csr_hit = csr_area && (offset <= OFS_COUNT_LAST);
 
-  assign decode_error = !(csr_hit || (job_area && job_hit) || layout_area || (sel_area && sel_hit) ||
-                          desc_area || tmap_area);
+  assign decode_error = !(csr_hit || ((job_area || ant_area) && job_hit) || layout_area ||
+                          (sel_area && sel_hit) || desc_area || tmap_area);
+
+  if (REG_JOB_ANT_LIMIT_HI[APB_ADDR_W-1:6] != REG_JOB_ANT_HI[APB_ADDR_W-1:6] ||
+      DESC_WINDOW_HI_BASE[APB_ADDR_W-1:11] != DESC_WINDOW_BASE[APB_ADDR_W-1:11])
+  begin : g_area_map
+    $error("the antenna words and the descriptor windows are decoded as one area each");
+  end
 
   // TABLES, JOBS AND LOCKS
   logic                                locked;
@@ -142,7 +150,8 @@ module czf_regs
       .clk          (clk),
       .rst_n        (rst_n),
       .tsf          (tsf),
-      .sel          (access_start && job_area),
+      .sel          (access_start && (job_area || ant_area)),
+      .upper        (ant_area),
       .write        (pwrite),
       .offset       (offset),
       .wdata        (pwdata),
@@ -367,7 +376,7 @@ module czf_regs
     if (table_valid) decided_rdata = table_rdata;
     else if (error) decided_rdata = '0;
     else if (csr_area) decided_rdata = csr_rdata;
-    else if (job_area) decided_rdata = job_rdata;
+    else if (job_area || ant_area) decided_rdata = job_rdata;
     else if (sel_area) decided_rdata = sel_rdata;
     else decided_rdata = layout_rdata;
   end

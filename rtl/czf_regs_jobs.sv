@@ -6,8 +6,9 @@ module czf_regs_jobs
     input logic             rst_n,
     input logic [TSF_W-1:0] tsf,
 
-    // Register access, page 0x100
+    // Register access, page 0x100 and the antenna words from 0x240
     input  logic                  sel,
+    input  logic                  upper,    // access to 0x240 to 0x27F
     input  logic                  write,
     input  logic [           5:0] offset,
     input  logic [APB_DATA_W-1:0] wdata,
@@ -48,6 +49,8 @@ module czf_regs_jobs
   localparam logic [5:0] OFS_DOORBELL = REG_DOORBELL[7:2];
   localparam logic [5:0] OFS_SEL = REG_JOB_SEL[7:2];
   localparam logic [5:0] OFS_ANT_LIMIT = REG_JOB_ANT_LIMIT[7:2];
+  localparam logic [5:0] OFS_ANT_HI = REG_JOB_ANT_HI[7:2];
+  localparam logic [5:0] OFS_ANT_LIMIT_HI = REG_JOB_ANT_LIMIT_HI[7:2];
   localparam logic [5:0] OFS_USER_BASE = REG_USER_BASE[7:2];
   localparam logic [5:0] OFS_RESULT_INFO = REG_RESULT_INFO[7:2];
   localparam logic [5:0] OFS_RESULT_WEIGHT_SAT = REG_RESULT_WEIGHT_SAT[7:2];
@@ -69,7 +72,8 @@ module czf_regs_jobs
   // Result registers take precedence over the user window where the two overlap.
   localparam int RESULT_COUNT = 10;
   localparam logic [5:0] USER_WORDS = 6'(4 * NUSER);
-  localparam logic [5:0] LIMIT_WORDS = 6'(NANT);
+  localparam int HALF_ANT = NANT / 2;  // antennas a mask byte and a limit window
+  localparam logic [5:0] LIMIT_WORDS = 6'(HALF_ANT);
 
   logic [RESULT_COUNT-1:0] result_sel;
   logic                    job_sel;
@@ -80,6 +84,9 @@ module czf_regs_jobs
   logic [             5:0] limit_offset;
   logic                    limit_sel;
   logic [       ANT_W-1:0] limit_index;
+  logic                    ant_hi_sel;
+  logic [             5:0] limit_hi_offset;
+  logic                    limit_hi_sel;
   logic                    write_en;
   logic                    doorbell;
   logic                    result_pop;
@@ -97,20 +104,28 @@ module czf_regs_jobs
     offset == OFS_RESULT_INFO
   };
 
-  assign job_sel = (offset == OFS_MODE) || (offset == OFS_GROUPS) || (offset == OFS_LAMBDA) ||
-      (offset == OFS_THRESHOLD) || (offset == OFS_GAIN) || (offset == OFS_ID) ||
-      (offset == OFS_DOORBELL) || (offset == OFS_SEL);
+  assign job_sel = !upper && ((offset == OFS_MODE) || (offset == OFS_GROUPS) ||
+                              (offset == OFS_LAMBDA) || (offset == OFS_THRESHOLD) ||
+                              (offset == OFS_GAIN) || (offset == OFS_ID) ||
+                              (offset == OFS_DOORBELL) || (offset == OFS_SEL));
 
   assign user_offset = offset - OFS_USER_BASE;
-  assign user_sel = (offset >= OFS_USER_BASE) && (user_offset < USER_WORDS) && !(|result_sel);
+  assign user_sel = !upper && (offset >= OFS_USER_BASE) && (user_offset < USER_WORDS) &&
+      !(|result_sel);
   assign user_index = user_offset[4:2];
   assign user_reg = user_offset[1:0];
 
+  // Antennas 0 to 7 take their limits from 0x120, and 8 to 15 from 0x260.
   assign limit_offset = offset - OFS_ANT_LIMIT;
-  assign limit_sel = (offset >= OFS_ANT_LIMIT) && (limit_offset < LIMIT_WORDS);
-  assign limit_index = limit_offset[ANT_W-1:0];
+  assign limit_hi_offset = offset - OFS_ANT_LIMIT_HI;
+  assign limit_hi_sel = upper && (offset >= OFS_ANT_LIMIT_HI) && (limit_hi_offset < LIMIT_WORDS);
+  assign limit_sel = limit_hi_sel ||
+      (!upper && (offset >= OFS_ANT_LIMIT) && (limit_offset < LIMIT_WORDS));
+  assign limit_index = limit_hi_sel ? {1'b1, limit_hi_offset[ANT_W-2:0]} :
+      {1'b0, limit_offset[ANT_W-2:0]};
+  assign ant_hi_sel = upper && (offset == OFS_ANT_HI);
 
-  assign hit = job_sel || limit_sel || user_sel || (|result_sel);
+  assign hit = job_sel || limit_sel || ant_hi_sel || user_sel || (|result_sel);
   assign write_en = sel && write && hit;
   assign doorbell = write_en && (offset == OFS_DOORBELL);
   assign refused = doorbell && (queue_count == QUEUE_W'(JOBQ_DEPTH));
@@ -170,19 +185,21 @@ module czf_regs_jobs
         endcase
       end else if (limit_sel) begin
         ant_limit[limit_index] <= wdata[FP_W-1:0];
+      end else if (ant_hi_sel) begin
+        mode.ant_mask[NANT-1:HALF_ANT] <= wdata[HALF_ANT-1:0];
       end else begin
         unique case (offset)
           OFS_MODE: begin
-            mode.ant_mask  <= wdata[7:0];
-            mode.users_m1  <= wdata[10:8];
-            mode.su        <= wdata[12];
-            mode.frobenius <= wdata[13];
-            mode.mmse      <= wdata[14];
-            mode.limit     <= wdata[15];
-            mode.tmap_slot <= wdata[17:16];
-            mode.select    <= wdata[18];
-            mode.nfft      <= wdata[22:20];
-            mode.ng        <= wdata[26:24];
+            mode.ant_mask[HALF_ANT-1:0] <= wdata[HALF_ANT-1:0];
+            mode.users_m1               <= wdata[10:8];
+            mode.su                     <= wdata[12];
+            mode.frobenius              <= wdata[13];
+            mode.mmse                   <= wdata[14];
+            mode.limit                  <= wdata[15];
+            mode.tmap_slot              <= wdata[17:16];
+            mode.select                 <= wdata[18];
+            mode.nfft                   <= wdata[22:20];
+            mode.ng                     <= wdata[26:24];
           end
           OFS_GROUPS:    ngroups <= wdata[NGROUPS_W-1:0];
           OFS_LAMBDA:    lambda <= wdata[FP_W-1:0];
@@ -256,7 +273,8 @@ module czf_regs_jobs
   end
 
   // A selection job names the layouts of its candidates instead. The table is locked from its
-  // doorbell on, so the mask taken here stays that of the table the job reads.
+  // doorbell on, so the mask taken here stays that of the table the job reads, and czf_jobctl takes
+  // it from the queue head for the lock of the job it runs.
   logic [  NCAND-1:0][LAYOUT_W-1:0] cand_layout_in;
   logic [NLAYOUT-1:0]               cand_layouts_named;
 
@@ -281,7 +299,7 @@ module czf_regs_jobs
     staged_job.id <= job_id_in;
     staged_job.tsf <= '0;  // stamped at the doorbell
     staged_job.ant_mask <= mode_in.ant_mask;
-    staged_job.nt <= popcount8(mode_in.ant_mask);
+    staged_job.nt <= popcount_ant(mode_in.ant_mask);
     staged_job.users <= users;
     staged_job.k <= (stream_total > K_SATURATE) ? COUNT8_W'(K_SATURATE) : COUNT8_W'(stream_total);
     staged_job.period <= PERIOD_W'({stream_total, 3'b000});
@@ -369,6 +387,7 @@ module czf_regs_jobs
   assign jobq.head_flushed = queue_flushed[read_ptr];
   assign jobq.head         = queue_job[read_ptr];
   assign jobq.head_stamp   = queue_stamp[read_ptr];
+  assign jobq.head_layouts = queue_layout_mask[read_ptr];
 
   always_comb begin
     queue_layouts = '0;
@@ -459,10 +478,12 @@ module czf_regs_jobs
       endcase
     end else if (limit_sel) begin
       rdata[FP_W-1:0] = ant_limit[limit_index];
+    end else if (ant_hi_sel) begin
+      rdata[HALF_ANT-1:0] = mode.ant_mask[NANT-1:HALF_ANT];
     end else begin
       unique case (offset)
         OFS_MODE: begin
-          rdata[7:0]   = mode.ant_mask;
+          rdata[HALF_ANT-1:0] = mode.ant_mask[HALF_ANT-1:0];
           rdata[10:8]  = mode.users_m1;
           rdata[12]    = mode.su;
           rdata[13]    = mode.frobenius;

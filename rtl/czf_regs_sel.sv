@@ -1,4 +1,4 @@
-// Selection table in flops: candidates, sample groups and thresholds, with their lock.
+// Selection table in flops: candidates, sample groups and thresholds, with their lock and reads.
 module czf_regs_sel
   import czf_pkg::*;
 (
@@ -29,6 +29,7 @@ module czf_regs_sel
   localparam logic [9:2] OFS_ALPHA2 = REG_SEL_ALPHA2[9:2];
   localparam logic [9:2] OFS_MIN_METRIC = REG_SEL_MIN_METRIC[9:2];
   localparam logic [9:6] SAMPLE_PAGE = SEL_SAMPLE_BASE[9:6];
+  localparam logic [FP_EXP_W-1:0] EXP_ONE = FP_EXP_W'(FP_BIAS);
 
   if (SEL_CAND_BASE[9:0] != 10'h000 || 16 * NCAND != 512) begin : g_cand_window
     $error("the candidate window is decoded as the lower half of the page");
@@ -95,21 +96,70 @@ module czf_regs_sel
     end
   end
 
-  sel_table_t entries;
+  // TABLE VIEWS
+  sel_cand_t [NCAND-1:0] cand;
 
   always_comb begin
     for (int c = 0; c < NCAND; c++) begin
-      entries.cand[c].addr   = cand_addr[c];
-      entries.cand[c].len    = cand_len[c];
-      entries.cand[c].layout = cand_layout[c];
-      entries.cand[c].nc     = 3'(cand_nc_m1[c]) + 3'd1;
+      cand[c].addr   = cand_addr[c];
+      cand[c].len    = cand_len[c];
+      cand[c].layout = cand_layout[c];
+      cand[c].nc     = 3'(cand_nc_m1[c]) + 3'd1;
     end
-    entries.sample     = sample;
-    entries.alpha2     = alpha2;
-    entries.min_metric = min_metric;
   end
 
-  assign seltab.entries = entries;
+  always_comb begin
+    for (int c = 0; c < NCAND; c++) seltab.entries.cand[c].nc = cand[c].nc;
+    seltab.entries.sample     = sample;
+    seltab.entries.alpha2     = alpha2;
+    seltab.entries.min_metric = min_metric;
+  end
+
+  // CANDIDATE READ PORT
+  if (seltab.READ_LAT != 1) begin : g_read_latency
+    $error("candidate read port is built for a latency of 1");
+  end
+
+  sel_cand_t rd_data;
+
+  always_ff @(posedge clk) begin
+    if (seltab.rd_en) rd_data <= cand[seltab.rd_cand];
+  end
+
+  assign seltab.rd_data = rd_data;
+
+  // SAMPLE ORDER AND THRESHOLDS
+  // The job's sample count arrives as an index, so the checks of czf_jobctl read one flag. Only the
+  // sign and exponent of the two thresholds are looked at.
+  /* verilator lint_off UNUSEDSIGNAL */
+  fp_fields_t               alpha2_fields;
+  fp_fields_t               min_metric_fields;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [NSAMPLE-2:0] order_bad;
+  logic                     threshold_bad;
+  logic       [GROUP_W-1:0] last_sample;
+  logic                     table_bad;
+
+  assign alpha2_fields     = alpha2;
+  assign min_metric_fields = min_metric;
+
+  always_comb begin
+    for (int i = 0; i < NSAMPLE - 1; i++) begin
+      order_bad[i] = (SAMPLE_W'(i) < seltab.last_index) && (sample[i] >= sample[i+1]);
+    end
+  end
+
+  assign threshold_bad = alpha2_fields.sign || (alpha2_fields.exponent == '0) ||
+      (alpha2_fields.exponent >= EXP_ONE) ||
+      (min_metric_fields.sign && (min_metric_fields.exponent != '0));
+
+  always_ff @(posedge clk) begin
+    last_sample <= sample[seltab.last_index];
+    table_bad   <= (order_bad != '0) || threshold_bad;
+  end
+
+  assign seltab.last_sample = last_sample;
+  assign seltab.table_bad   = table_bad;
 
   // READ DATA
   always_comb begin

@@ -32,14 +32,22 @@ module czf_regs_tables
   localparam int DESC_WORDS = NLAYOUT * NFIELD / 2;
   localparam int DESC_ADDR_W = $clog2(DESC_WORDS);
   localparam int TMAP_ENTRY_W = $bits(tmap_entry_t);
-  localparam logic [ANT_W-1:0] PHI_ROW_MAX = ANT_W'(NANT - 2);
+  localparam logic [DESC_ROW_W-1:0] PHI_ROW_MAX = DESC_ROW_W'(PHI_MAX_ROW);
   localparam int WIDTH_CODE_W = 4;  // width - 1 of an entry
-  localparam int LAYOUT_BITS_W = 11;  // field bits of a layout, 64 fields of up to 16 bits
-  localparam int PARTS = 8;  // partial sums of the first stage
+  localparam int LAYOUT_BITS_W = 12;  // field bits of a layout, 128 fields of up to 16 bits
+  localparam int PARTS = 16;  // partial sums of the first stage
   localparam int PART_FIELDS = NFIELD / PARTS;
   localparam int PART_W = 8;
 
   // ADDRESS FIELDS
+  // The second descriptor window holds entries 64 to 127, so its window bit sits above the pair
+  // inside the layout.
+  if (DESC_WINDOW_HI_BASE - DESC_WINDOW_BASE != 18'h400 || DESC_ADDR_W != LAYOUT_W + FIELD_W - 1 ||
+      PSI_MAX_ROW != 2 ** DESC_ROW_W - 1)
+  begin : g_desc_windows
+    $error("descriptor windows and entry checks are built for 32 pairs a window and 4-bit rows");
+  end
+
   logic [   LAYOUT_W-1:0] reg_layout;
   logic                   reg_group_bits;
   logic [   LAYOUT_W-1:0] desc_layout;
@@ -49,21 +57,25 @@ module czf_regs_tables
 
   assign reg_layout     = addr[5:3];
   assign reg_group_bits = addr[2];
-  assign desc_word      = addr[DESC_ADDR_W+1:2];
+  assign desc_word      = {addr[9:7], addr[10], addr[6:2]};
   assign desc_layout    = desc_word[DESC_ADDR_W-1-:LAYOUT_W];
   assign tmap_slot      = addr[15:14];
   assign tmap_tone      = addr[TONE_W+1:2];
 
   // ENTRY VALIDATION
-  // Reserved bits are stored as written and not checked.
+  // Reserved bits are stored as written and not checked. A psi row may be any 4-bit row above its
+  // column, so its upper bound needs no compare.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic entry_valid(input desc_entry_t entry);
+    logic [DESC_ROW_W-1:0] row;
+    logic [DESC_ROW_W-1:0] col;
+    row = {entry.row_high, entry.row_low};
+    col = DESC_ROW_W'(entry.col);
     unique case (entry.kind)
       FIELD_PHI: begin
-        return (entry.col <= entry.row) && (entry.row <= PHI_ROW_MAX) &&
-            (entry.width_m1 < 4'(PHI_MAX_WIDTH));
+        return (col <= row) && (row <= PHI_ROW_MAX) && (entry.width_m1 < 4'(PHI_MAX_WIDTH));
       end
-      FIELD_PSI: return (entry.col < entry.row) && (entry.width_m1 < 4'(PSI_MAX_WIDTH));
+      FIELD_PSI: return (col < row) && (entry.width_m1 < 4'(PSI_MAX_WIDTH));
       FIELD_SKIP: return 1'b1;
       default: return 1'b0;
     endcase
@@ -227,7 +239,7 @@ module czf_regs_tables
     $error("the partial sums are built for eight fields each");
   end
 
-  // Stage 1, widths of the fields below the count, in eight partial sums
+  // Stage 1, widths of the fields below the count, in sixteen partial sums
   logic [NFIELD-1:0][PART_W-1:0] field_term;
 
   always_comb begin
@@ -248,21 +260,31 @@ module czf_regs_tables
   end
 
   // Stage 2, total of the layout
+  logic [PARTS/2-1:0][LAYOUT_BITS_W-1:0] pair_sum;
+  logic [PARTS/4-1:0][LAYOUT_BITS_W-1:0] quad_sum;
+
+  always_comb begin
+    for (int p = 0; p < PARTS / 2; p++) begin
+      pair_sum[p] = LAYOUT_BITS_W'(part_sum[2*p]) + LAYOUT_BITS_W'(part_sum[2*p+1]);
+    end
+    for (int q = 0; q < PARTS / 4; q++) quad_sum[q] = pair_sum[2*q] + pair_sum[2*q+1];
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       field_bits <= '0;
     end else if (part_valid) begin
-      field_bits[part_layout] <=
-          ((LAYOUT_BITS_W'(part_sum[0]) + LAYOUT_BITS_W'(part_sum[1])) +
-           (LAYOUT_BITS_W'(part_sum[2]) + LAYOUT_BITS_W'(part_sum[3]))) +
-          ((LAYOUT_BITS_W'(part_sum[4]) + LAYOUT_BITS_W'(part_sum[5])) +
-           (LAYOUT_BITS_W'(part_sum[6]) + LAYOUT_BITS_W'(part_sum[7])));
+      field_bits[part_layout] <= (quad_sum[0] + quad_sum[1]) + (quad_sum[2] + quad_sum[3]);
     end
+  end
+
+  if (PARTS != 16) begin : g_part_count
+    $error("the total is built for sixteen partial sums");
   end
 
   always_comb begin
     for (int l = 0; l < NLAYOUT; l++) begin
-      layout_overlong[l] = field_bits[l] > layout_cfg[l].group_bits;
+      layout_overlong[l] = field_bits[l] > LAYOUT_BITS_W'(layout_cfg[l].group_bits);
     end
   end
 

@@ -489,7 +489,8 @@ module czf_regs_fv
   logic                 sel_mapped;
   logic                 sel_locked;
 
-  assign desc_window = (paddr[APB_ADDR_W-1:10] == DESC_WINDOW_BASE[APB_ADDR_W-1:10]);
+  assign desc_window = (paddr[APB_ADDR_W-1:10] == DESC_WINDOW_BASE[APB_ADDR_W-1:10]) ||
+      (paddr[APB_ADDR_W-1:10] == DESC_WINDOW_HI_BASE[APB_ADDR_W-1:10]);
   assign tmap_window = (paddr[APB_ADDR_W-1:16] == TMAP_WINDOW_BASE[APB_ADDR_W-1:16]);
   assign slot_locked = dut.u_tables.slot_lock[paddr[15:14]];
   assign table_class = desc_window || (tmap_window && !slot_locked);
@@ -543,11 +544,20 @@ module czf_regs_fv
   // SELECTION TABLE LOCK
   // The reference counts the selection jobs in its queue, each from its doorbell to the pop of its
   // head. The table is locked exactly while it holds one or czf_jobctl runs one, and a table
-  // locked in one cycle is unchanged in the next.
-  logic       [QUEUE_W-1:0] sel_queued;
-  logic                     lock_before;
-  logic                     reset_before;
-  sel_table_t               entries_before;
+  // locked in one cycle, the shared part and every candidate, is unchanged in the next.
+  logic      [QUEUE_W-1:0]              sel_queued;
+  logic                                 lock_before;
+  logic                                 reset_before;
+  logic      [  NCAND-1:0][        2:0] nc_before;
+  logic      [NSAMPLE-1:0][GROUP_W-1:0] sample_before;
+  fp_t                                  alpha2_before;
+  fp_t                                  min_metric_before;
+  sel_cand_t [  NCAND-1:0]              cands_before;
+  logic      [  NCAND-1:0][        2:0] nc_shared;
+
+  always_comb begin
+    for (int c = 0; c < NCAND; c++) nc_shared[c] = seltab.entries.cand[c].nc;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -559,9 +569,13 @@ module czf_regs_fv
   end
 
   always_ff @(posedge clk) begin
-    lock_before    <= dut.u_sel.lock;
-    reset_before   <= !rst_n;
-    entries_before <= seltab.entries;
+    lock_before       <= dut.u_sel.lock;
+    reset_before      <= !rst_n;
+    nc_before         <= nc_shared;
+    sample_before     <= seltab.entries.sample;
+    alpha2_before     <= seltab.entries.alpha2;
+    min_metric_before <= seltab.entries.min_metric;
+    cands_before      <= dut.u_sel.cand;
   end
 
   if (CHECK_SEL_LOCK) begin : g_sel_lock
@@ -576,7 +590,11 @@ module czf_regs_fv
   if (CHECK_SEL_HELD) begin : g_sel_held
     always @(posedge clk) begin
       if (check && lock_before && !reset_before) begin
-        sel_table_held : assert (seltab.entries == entries_before);
+        sel_table_held :
+        assert (nc_shared == nc_before && seltab.entries.sample == sample_before &&
+                seltab.entries.alpha2 == alpha2_before &&
+                seltab.entries.min_metric == min_metric_before);
+        sel_cands_held : assert (dut.u_sel.cand == cands_before);
       end
     end
   end

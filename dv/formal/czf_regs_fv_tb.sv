@@ -88,6 +88,7 @@ module czf_regs_fv_tb;
 
   task automatic pick_transfer();
     int choice;
+    int antenna;
     choice = $urandom_range(0, 99);
     pwrite <= 1'b1;
     pwdata <= $urandom();
@@ -120,7 +121,15 @@ module czf_regs_fv_tb;
       paddr  <= SEL_CAND_BASE + APB_ADDR_W'(4 * $urandom_range(0, 4 * NCAND + NSAMPLE + 3));
       pwrite <= 1'($urandom_range(0, 1));
     end else if (choice < 90) begin
-      paddr  <= REG_JOB_ANT_LIMIT + APB_ADDR_W'(4 * $urandom_range(0, NANT - 1));
+      // JOB_ANT_HI or the limit of one antenna
+      antenna = $urandom_range(-1, NANT - 1);
+      if (antenna < 0) paddr <= REG_JOB_ANT_HI;
+      else if (antenna < NANT / 2) paddr <= REG_JOB_ANT_LIMIT + APB_ADDR_W'(4 * antenna);
+      else paddr <= REG_JOB_ANT_LIMIT_HI + APB_ADDR_W'(4 * (antenna - NANT / 2));
+      pwrite <= 1'($urandom_range(0, 1));
+    end else if (choice < 93) begin
+      // both descriptor windows, entries 0 to 127 of every layout
+      paddr  <= DESC_WINDOW_BASE + APB_ADDR_W'(4 * $urandom_range(0, 511));
       pwrite <= 1'($urandom_range(0, 1));
     end else begin
       paddr  <= APB_ADDR_W'($urandom_range(0, 32'h3ffff));

@@ -49,10 +49,11 @@ module czf_regs_check
     input logic                                   desc_write,
     input logic        [LAYOUT_W-1:0]             desc_wlayout,
     input logic                                   desc_read,
-    input logic        [         7:0]             desc_raddr,
+    input logic        [         8:0]             desc_raddr,
     input logic                                   desc_rd_en,
     input logic        [LAYOUT_W-1:0]             desc_rd_layout,
     input logic        [ FIELD_W-2:0]             desc_rd_pair,
+    input logic        [         1:0][      15:0] desc_rd_data,
     input logic        [   NSLOT-1:0]             slot_en,
     input logic        [   NSLOT-1:0]             slot_we,
     input logic        [   NSLOT-1:0][TONE_W-1:0] slot_addr,
@@ -65,7 +66,7 @@ module czf_regs_check
 
     // Field bits of the layouts
     input logic [ NLAYOUT-1:0][NFIELD-1:0][3:0] field_width_m1,
-    input logic [ NLAYOUT-1:0][      10:0]      field_bits,
+    input logic [ NLAYOUT-1:0][      11:0]      field_bits,
     input logic [ NLAYOUT-1:0]                  layout_overlong,
     input logic                                 sum_changed,
     input logic [LAYOUT_W-1:0]                  sum_changed_layout,
@@ -126,7 +127,9 @@ module czf_regs_check
 
   assign bus_access = rst_n && psel && penable;
   assign start = bus_access && !waiting;
-  assign desc_window = (paddr[APB_ADDR_W-1:10] == DESC_WINDOW_BASE[APB_ADDR_W-1:10]);
+  // Both descriptor windows, entries 0 to 63 from 0x1000 and 64 to 127 from 0x1400
+  assign desc_window = (paddr[APB_ADDR_W-1:10] == DESC_WINDOW_BASE[APB_ADDR_W-1:10]) ||
+      (paddr[APB_ADDR_W-1:10] == DESC_WINDOW_HI_BASE[APB_ADDR_W-1:10]);
   assign tmap_window = (paddr[APB_ADDR_W-1:16] == TMAP_WINDOW_BASE[APB_ADDR_W-1:16]);
   assign table_class = desc_window || (tmap_window && !slot_lock[paddr[15:14]]);
   assign register_start = start && !pwrite && !table_class;
@@ -322,9 +325,9 @@ module czf_regs_check
   // writes, with the field masks of the register map. Reads, the layout fields given to the units
   // and the mode bits of a queued job must all match that copy.
   localparam logic [APB_DATA_W-1:0] JOB_MODE_BITS = 32'h0777_f7ff;
-  localparam logic [APB_DATA_W-1:0] LAYOUT_CFG_BITS = 32'h07ff_007f;  // fields, header bits
+  localparam logic [APB_DATA_W-1:0] LAYOUT_CFG_BITS = 32'h07ff_00ff;  // fields, header bits
   localparam logic [APB_DATA_W-1:0] GROUP_BITS_BITS = 32'h33ff_07ff;  // group bits, SNR fields
-  localparam logic [APB_DATA_W-1:0] VERSION_RELEASE = 32'h0001_0400;  // release 1.4.0
+  localparam logic [APB_DATA_W-1:0] VERSION_RELEASE = 32'h0001_0500;  // release 1.5.0
   localparam int MODE_SU = 12;  // then Frobenius, MMSE and limit
   localparam int MODE_LIMIT = 15;
 
@@ -371,7 +374,7 @@ module czf_regs_check
   for (genvar l = 0; l < NLAYOUT; l++) begin : g_layout_fields
     a_layout_fields :
     assert property (layout_cfg[l] == {
-      layout_shadow[l][0][6:0],
+      layout_shadow[l][0][7:0],
       layout_shadow[l][0][26:16],
       layout_shadow[l][1][10:0],
       layout_shadow[l][1][25:16],
@@ -394,33 +397,72 @@ module czf_regs_check
   a_doorbell_mode :
   assert property (doorbell && !pslverr |=> queued_mode == mode_flags_before);
 
-  // POWER LIMITS
-  // Eight staging words that reset to 1.0, read back and go with every job the doorbell queues.
+  // POWER LIMITS AND UPPER ANTENNAS
+  // Sixteen staging words that reset to 1.0, antennas 0 to 7 from 0x120 and 8 to 15 from 0x260,
+  // and JOB_ANT_HI. They read back and go with every job the doorbell queues, the mask as
+  // JOB_ANT_HI (7:0) above JOB_MODE (7:0).
   localparam logic [APB_DATA_W-1:0] LIMIT_BITS = 32'h01ff_ffff;
   localparam logic [APB_DATA_W-1:0] LIMIT_RESET = 32'h007f_0000;  // 1.0
+  localparam logic [APB_DATA_W-1:0] ANT_HI_BITS = 32'h0000_00ff;
+  localparam int HALF_ANT = NANT / 2;
 
   logic                                  limit_word;
+  logic                                  limit_low_word;
+  logic                                  limit_high_word;
+  logic                                  ant_hi_word;
   logic [     ANT_W-1:0]                 bus_antenna;
   logic [      NANT-1:0][APB_DATA_W-1:0] limit_shadow;
   logic [      NANT-1:0][APB_DATA_W-1:0] limit_shadow_before;
   logic [APB_ADDR_W-1:0]                 limit_offset;
+  logic [APB_ADDR_W-1:0]                 limit_high_offset;
+  logic [APB_DATA_W-1:0]                 ant_hi_shadow;
+  logic [      NANT-1:0]                 mask_before;
 
   assign limit_offset = paddr - REG_JOB_ANT_LIMIT;
-  assign limit_word   = (paddr >= REG_JOB_ANT_LIMIT) && (limit_offset < APB_ADDR_W'(4 * NANT));
-  assign bus_antenna  = limit_offset[ANT_W+1:2];
+  assign limit_high_offset = paddr - REG_JOB_ANT_LIMIT_HI;
+  assign limit_low_word = (paddr >= REG_JOB_ANT_LIMIT) &&
+      (limit_offset < APB_ADDR_W'(4 * HALF_ANT));
+  assign limit_high_word = (paddr >= REG_JOB_ANT_LIMIT_HI) &&
+      (limit_high_offset < APB_ADDR_W'(4 * HALF_ANT));
+  assign limit_word = limit_low_word || limit_high_word;
+  assign bus_antenna = limit_high_word ?
+      ANT_W'(HALF_ANT) + ANT_W'(limit_high_offset[APB_ADDR_W-1:2]) :
+      ANT_W'(limit_offset[APB_ADDR_W-1:2]);
+  assign ant_hi_word = (paddr[APB_ADDR_W-1:2] == REG_JOB_ANT_HI[APB_ADDR_W-1:2]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      limit_shadow <= {NANT{LIMIT_RESET}};
-    end else if (bus_done && pwrite && limit_word) begin
-      limit_shadow[bus_antenna] <= pwdata & LIMIT_BITS;
+      limit_shadow  <= {NANT{LIMIT_RESET}};
+      ant_hi_shadow <= '0;
+    end else if (bus_done && pwrite) begin
+      if (limit_word) limit_shadow[bus_antenna] <= pwdata & LIMIT_BITS;
+      if (ant_hi_word) ant_hi_shadow <= pwdata & ANT_HI_BITS;
     end
   end
 
-  always_ff @(posedge clk) limit_shadow_before <= limit_shadow;
+  always_ff @(posedge clk) begin
+    limit_shadow_before <= limit_shadow;
+    mask_before <= {ant_hi_shadow[HALF_ANT-1:0], mode_shadow[HALF_ANT-1:0]};
+  end
 
   a_limit_read_back :
   assert property (bus_done && !pwrite && limit_word |-> prdata == limit_shadow[bus_antenna]);
+
+  a_ant_hi_read_back :
+  assert property (bus_done && !pwrite && ant_hi_word |-> prdata == ant_hi_shadow);
+
+  a_ant_words_mapped :
+  assert property (start && (limit_word || ant_hi_word) |-> !fault_event[FAULT_APB_DECODE]);
+
+  a_ant_gap_unmapped :
+  assert property (start && (paddr[APB_ADDR_W-1:6] == REG_JOB_ANT_HI[APB_ADDR_W-1:6]) &&
+                   !limit_word && !ant_hi_word |-> fault_event[FAULT_APB_DECODE]);
+
+  a_doorbell_mask :
+  assert property (doorbell && !pslverr |=> queue_job[pushed_slot].ant_mask == mask_before &&
+                   queue_job[pushed_slot].nt == ANT_COUNT_W'($countones(
+      mask_before
+  )));
 
   for (genvar p = 0; p < NANT; p++) begin : g_limit
     a_doorbell_limit :
@@ -532,7 +574,7 @@ module czf_regs_check
     a_overlong_flag :
     assert property (!$isunknown(
         field_bits[l]
-    ) |-> layout_overlong[l] == (field_bits[l] > layout_cfg[l].group_bits));
+    ) |-> layout_overlong[l] == (field_bits[l] > 12'(layout_cfg[l].group_bits)));
   end
 
   // TABLE READ PORTS
@@ -552,6 +594,86 @@ module czf_regs_check
   a_tmap_request :
   assert property (tmap_rd_en && !(tmap_apb && (tmap_slot == tmap_rd_slot)) |=>
                    slot_en[seq_slot] && !slot_we[seq_slot] && (slot_addr[seq_slot] == seq_tone));
+
+  // DESCRIPTOR ENTRIES
+  // The reference keeps every word of both windows from the accepted writes, by layout and pair:
+  // word j of the first window holds pair j, and word j of the second pair 32 + j. Each entry of a
+  // write is judged by the rule of the register map, with the 4-bit row of bits 3 and 9:7. The
+  // table keeps its contents through reset, so a word is compared only once it has been written.
+  localparam int DESC_PAIRS = NFIELD / 2;
+  localparam int WINDOW_PAIRS = DESC_PAIRS / 2;
+  localparam int DESC_LAT = 2;
+
+  // The reserved bits 2:0 are not judged.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic spec_entry_valid(input logic [15:0] entry);
+    logic [3:0] row;
+    logic [3:0] col;
+    logic [4:0] width;
+    row   = {entry[3], entry[9:7]};
+    col   = {1'b0, entry[6:4]};
+    width = 5'(entry[13:10]) + 5'd1;
+    unique case (entry[15:14])
+      2'd0: return (col <= row) && (row <= 4'd14) && (width <= 5'd9);
+      2'd1: return (col < row) && (width <= 5'd7);
+      2'd2: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [APB_DATA_W-1:0] desc_shadow     [NLAYOUT][DESC_PAIRS];
+  logic                  desc_written    [NLAYOUT][DESC_PAIRS];
+  logic                  desc_transfer;
+  logic [  LAYOUT_W-1:0] bus_desc_layout;
+  logic [   FIELD_W-2:0] bus_desc_pair;
+  logic                  entries_valid;
+  logic [APB_DATA_W-1:0] unit_expected;
+
+  initial begin
+    for (int l = 0; l < NLAYOUT; l++) begin
+      for (int j = 0; j < DESC_PAIRS; j++) desc_written[l][j] = 1'b0;
+    end
+  end
+
+  assign desc_transfer = psel && penable && pready && !pslverr && desc_window;
+  assign bus_desc_layout = paddr[9:7];
+  assign bus_desc_pair = (FIELD_W - 1)'(paddr[6:2]) +
+      ((paddr[APB_ADDR_W-1:10] == DESC_WINDOW_HI_BASE[APB_ADDR_W-1:10]) ?
+       (FIELD_W - 1)'(WINDOW_PAIRS) : '0);
+  assign entries_valid = spec_entry_valid(pwdata[15:0]) && spec_entry_valid(pwdata[31:16]);
+  assign unit_expected = desc_shadow[desc_rd_layout][desc_rd_pair];
+
+  always @(posedge clk) begin
+    if (judge && desc_transfer && pwrite) begin
+      desc_shadow[bus_desc_layout][bus_desc_pair]  <= pwdata;
+      desc_written[bus_desc_layout][bus_desc_pair] <= 1'b1;
+    end
+  end
+
+  a_desc_entry_check :
+  assert property (start && pwrite && desc_window && !layout_lock[bus_desc_layout] |->
+                   pready && (pslverr == !entries_valid) &&
+                   (fault_event[FAULT_BAD_ENTRY] == !entries_valid));
+
+  a_desc_locked_write_refused :
+  assert property (start && pwrite && desc_window && layout_lock[bus_desc_layout] |->
+                   pready && pslverr && fault_event[FAULT_LOCKED_WRITE] &&
+                   !fault_event[FAULT_BAD_ENTRY]);
+
+  a_desc_read_back :
+  assert property (desc_transfer && !pwrite && desc_written[bus_desc_layout][bus_desc_pair] |->
+                   prdata == desc_shadow[bus_desc_layout][bus_desc_pair]);
+
+  // czf_unpack reads only layouts that a job names, which stay locked through its reads.
+  a_desc_read_locked :
+  assert property (desc_rd_en |-> layout_lock[desc_rd_layout]);
+
+  a_desc_unit_data :
+  assert property (desc_rd_en && desc_written[desc_rd_layout][desc_rd_pair] |->
+                   ##DESC_LAT desc_rd_data == $past(
+      unit_expected, DESC_LAT
+  ));
 
   // TONE-MAP ENTRIES
   // The reference keeps every slot in the APB layout from the accepted writes. The slots are RAM
@@ -662,12 +784,13 @@ bind czf_regs czf_regs_check u_regs_check (
     .slot_lock         (u_tables.slot_lock),
     .layout_cfg        (u_tables.layout_cfg),
     .desc_write        (u_tables.desc_write),
-    .desc_wlayout      (u_tables.desc_waddr[7:5]),
+    .desc_wlayout      (u_tables.desc_waddr[8:6]),
     .desc_read         (u_tables.desc_read),
     .desc_raddr        (u_tables.desc_raddr),
     .desc_rd_en        (desc.rd_en),
     .desc_rd_layout    (desc.rd_layout),
     .desc_rd_pair      (desc.rd_pair),
+    .desc_rd_data      (desc.rd_data),
     .slot_en           (u_tables.slot_en),
     .slot_we           (u_tables.slot_we),
     .slot_addr         (u_tables.slot_addr),

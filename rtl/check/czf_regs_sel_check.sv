@@ -1,4 +1,4 @@
-// Assertions on JOB_SEL, the selection table and its lock, bound into czf_regs.
+// Assertions on JOB_SEL, the selection table, its lock and its read port, bound into czf_regs.
 module czf_regs_sel_check
   import czf_pkg::*;
 (
@@ -24,11 +24,30 @@ module czf_regs_sel_check
     input logic [JOBQ_DEPTH-1:0][NLAYOUT-1:0] queue_layout_mask,
     input logic [JOBQ_DEPTH-1:0][  NSLOT-1:0] queue_slot_mask,
     input logic [   NLAYOUT-1:0]              layout_lock,
+    input logic                               pop,
+    input logic                               head_valid,
+    // Only the select bit and the candidate count of the head are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_t                               head,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                               result_push,
 
-    // Selection table
-    input logic       run_sel,
-    input logic       sel_lock,
-    input sel_table_t sel_entries
+    // Selection table, as held and as given to czf_sel
+    input logic                                                        run_sel,
+    input logic                                                        sel_lock,
+    input sel_cand_t [                         NCAND-1:0]              sel_cands,
+    input logic      [                       NSAMPLE-1:0][GROUP_W-1:0] sel_samples,
+    input fp_t                                                         sel_alpha2,
+    input fp_t                                                         sel_min_metric,
+    input logic      [NCAND*3+NSAMPLE*GROUP_W+2*FP_W-1:0]              shared_entries,
+
+    // Read port of czf_jobctl
+    input logic                     rd_en,
+    input logic      [  CAND_W-1:0] rd_cand,
+    input sel_cand_t                rd_data,
+    input logic      [SAMPLE_W-1:0] last_index,
+    input logic      [ GROUP_W-1:0] last_sample,
+    input logic                     table_bad
 );
 
   // START
@@ -196,14 +215,34 @@ module czf_regs_sel_check
   a_sel_read_back :
   assert property (bus_done && !pwrite && sel_mapped |-> prdata == sel_shadow[sel_word]);
 
+  sel_table_t                                      sel_held;
+  logic       [NCAND*3+NSAMPLE*GROUP_W+2*FP_W-1:0] shared_expected;
+
+  always_comb begin
+    sel_held.cand = sel_cands;
+    sel_held.sample = sel_samples;
+    sel_held.alpha2 = sel_alpha2;
+    sel_held.min_metric = sel_min_metric;
+    shared_expected = '0;
+    for (int c = 0; c < NCAND; c++) begin
+      shared_expected[NSAMPLE*GROUP_W+2*FP_W+3*c+:3] = sel_expected.cand[c].nc;
+    end
+    shared_expected[2*FP_W+:NSAMPLE*GROUP_W] = sel_expected.sample;
+    shared_expected[FP_W+:FP_W] = sel_expected.alpha2;
+    shared_expected[0+:FP_W] = sel_expected.min_metric;
+  end
+
   a_sel_entries :
-  assert property (sel_entries == sel_expected);
+  assert property (sel_held == sel_expected);
+
+  a_sel_shared :
+  assert property (shared_entries == shared_expected);
 
   a_sel_lock :
   assert property (sel_lock == ((queued_sel != '0) || run_sel));
 
   a_sel_locked_unchanged :
-  assert property (disable iff (!settled[1]) $past(sel_lock) |-> $stable(sel_entries));
+  assert property (disable iff (!settled[1]) $past(sel_lock) |-> $stable(sel_held));
 
   a_sel_locked_write_refused :
   assert property (start && pwrite && sel_mapped && sel_lock |->
@@ -229,6 +268,78 @@ module czf_regs_sel_check
     assert property (queue_valid[i] |-> (queue_layout_mask[i] & ~layout_lock) == '0);
   end
 
+  // A selection job that czf_jobctl has taken keeps the layouts of its candidates locked through
+  // its result push, flushed or failing alike.
+  logic               engine_sel;
+  logic [ CAND_W-1:0] engine_cands_m1;
+  logic [NLAYOUT-1:0] engine_layouts;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      engine_sel <= 1'b0;
+    end else if (pop) begin
+      engine_sel      <= head_valid && head.sel;
+      engine_cands_m1 <= head.sel_job.cands_m1;
+    end else if (result_push) begin
+      engine_sel <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    engine_layouts = '0;
+    for (int c = 0; c < NCAND; c++) begin
+      if (CAND_W'(c) <= engine_cands_m1) engine_layouts[sel_expected.cand[c].layout] = 1'b1;
+    end
+  end
+
+  a_engine_sel_layouts :
+  assert property (engine_sel |-> (engine_layouts & ~layout_lock) == '0);
+
+  // READ PORT
+  // A candidate read returns the entry of the table in the read cycle, registered, and the data
+  // hold until the next read. Reads come only from a selection job, so under the lock. The last
+  // sample and the flag of the sample order and thresholds follow the index one cycle later.
+  localparam logic [FP_EXP_W-1:0] EXP_ONE = FP_EXP_W'(FP_BIAS);
+
+  logic                    expected_bad;
+  sel_cand_t               expected_read;
+  logic      [GROUP_W-1:0] expected_last;
+
+  assign expected_read = sel_expected.cand[rd_cand];
+  assign expected_last = sel_expected.sample[last_index];
+
+  always_comb begin
+    expected_bad = sel_expected.alpha2[FP_W-1] || (sel_expected.alpha2[FP_W-2-:FP_EXP_W] == '0) ||
+        (sel_expected.alpha2[FP_W-2-:FP_EXP_W] >= EXP_ONE) ||
+        (sel_expected.min_metric[FP_W-1] && (sel_expected.min_metric[FP_W-2-:FP_EXP_W] != '0));
+    for (int i = 0; i + 1 < NSAMPLE; i++) begin
+      if ((i < int'(last_index)) && (sel_expected.sample[i] >= sel_expected.sample[i+1])) begin
+        expected_bad = 1'b1;
+      end
+    end
+  end
+
+  a_cand_index_known :
+  assert property (rd_en |-> !$isunknown(rd_cand) && (int'(rd_cand) < NCAND));
+
+  a_cand_read :
+  assert property (rd_en |=> rd_data == $past(expected_read));
+
+  a_cand_read_held :
+  assert property (disable iff (!settled[1]) !$past(rd_en) |-> $stable(rd_data));
+
+  a_cand_read_locked :
+  assert property (rd_en |-> sel_lock);
+
+  a_last_index_known :
+  assert property (!$isunknown(last_index));
+
+  a_last_sample :
+  assert property (disable iff (!settled[1]) last_sample == $past(expected_last));
+
+  a_table_bad :
+  assert property (disable iff (!settled[1]) table_bad == $past(expected_bad));
+
 endmodule
 
 bind czf_regs czf_regs_sel_check u_regs_sel_check (
@@ -250,7 +361,21 @@ bind czf_regs czf_regs_sel_check u_regs_sel_check (
     .queue_layout_mask(u_jobs.queue_layout_mask),
     .queue_slot_mask  (u_jobs.queue_slot_mask),
     .layout_lock      (u_tables.layout_lock),
+    .pop              (jobq.pop),
+    .head_valid       (jobq.head_valid),
+    .head             (jobq.head),
+    .result_push      (jobq.result_push),
     .run_sel          (jobq.run_sel),
     .sel_lock         (u_sel.lock),
-    .sel_entries      (seltab.entries)
+    .sel_cands        (u_sel.cand),
+    .sel_samples      (u_sel.sample),
+    .sel_alpha2       (u_sel.alpha2),
+    .sel_min_metric   (u_sel.min_metric),
+    .shared_entries   (seltab.entries),
+    .rd_en            (seltab.rd_en),
+    .rd_cand          (seltab.rd_cand),
+    .rd_data          (seltab.rd_data),
+    .last_index       (seltab.last_index),
+    .last_sample      (seltab.last_sample),
+    .table_bad        (seltab.table_bad)
 );
