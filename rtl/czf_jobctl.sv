@@ -64,7 +64,6 @@ module czf_jobctl
   job_status_e               sel_status;
   logic        [GROUP_W-1:0] sel_last_sample;
   logic                      sel_done;
-  logic        [NLAYOUT-1:0] sel_head_layouts;
   logic                      stale;
   logic                      flush;
 
@@ -120,15 +119,18 @@ module czf_jobctl
     end
   end
 
+  // Nt above eight is refused until the sounding path takes sixteen antennas.
   logic mode_bad_next;
   always_comb begin
-    mode_bad_next = (job.ant_mask == '0) || (job.k > COUNT8_W'(NSTREAM)) || (job.k > job.nt);
+    mode_bad_next = (job.ant_mask == '0) || (job.nt > ANT_COUNT_W'(SOUND_ANT_MAX));
+    mode_bad_next = mode_bad_next || (job.k > COUNT8_W'(NSTREAM));
+    mode_bad_next = mode_bad_next || (ANT_COUNT_W'(job.k) > job.nt);
     mode_bad_next = mode_bad_next || (job.limit && (limit_invalid != '0));
     mode_bad_next = mode_bad_next || (job.ngroups == '0) || (job.ngroups > GROUPS_MAX);
     mode_bad_next = mode_bad_next || (job.nfft > NFFT_4096) || (job.ng > NG_16);
     mode_bad_next = mode_bad_next || (job.su && (job.users > COUNT8_W'(1)));
     for (int u = 0; u < NUSER; u++) begin
-      if (user_active[u] && (COUNT8_W'(job.nc[u]) > job.nt)) mode_bad_next = 1'b1;
+      if (user_active[u] && (ANT_COUNT_W'(job.nc[u]) > job.nt)) mode_bad_next = 1'b1;
     end
   end
 
@@ -499,19 +501,11 @@ module czf_jobctl
   // bank table to take over the reference of the READY bank.
   localparam int LINGER_CYCLES = 2;
 
-  logic [NLAYOUT-1:0] head_layouts;
   logic [NLAYOUT-1:0] run_layouts;
   logic [  NSLOT-1:0] run_slots;
   logic               run_sel;
   logic [  NSLOT-1:0] linger_slots;
   logic [        1:0] linger_count;
-
-  always_comb begin
-    head_layouts = '0;
-    for (int u = 0; u < NUSER; u++) begin
-      if (COUNT8_W'(u) < jobq.head.users) head_layouts[jobq.head.layout[u]] = 1'b1;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -522,19 +516,16 @@ module czf_jobctl
       linger_count <= '0;
     end else begin
       if (linger_count != '0) linger_count <= linger_count - 1'b1;
-      // While idle these copy the head, which the queue locks anyway. A selection job names the
-      // layouts of its candidates and no tone-map slot.
+      // While idle these copy the head, which the queue locks anyway. The queue names the layouts
+      // of the head, those of its candidates for a selection job, which names no tone-map slot.
       if (state == ST_IDLE) begin
         run_sel <= jobq.head_valid && jobq.head.sel;
         if (!jobq.head_valid) begin
           run_layouts <= '0;
           run_slots   <= '0;
-        end else if (jobq.head.sel) begin
-          run_layouts <= sel_head_layouts;
-          run_slots   <= '0;
         end else begin
-          run_layouts <= head_layouts;
-          run_slots   <= NSLOT'(1) << jobq.head.tmap_slot;
+          run_layouts <= jobq.head_layouts;
+          run_slots   <= jobq.head.sel ? '0 : NSLOT'(1) << jobq.head.tmap_slot;
         end
       end else if (push) begin
         run_layouts <= '0;
@@ -613,12 +604,11 @@ module czf_jobctl
       .take           (sel_take),
       .checking       (state == ST_CHECK),
       .running        ((state == ST_RUN) && job.sel),
+      .ending         (state == ST_END),
       .stale          (stale),
       .flush          (flush && job.sel),
       .layout_cfg     (desc.layout_cfg),
       .layout_overlong(jobq.layout_overlong),
-      .head_cands_m1  (jobq.head.sel_job.cands_m1),
-      .head_layouts   (sel_head_layouts),
       .check_done     (sel_check_done),
       .check_status   (sel_status),
       .first_pass     (sel_first_pass),

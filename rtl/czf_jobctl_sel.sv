@@ -10,14 +10,11 @@ module czf_jobctl_sel
     input logic                      take,            // a selection job leaves the queue
     input logic                      checking,        // the job is in its checks
     input logic                      running,         // passes or iterations under way
+    input logic                      ending,          // the job waits for its result push
     input logic                      stale,
     input logic                      flush,
     input layout_cfg_t [NLAYOUT-1:0] layout_cfg,
     input logic        [NLAYOUT-1:0] layout_overlong,
-
-    // Queue head
-    input  logic [ CAND_W-1:0] head_cands_m1,
-    output logic [NLAYOUT-1:0] head_layouts,   // layouts of the head's candidates
 
     // Checks
     output logic        check_done,
@@ -42,52 +39,31 @@ module czf_jobctl_sel
   localparam int SNR_END_W = SNR_POS_W + 2;
   localparam logic [FIELD_COUNT_W-1:0] FIELDS_MAX = FIELD_COUNT_W'(NFIELD);
   localparam logic [10:0] BITS_MAX = 11'd1024;
-  localparam logic [FP_EXP_W-1:0] EXP_ONE = FP_EXP_W'(FP_BIAS);
-
-  // HEAD LAYOUTS
-  // A queued selection job names the layouts of its candidates, which the table lock holds still.
-  always_comb begin
-    head_layouts = '0;
-    for (int c = 0; c < NCAND; c++) begin
-      if (CAND_W'(c) <= head_cands_m1) head_layouts[tab.entries.cand[c].layout] = 1'b1;
-    end
-  end
 
   // JOB-WIDE VALUES
   // Recomputed every cycle from the held job and the locked table, valid from the cycle after the
-  // take. Only the sign and exponent of the two thresholds are read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  fp_fields_t                 alpha2;
-  fp_fields_t                 min_metric;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       [  NSAMPLE-1:0] sample_order_bad;
-  logic                       mode_global;
-  logic       [NGROUPS_W-1:0] sample_groups;  // s_last + 1
+  // take. czf_regs reads the table's part, the last sample group and the order of the samples and
+  // the thresholds, registered from the job's sample count, so it arrives in the same cycle as the
+  // part registered here.
+  logic                 mode_job;
+  logic                 mode_global;
+  logic [NGROUPS_W-1:0] sample_groups;  // s_last + 1
 
-  assign alpha2     = tab.entries.alpha2;
-  assign min_metric = tab.entries.min_metric;
-
-  always_comb begin
-    sample_order_bad = '0;
-    for (int i = 0; i < NSAMPLE - 1; i++) begin
-      sample_order_bad[i] = (SAMPLE_W'(i) < job.sel_job.samples_m1) &&
-          (tab.entries.sample[i] >= tab.entries.sample[i+1]);
-    end
-  end
+  assign tab.last_index = job.sel_job.samples_m1;
 
   always_ff @(posedge clk) begin
-    mode_global <= job.su || (job.ant_mask == '0) ||
-        ((COUNT8_W'(job.sel_job.streams_m1) + 1'b1) > job.nt) || (sample_order_bad != '0) ||
-        alpha2.sign || (alpha2.exponent == '0) || (alpha2.exponent >= EXP_ONE) ||
-        (min_metric.sign && (min_metric.exponent != '0));
-    last_sample <= tab.entries.sample[job.sel_job.samples_m1];
+    mode_job <= job.su || (job.ant_mask == '0) || (job.nt > ANT_COUNT_W'(SOUND_ANT_MAX)) ||
+        ((ANT_COUNT_W'(job.sel_job.streams_m1) + 1'b1) > job.nt);
   end
 
+  assign mode_global   = mode_job || tab.table_bad;
+  assign last_sample   = tab.last_sample;
   assign sample_groups = NGROUPS_W'(last_sample) + 1'b1;
 
   // CANDIDATE WALK
   // The checks walk every candidate once, one a cycle. After each pass starts, a second walk from
-  // the next pass's first candidate fills the word of that pass.
+  // the next pass's first candidate fills the word of that pass. A walk stops when the job ends,
+  // because the table is unlocked after the push.
   logic               walk_on;
   logic               walk_first;
   logic               walk_checks;
@@ -116,6 +92,8 @@ module czf_jobctl_sel
       walk_checks <= 1'b1;
       walk_index  <= '0;
       walk_base   <= '0;
+    end else if (ending) begin
+      walk_on <= 1'b0;
     end else if (refill) begin
       walk_on     <= 1'b1;
       walk_first  <= 1'b1;
@@ -130,6 +108,8 @@ module czf_jobctl_sel
   end
 
   // Stage 1, candidate read
+  // The walk index goes to the read port of czf_regs, whose registered data stand where the
+  // candidate register of the walk stood.
   sel_cand_t              cand;
   logic                   cand_valid;
   logic                   cand_first;
@@ -142,8 +122,11 @@ module czf_jobctl_sel
     else cand_valid <= walk_on;
   end
 
+  assign tab.rd_en   = walk_on;
+  assign tab.rd_cand = walk_index;
+  assign cand        = tab.rd_data;
+
   always_ff @(posedge clk) begin
-    cand        <= tab.entries.cand[walk_index];
     cand_index  <= walk_index;
     cand_first  <= walk_first;
     cand_checks <= walk_checks;
@@ -269,7 +252,7 @@ module czf_jobctl_sel
       nc_over_nt <= 1'b0;
     end else begin
       valid_2 <= cand_valid && cand_checks;
-      if (cand_valid && cand_checks && (COUNT8_W'(cand.nc) > job.nt)) nc_over_nt <= 1'b1;
+      if (cand_valid && cand_checks && (ANT_COUNT_W'(cand.nc) > job.nt)) nc_over_nt <= 1'b1;
     end
   end
 

@@ -65,23 +65,25 @@ module czf_jobctl_check
     input logic [GROUP_W-1:0] write_addr,
     input logic               write_last,
 
-    // Selection unit and table
-    // Only the candidates and samples of the table are read.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input sel_table_t                                sel_table,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                      sel_start,
-    input logic                                      sel_flush,
-    input logic                                      sel_pass_start,
-    input logic       [      CAND_W-1:0]             sel_pass_first_cand,
-    input logic       [    COUNT8_W-1:0]             sel_pass_cands,
-    input logic       [SEL_STREAM_W-1:0]             sel_pass_first_stream,
-    input logic                                      sel_pass_stored,
-    input logic                                      sel_iterate,
-    input logic                                      sel_done,
-    input logic       [    COUNT8_W-1:0]             sel_chosen_users,
-    input logic       [    COUNT8_W-1:0]             sel_chosen_streams,
-    input logic       [       NUSER-1:0][CAND_W-1:0] sel_order
+    // Selection unit and the table's read port
+    input logic                                     tab_rd_en,
+    input logic      [      CAND_W-1:0]             tab_rd_cand,
+    input sel_cand_t                                tab_rd_data,
+    input logic      [    SAMPLE_W-1:0]             tab_last_index,
+    input logic      [     GROUP_W-1:0]             tab_last_sample,
+    input logic                                     tab_table_bad,
+    input logic                                     sel_start,
+    input logic                                     sel_flush,
+    input logic                                     sel_pass_start,
+    input logic      [      CAND_W-1:0]             sel_pass_first_cand,
+    input logic      [    COUNT8_W-1:0]             sel_pass_cands,
+    input logic      [SEL_STREAM_W-1:0]             sel_pass_first_stream,
+    input logic                                     sel_pass_stored,
+    input logic                                     sel_iterate,
+    input logic                                     sel_done,
+    input logic      [    COUNT8_W-1:0]             sel_chosen_users,
+    input logic      [    COUNT8_W-1:0]             sel_chosen_streams,
+    input logic      [       NUSER-1:0][CAND_W-1:0] sel_order
 );
 
   // START
@@ -217,7 +219,25 @@ module czf_jobctl_check
   a_no_grant_bank_zero :
   assert property (result_push && !granted_job |-> !result_bank);
 
+  // SELECTION TABLE AS READ
+  // czf_jobctl sees the table only through the read port of czf_regs, whose checker compares every
+  // read with the table. The candidates of the job in the engine are kept here as they are read,
+  // and the check walk must have read every one of them before the first pass.
+  sel_cand_t [ NCAND-1:0] sel_table;
+  logic      [ NCAND-1:0] cand_seen;
+  logic                   read_before;
+  logic      [CAND_W-1:0] read_cand_before;
+
+  always_ff @(posedge clk) begin
+    read_before      <= tab_rd_en;
+    read_cand_before <= tab_rd_cand;
+    if (!rst_n || pop) cand_seen <= '0;
+    else if (read_before) cand_seen[read_cand_before] <= 1'b1;
+    if (read_before) sel_table[read_cand_before] <= tab_rd_data;
+  end
+
   // The job in the engine locks what it names from the take to the push, also before its grant.
+  // A selection job's candidates count once they have been read.
   logic [NLAYOUT-1:0] job_layouts;
   logic [NLAYOUT-1:0] job_overlong;
 
@@ -226,7 +246,9 @@ module czf_jobctl_check
     job_overlong = '0;
     if (sel_job) begin
       for (int c = 0; c < NCAND; c++) begin
-        if (CAND_W'(c) <= job.sel_job.cands_m1) job_layouts[sel_table.cand[c].layout] = 1'b1;
+        if ((CAND_W'(c) <= job.sel_job.cands_m1) && cand_seen[c]) begin
+          job_layouts[sel_table[c].layout] = 1'b1;
+        end
       end
     end else begin
       for (int u = 0; u < NUSER; u++) begin
@@ -240,7 +262,7 @@ module czf_jobctl_check
 
   a_layouts_locked_in_engine :
   assert property (in_engine |-> ((run_layouts & job_layouts) == job_layouts) &&
-                   (job_layouts != '0));
+                   ((job_layouts != '0) || (sel_job && !cand_seen[0])));
 
   a_slot_locked_in_engine :
   assert property (in_engine && !sel_job |-> run_slots[job.tmap_slot]);
@@ -255,6 +277,38 @@ module czf_jobctl_check
   a_check_latency :
   assert property (pop && !head_flushed && !head_sel ##1 (!abort_job) [* CHECK_LAT - 1] |=>
                    (disp_req || result_push || !result_space) && !(disp_req && result_push));
+
+  // Every mask check is on all sixteen antennas, and a job of more than eight is refused.
+  a_check_mask_zero :
+  assert property (check_done && (job.ant_mask == '0) |-> check_status == JOB_BAD_MODE);
+
+  a_check_nt_limit :
+  assert property (check_done && (job.nt > ANT_COUNT_W'(SOUND_ANT_MAX)) |->
+                   check_status == JOB_BAD_MODE);
+
+  a_check_nt_mask :
+  assert property (in_engine && !flushed_job |-> job.nt == ANT_COUNT_W'($countones(job.ant_mask)));
+
+  // Streams are compared with the count of all sixteen mask bits: K and every user's Nc for a
+  // sounding job, K_LIMIT for a selection job.
+  logic streams_over_nt;
+
+  always_comb begin
+    streams_over_nt = 1'b0;
+    if (job.sel) begin
+      streams_over_nt = (int'(job.sel_job.streams_m1) + 1) > $countones(job.ant_mask);
+    end else begin
+      if (int'(job.k) > $countones(job.ant_mask)) streams_over_nt = 1'b1;
+      for (int u = 0; u < NUSER; u++) begin
+        if ((COUNT8_W'(u) < job.users) && (int'(job.nc[u]) > $countones(job.ant_mask))) begin
+          streams_over_nt = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_check_streams_nt :
+  assert property (check_done && streams_over_nt |-> check_status == JOB_BAD_MODE);
 
   a_check_overlong :
   assert property (check_done && !job.sel && !mode_bad && (job_overlong != '0) |->
@@ -460,7 +514,7 @@ module czf_jobctl_check
     exp_first_stream = '0;
     for (int c = 0; c < NCAND; c++) begin
       if (CAND_W'(c) <= job.sel_job.cands_m1) begin
-        if ((c == 0) || (streams + int'(sel_table.cand[c].nc) > NSTREAM)) begin
+        if ((c == 0) || (streams + int'(sel_table[c].nc) > NSTREAM)) begin
           if (passes < MAX_PASSES) begin
             exp_first_cand[passes]   = CAND_W'(c);
             exp_first_stream[passes] = SEL_STREAM_W'(total);
@@ -470,8 +524,8 @@ module czf_jobctl_check
           streams = 0;
         end
         users   = users + 1;
-        streams = streams + int'(sel_table.cand[c].nc);
-        total   = total + int'(sel_table.cand[c].nc);
+        streams = streams + int'(sel_table[c].nc);
+        total   = total + int'(sel_table[c].nc);
         if (passes <= MAX_PASSES) begin
           exp_cands[passes-1]   = COUNT8_W'(users);
           exp_streams[passes-1] = COUNT8_W'(streams);
@@ -565,6 +619,30 @@ module czf_jobctl_check
   assert property (sel_start |-> in_engine && sel_job && (since_take == sel_check_end));
 
   // Passes in order, each on an idle reader, at most seven, with the fields of the packing rule
+  // The table is read through the port: candidates of the job only, under the job, every one of
+  // them by the first pass, and the sample reads at the job's own count.
+  logic [NCAND-1:0] cands_named;
+
+  always_comb begin
+    for (int c = 0; c < NCAND; c++) cands_named[c] = (CAND_W'(c) <= job.sel_job.cands_m1);
+  end
+
+  a_sel_read_in_job :
+  assert property (tab_rd_en |-> in_engine && sel_job);
+
+  a_sel_read_in_range :
+  assert property (tab_rd_en |-> tab_rd_cand <= job.sel_job.cands_m1);
+
+  a_sel_read_all_by_start :
+  assert property (sel_start |-> (cand_seen & cands_named) == cands_named);
+
+  a_sel_sample_index :
+  assert property (in_engine && sel_job && (since_take > SEL_COUNT_W'(1)) |->
+                   tab_last_index == job.sel_job.samples_m1);
+
+  a_sel_table_bad :
+  assert property (check_done && sel_job && tab_table_bad |-> check_status == JOB_BAD_MODE);
+
   a_sel_start_first_pass :
   assert property (sel_start |-> sel_pass_start && (passes_started == '0));
 
@@ -619,16 +697,16 @@ module czf_jobctl_check
     word_ok = job.sel && !job.su && !job.frobenius && !job.limit &&
         (job.mmse == job.sel_job.snr) && (job.users == exp_cands[pass_now[2:0]]) &&
         (job.k == exp_streams[pass_now[2:0]]) && (job.period == PERIOD_W'({job.k, 3'b000})) &&
-        (job.ngroups == NGROUPS_W'(sel_table.sample[job.sel_job.samples_m1]) + 1'b1);
+        (job.ngroups == NGROUPS_W'(tab_last_sample) + 1'b1);
     stream = 0;
     word_cand = '0;
     for (int u = 0; u < NUSER; u++) begin
       if (COUNT8_W'(u) < job.users) begin
         word_cand = exp_first_cand[pass_now[2:0]] + CAND_W'(u);
-        word_ok = word_ok && (job.addr[u] == sel_table.cand[word_cand].addr) &&
-            (job.len[u] == sel_table.cand[word_cand].len) &&
-            (job.layout[u] == sel_table.cand[word_cand].layout) &&
-            (job.nc[u] == sel_table.cand[word_cand].nc) &&
+        word_ok = word_ok && (job.addr[u] == sel_table[word_cand].addr) &&
+            (job.len[u] == sel_table[word_cand].len) &&
+            (job.layout[u] == sel_table[word_cand].layout) &&
+            (job.nc[u] == sel_table[word_cand].nc) &&
             (job.first_stream[u] == STREAM_W'(stream));
         stream = stream + int'(job.nc[u]);
       end
@@ -731,9 +809,14 @@ bind czf_jobctl czf_jobctl_check #(
     .job_bank              (bank.job_bank),
     .write_valid           (wwrite.valid),
     .write_bank            (wwrite.bank),
-    .write_addr            (wwrite.addr),
+    .write_addr            (wwrite.addr[GROUP_W-1:0]),
     .write_last            (wwrite.last),
-    .sel_table             (tab.entries),
+    .tab_rd_en             (tab.rd_en),
+    .tab_rd_cand           (tab.rd_cand),
+    .tab_rd_data           (tab.rd_data),
+    .tab_last_index        (tab.last_index),
+    .tab_last_sample       (tab.last_sample),
+    .tab_table_bad         (tab.table_bad),
     .sel_start             (sel.start),
     .sel_flush             (sel.flush),
     .sel_pass_start        (sel.pass_start),
