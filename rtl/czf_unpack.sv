@@ -403,10 +403,7 @@ module czf_unpack
   assign g_rd_row[1] = report.base_row[g_tag.user] + ROW_W'(g_odd >> 1);
 
   logic                            h_valid;
-  // The first-pair flag is only needed at stage D.
-  /* verilator lint_off UNUSEDSIGNAL */
   tag_t                            h_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
   desc_entry_t                     h_entry0;
   desc_entry_t                     h_entry1;
   logic                            h_swap;  // the low word sits in the odd bank
@@ -461,6 +458,7 @@ module czf_unpack
       .in_valid    (h_valid),
       .in_user     (h_tag.user),
       .in_last     (h_tag.last),
+      .in_open     (h_tag.first && (h_tag.user == '0)),
       .in_second   (h_tag.second),
       .in_grp      (h_tag.grp),
       .in_grp_first(h_tag.grp_first),

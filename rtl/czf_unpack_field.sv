@@ -10,6 +10,7 @@ module czf_unpack_field
     input logic                                                 in_valid,
     input logic               [     USER_W-1:0]                 in_user,
     input logic                                                 in_last,
+    input logic                                                 in_open,
     input logic                                                 in_second,
     input logic               [    GROUP_W-1:0]                 in_grp,
     input logic                                                 in_grp_first,
@@ -56,6 +57,7 @@ module czf_unpack_field
   logic                           i_valid;
   logic        [      USER_W-1:0] i_user;
   logic                           i_last;
+  logic                           i_open;
   logic                           i_second;
   logic        [     GROUP_W-1:0] i_grp;
   logic                           i_grp_first;
@@ -74,6 +76,7 @@ module czf_unpack_field
   always_ff @(posedge clk) begin
     i_user      <= in_user;
     i_last      <= in_last;
+    i_open      <= in_open;
     i_second    <= in_second;
     i_grp       <= in_grp;
     i_grp_first <= in_grp_first;
@@ -89,11 +92,12 @@ module czf_unpack_field
   logic                        j_valid;
   logic        [   USER_W-1:0] j_user;
   logic                        j_last;
+  logic                        j_open;
   logic                        j_second;
   logic        [  GROUP_W-1:0] j_grp;
   logic                        j_grp_first;
   logic                        j_grp_last;
-  // The reserved bits of the entries are not used.
+  // The reserved bits and the row's bit 3 of the entries are not used.
   /* verilator lint_off UNUSEDSIGNAL */
   desc_entry_t                 j_entry0;
   desc_entry_t                 j_entry1;
@@ -108,6 +112,7 @@ module czf_unpack_field
   always_ff @(posedge clk) begin
     j_user      <= i_user;
     j_last      <= i_last;
+    j_open      <= i_open;
     j_second    <= i_second;
     j_grp       <= i_grp;
     j_grp_first <= i_grp_first;
@@ -118,6 +123,9 @@ module czf_unpack_field
   end
 
   // STAGE J: FIELDS AND ANGLE INDICES
+  // The angle row is a lane of the sounding path, so the entry's row bit 3 is dropped. An entry with
+  // a row of 8 or above lies outside every job that can run, whose Nt is at most 8, and the weights
+  // of its user are undefined.
   logic [WIDTH_W-1:0] width0;
   logic [WIDTH_W-1:0] width1;
   logic [ CODE_W-1:0] code0;
@@ -132,15 +140,18 @@ module czf_unpack_field
   assign code1  = low_bits(rest, width1);
   assign send   = {j_second && is_angle(j_entry1.kind), is_angle(j_entry0.kind)};
 
+  // A pair without angles still sends a beat when it opens the group or ends a user. The givens
+  // window starts at the group's first beat, so a layout that begins with skip fields must not
+  // delay it.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) angle.valid <= 1'b0;
-    else angle.valid <= j_valid && (|send || j_last);
+    else angle.valid <= j_valid && (|send || j_open || j_last);
   end
 
   always_ff @(posedge clk) begin
     angle.angle_valid <= send;
     angle.is_psi      <= {j_entry1.kind == FIELD_PSI, j_entry0.kind == FIELD_PSI};
-    angle.row         <= {j_entry1.row, j_entry0.row};
+    angle.row         <= {j_entry1.row_low, j_entry0.row_low};
     angle.col         <= {j_entry1.col, j_entry0.col};
     angle.index[0]    <= angle_index(j_entry0.kind == FIELD_PSI, width0, code0);
     angle.index[1]    <= angle_index(j_entry1.kind == FIELD_PSI, width1, code1);

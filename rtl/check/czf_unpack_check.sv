@@ -5,7 +5,8 @@ module czf_unpack_check
     parameter int ROW_W         = 8,
     parameter int SLICE_W       = 10,
     parameter int STREAM_WORD_W = 15,
-    parameter int HDR_ITEM_LAT  = 4    // header token to the first item
+    parameter int HDR_ITEM_LAT  = 4,   // header token to the first item
+    parameter int TOKEN_BEAT    = 10   // group token to the group's first beat
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -23,6 +24,9 @@ module czf_unpack_check
     input logic        [         1:0]                    is_psi,
     input logic        [         1:0][ANGLE_INDEX_W-1:0] index,
     input logic        [  USER_W-1:0]                    beat_user,
+    input logic                                          desc_rd_en,
+    input logic        [LAYOUT_W-1:0]                    desc_rd_layout,
+    input logic        [ FIELD_W-2:0]                    desc_rd_pair,
     input logic                                          user_last,
     input logic                                          field_valid,
     input field_type_e                                   field_kind0,
@@ -99,6 +103,11 @@ module czf_unpack_check
   a_beat_order :
   assert property (@(posedge clk) disable iff (!judge) beat_valid |-> beat_user == next_user && COUNT8_W'(beat_user) < users);
 
+  // The givens window opens at a group's first beat, so that beat leaves a fixed time after the
+  // token whatever the layouts hold, also when the first fields are skip fields.
+  a_first_beat_fixed :
+  assert property (@(posedge clk) disable iff (!judge || start || flush) grp_valid && job_active |-> ##TOKEN_BEAT beat_valid && beat_user == '0);
+
   for (genvar s = 0; s < 2; s++) begin : g_slot
     a_index_odd_code :
     assert property (@(posedge clk) disable iff (!judge) beat_valid && angle_valid[s] |-> index[s] != '0);
@@ -106,6 +115,12 @@ module czf_unpack_check
     a_psi_range :
     assert property (@(posedge clk) disable iff (!judge) beat_valid && angle_valid[s] && is_psi[s] |-> index[s][ANGLE_INDEX_W-1-:2] == '0);
   end
+
+  // DESCRIPTOR READS
+  // A pair read lies inside the field count of its layout, which may reach 128 entries.
+  a_desc_pair_in_layout :
+  assert property (@(posedge clk) disable iff (!judge) desc_rd_en |-> layout_cfg[desc_rd_layout].num_fields != '0 &&
+      (FIELD_W + 1)'({desc_rd_pair, 1'b0}) < layout_cfg[desc_rd_layout].num_fields);
 
   // Wider angle codes would not fit the index, and the table refuses them on write.
   a_phi_width0 :
@@ -273,6 +288,9 @@ bind czf_unpack czf_unpack_check #(
     .is_psi         (angle.is_psi),
     .index          (angle.index),
     .beat_user      (angle.user),
+    .desc_rd_en     (desc.rd_en),
+    .desc_rd_layout (desc.rd_layout),
+    .desc_rd_pair   (desc.rd_pair),
     .user_last      (angle.user_last),
     .field_valid    (u_field.j_valid),
     .field_kind0    (u_field.j_entry0.kind),
