@@ -19,9 +19,12 @@ module czf_givens
   end
 
   // JOB SHAPE
-  logic [ USER_W-1:0] last_user;
-  logic [STAGE_W-1:0] user_stages[NUSER];
+  // czf_jobctl refuses a job of more than NLANE antennas, so the count fits a lane count.
+  logic [COUNT8_W-1:0] job_nt;
+  logic [  USER_W-1:0] last_user;
+  logic [ STAGE_W-1:0] user_stages[NUSER];
 
+  assign job_nt = COUNT8_W'(cfg.job.nt);
   assign last_user = USER_W'(cfg.job.users - COUNT8_W'(1));
 
   for (genvar u = 0; u < NUSER; u++) begin : g_user_stages
@@ -29,7 +32,7 @@ module czf_givens
     logic [COUNT8_W-1:0] nt_less_one;
 
     assign nc = COUNT8_W'(cfg.job.nc[u]);
-    assign nt_less_one = cfg.job.nt - COUNT8_W'(1);
+    assign nt_less_one = job_nt - COUNT8_W'(1);
     assign user_stages[u] = STAGE_W'(nc < nt_less_one ? nc : nt_less_one);
   end
 
@@ -51,11 +54,11 @@ module czf_givens
       if (angle.valid) begin
         for (int lane = 0; lane < 2; lane++) begin
           for (int j = 0; j < ANGLES; j++) begin
-            if (angle.angle_valid[lane] && angle.col[lane] == ANT_W'(s)) begin
-              if (!angle.is_psi[lane] && angle.row[lane] == ANT_W'(s + j)) begin
+            if (angle.angle_valid[lane] && angle.col[lane] == LANE_W'(s)) begin
+              if (!angle.is_psi[lane] && angle.row[lane] == LANE_W'(s + j)) begin
                 word[j*ANGLE_INDEX_W+:ANGLE_INDEX_W] <= angle.index[lane];
               end
-              if (angle.is_psi[lane] && angle.row[lane] == ANT_W'(s + 1 + j)) begin
+              if (angle.is_psi[lane] && angle.row[lane] == LANE_W'(s + 1 + j)) begin
                 word[(ANGLES+j)*ANGLE_INDEX_W+:ANGLE_INDEX_W] <= angle.index[lane];
               end
             end
@@ -202,7 +205,7 @@ module czf_givens
   always_comb begin
     launch_token.valid     = launch_now;
     launch_token.step      = '0;
-    launch_token.nt        = cfg.job.nt;
+    launch_token.nt        = job_nt;
     launch_token.stages    = user_stages[launch_user];
     launch_token.column    = launch_column;
     launch_token.angle_set = launch_base + ANGLE_SET_W'(launch_user);

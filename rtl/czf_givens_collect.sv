@@ -31,7 +31,7 @@ module czf_givens_collect
   write_t                 write_token;
   logic   [LOOKAHEAD-1:0] write_valid_pipe;
   logic                   write_valid;
-  logic   [    ANT_W-1:0] write_row;
+  logic   [   LANE_W-1:0] write_row;
   logic                   write_row_used;
 
   czf_arith_delay #(
@@ -49,7 +49,7 @@ module czf_givens_collect
   end
 
   assign write_valid = write_valid_pipe[LOOKAHEAD-1];
-  assign write_row = ANT_W'(write_token.nt - COUNT8_W'(1) - COUNT8_W'(write_token.step));
+  assign write_row = LANE_W'(write_token.nt - COUNT8_W'(1) - COUNT8_W'(write_token.step));
   assign write_row_used = write_valid && COUNT8_W'(write_token.step) < write_token.nt;
 
   // EMISSION
@@ -76,9 +76,9 @@ module czf_givens_collect
     read_nt     <= emit_nt;
   end
 
-  cfp_t row_data[NANT];
+  cfp_t row_data[NLANE];
 
-  for (genvar r = 0; r < NANT; r++) begin : g_row
+  for (genvar r = 0; r < NLANE; r++) begin : g_row
     czf_ram_1r1w #(
         .DEPTH(COLLECT_SLOTS),
         .WIDTH($bits(cfp_t))
@@ -88,7 +88,7 @@ module czf_givens_collect
         .re   (emit),
         .raddr(emit_launch[COLLECT_W-1:0]),
         .rdata(row_data[r]),
-        .we   (write_row_used && write_row == ANT_W'(r)),
+        .we   (write_row_used && write_row == LANE_W'(r)),
         .waddr(write_token.launch[COLLECT_W-1:0]),
         .wdata(row)
     );
@@ -124,7 +124,7 @@ module czf_givens_collect
     vcol.stream    <= read_tag.stream;
     vcol.first     <= read_tag.first;
     vcol.last      <= read_tag.last;
-    for (int r = 0; r < NANT; r++) begin
+    for (int r = 0; r < NLANE; r++) begin
       vcol.data[r] <= COUNT8_W'(r) < read_nt ? row_data[r] : '0;
     end
   end

@@ -32,21 +32,21 @@ module czf_givens_pe
 
   // DECODE
   // A column runs ops n = 0..Nt-1-STAGE here: rotations with incoming rows, then its own row.
-  logic [SUM_W-1:0] step_end;
-  logic             rotate;
-  logic             own;
-  logic             active;
-  logic             use_angles;
-  logic [ANT_W-1:0] row_l;
-  logic             psi_present;
-  logic             phi_present;
+  logic [ SUM_W-1:0] step_end;
+  logic              rotate;
+  logic              own;
+  logic              active;
+  logic              use_angles;
+  logic [LANE_W-1:0] row_l;
+  logic              psi_present;
+  logic              phi_present;
 
   assign step_end = SUM_W'(token_in.step) + SUM_W'(STAGE + 1);
   assign rotate = token_in.valid && step_end < SUM_W'(token_in.nt);
   assign own = token_in.valid && step_end == SUM_W'(token_in.nt);
   assign active = rotate || own;
   assign use_angles = STAGE_W'(STAGE) < token_in.stages;
-  assign row_l = ANT_W'(token_in.nt - COUNT8_W'(1) - COUNT8_W'(token_in.step));
+  assign row_l = LANE_W'(token_in.nt - COUNT8_W'(1) - COUNT8_W'(token_in.step));
   assign psi_present = rotate && use_angles;
   assign phi_present = use_angles && ((rotate && token_in.step != '0) || own);
 
@@ -67,12 +67,12 @@ module czf_givens_pe
       .wdata(bank_wdata)
   );
 
-  logic [ANT_W-1:0] read_row;
-  logic             read_psi;
-  logic             read_phi;
-  logic             read_first;
-  logic             read_own;
-  logic             read_one;
+  logic [LANE_W-1:0] read_row;
+  logic              read_psi;
+  logic              read_phi;
+  logic              read_first;
+  logic              read_own;
+  logic              read_one;
 
   always_ff @(posedge clk) begin
     read_row   <= row_l;

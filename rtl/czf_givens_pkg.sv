@@ -7,7 +7,7 @@ package czf_givens_pkg;
   localparam int STAGE_W = $clog2(STAGES + 1);  // holds 0..4
   localparam int COLUMN_W = $clog2(MAX_NC);
   localparam int STEP_W = 3;  // op index n within a stage, 0..7
-  localparam int STEPS = NANT;  // ops a column spends in each stage
+  localparam int STEPS = NLANE;  // ops a column spends in each stage
 
   // ANGLE STORE
   localparam int ANGLE_SETS = 32;  // users whose angles are held
@@ -15,7 +15,7 @@ package czf_givens_pkg;
 
   // Angles of stage i: phi(k, i) for k = i..6, then psi(l, i) for l = i+1..7.
   function automatic int bank_angles(input int stage);
-    return NANT - 1 - stage;
+    return NLANE - 1 - stage;
   endfunction
 
   function automatic int bank_width(input int stage);

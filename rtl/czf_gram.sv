@@ -17,7 +17,7 @@ module czf_gram
   // H skew buffer: a slot of eight rows for each of the last 16 groups
   localparam int HBUF_GROUP_W = 4;
   localparam int HBUF_DEPTH = (2 ** HBUF_GROUP_W) * NSTREAM;
-  localparam int HROW_W = $bits(cfp_t) * NANT;
+  localparam int HROW_W = $bits(cfp_t) * NLANE;
 
   // Output delay ring, which puts the last entry of every group at a fixed time
   localparam int RING_W = 6;
@@ -25,7 +25,7 @@ module czf_gram
   localparam int MAX_ENTRIES = NSTREAM * (NSTREAM + 1) / 2;
   localparam int RING_SPAN = MAX_ENTRIES + 1;  // read distance of the last entry at K = 8 is 1
 
-  typedef logic [NANT-1:0][$bits(cfp_t)-1:0] hrow_t;
+  typedef logic [NLANE-1:0][$bits(cfp_t)-1:0] hrow_t;
 
   typedef struct packed {
     logic [GROUP_W-1:0]  grp;
@@ -81,8 +81,8 @@ module czf_gram
     row_grp       <= vcol.grp;
     row_grp_first <= vcol.grp_first;
     row_grp_last  <= vcol.grp_last;
-    for (int a = 0; a < NANT; a++) begin
-      if (COUNT8_W'(a) < cfg.job.nt) begin
+    for (int a = 0; a < NLANE; a++) begin
+      if (ANT_COUNT_W'(a) < cfg.job.nt) begin
         row_data[a] <= {fp_neg(vcol.data[a].im), vcol.data[a].re};
       end else begin
         row_data[a] <= '0;
@@ -237,9 +237,9 @@ module czf_gram
   logic       diagonal;
   hrow_t      pivot_row;
   hrow_t      left_row;
-  cfp_t       left       [NANT];
-  cfp_t       right      [NANT];
-  cfp_t       column     [NANT];
+  cfp_t       left       [NLANE];
+  cfp_t       right      [NLANE];
+  cfp_t       column     [NLANE];
   logic       dot_valid;
   entry_tag_t dot_tag;
   fp_t        dot_addend;
@@ -248,7 +248,7 @@ module czf_gram
   assign left_row = diagonal ? local_rdata : pivot_row;
 
   always_comb begin
-    for (int a = 0; a < NANT; a++) begin
+    for (int a = 0; a < NLANE; a++) begin
       column[a] = local_rdata[a];
       column[a].im = fp_neg(column[a].im);
     end
@@ -264,7 +264,7 @@ module czf_gram
   end
 
   always_ff @(posedge clk) begin
-    for (int a = 0; a < NANT; a++) begin
+    for (int a = 0; a < NLANE; a++) begin
       left[a]  <= left_row[a];
       right[a] <= column[a];
     end

@@ -31,7 +31,7 @@ module czf_sel
   // LOAD
   logic                                   load_we;
   logic [  SEL_ROW_W-1:0]                 load_waddr;
-  cfp_t [       NANT-1:0]                 load_wdata;
+  cfp_t [      NLANE-1:0]                 load_wdata;
   logic [SEL_STREAMS-1:0][SNR_CODE_W-1:0] codes;
 
   czf_sel_load u_load (
@@ -133,8 +133,8 @@ module czf_sel
   logic                    new_valid;
   logic [SEL_STREAM_W-1:0] new_stream;
   logic [    SAMPLE_W-1:0] new_sample;
-  cfp_t [        NANT-1:0] x_new;
-  cfp_t [        NANT-1:0] store_rdata;
+  cfp_t [       NLANE-1:0] x_new;
+  cfp_t [       NLANE-1:0] store_rdata;
 
   czf_sel_rows u_rows (
       .clk       (clk),
@@ -160,10 +160,10 @@ module czf_sel
   assign store_waddr = proj_we ? {new_stream, new_sample} : load_waddr;
 
   // DOT PRODUCT
-  cfp_t [NANT-1:0] q_dot;
-  cfp_t            d;
-  cfp_t [NANT-1:0] x_late;
-  logic            dot_overflow;
+  cfp_t [NLANE-1:0] q_dot;
+  cfp_t             d;
+  cfp_t [NLANE-1:0] x_late;
+  logic             dot_overflow;
 
   czf_sel_dot u_dot (
       .clk       (clk),

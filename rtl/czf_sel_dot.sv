@@ -12,12 +12,12 @@ module czf_sel_dot
     input logic rd_en,
     input logic rd_project, // q from the holding, row written back
 
-    input cfp_t [NANT-1:0] rdata,  // in the cycle after the read
-    input cfp_t [NANT-1:0] q_dot,  // beside the registered row
+    input cfp_t [NLANE-1:0] rdata,  // in the cycle after the read
+    input cfp_t [NLANE-1:0] q_dot,  // beside the registered row
 
     // Towards the update
-    output cfp_t            d,
-    output cfp_t [NANT-1:0] x_late,
+    output cfp_t             d,
+    output cfp_t [NLANE-1:0] x_late,
 
     output logic overflow
 );
@@ -28,7 +28,7 @@ module czf_sel_dot
   localparam int P_STAGE = D_STAGE + CMUL_LAT;  // delayed row at the update's czf_cadd
   localparam int X_DELAY = P_STAGE - X_STAGE;
 
-  typedef cfp_t [NANT-1:0] row_t;
+  typedef cfp_t [NLANE-1:0] row_t;
 
   // TAGS
   logic valid  [1:D_STAGE];
@@ -59,7 +59,7 @@ module czf_sel_dot
   end
 
   always_comb begin
-    for (int a = 0; a < NANT; a++) begin
+    for (int a = 0; a < NLANE; a++) begin
       x_terms[a] = x[a];
       q_terms[a] = q_dot[a];
     end

@@ -20,7 +20,7 @@ module czf_sel_energy
     input logic                    new_e0,
     input logic                    new_drop,
     input logic                    new_norm,         // normalization, energy and rsqrt
-    input cfp_t [        NANT-1:0] x_new,
+    input cfp_t [       NLANE-1:0] x_new,
 
     // Row energies towards the metrics
     output logic                    energy_valid,
@@ -92,14 +92,14 @@ module czf_sel_energy
   end
 
   // ENERGY
-  fp_t  square         [     NANT] [2];
-  logic square_overflow[     NANT] [2];
+  fp_t  square         [    NLANE] [2];
+  logic square_overflow[    NLANE] [2];
   fp_t  part           [SUM_TERMS];
   logic part_overflow  [SUM_TERMS];
   fp_t  n;
   logic n_overflow;
 
-  for (genvar a = 0; a < NANT; a++) begin : g_energy
+  for (genvar a = 0; a < NLANE; a++) begin : g_energy
     czf_fmul u_square_re (
         .clk     (clk),
         .a       (x_new[a].re),
@@ -175,7 +175,7 @@ module czf_sel_energy
   always_comb begin
     square_any = 1'b0;
     part_any   = 1'b0;
-    for (int a = 0; a < NANT; a++) begin
+    for (int a = 0; a < NLANE; a++) begin
       square_any |= square_overflow[a][0] | square_overflow[a][1];
       part_any |= part_overflow[a];
     end

@@ -20,7 +20,7 @@ module czf_sel_load
     input logic [ GROUP_W-1:0] vcol_grp,
     input logic [STREAM_W-1:0] vcol_stream,
     input logic                vcol_last,
-    input cfp_t [    NANT-1:0] vcol_data,
+    input cfp_t [   NLANE-1:0] vcol_data,
 
     // Header step codes
     input  logic                                   snr_valid,
@@ -32,7 +32,7 @@ module czf_sel_load
     // Row writes
     output logic                 we,
     output logic [SEL_ROW_W-1:0] waddr,
-    output cfp_t [     NANT-1:0] wdata
+    output cfp_t [    NLANE-1:0] wdata
 );
 
   // PASS
@@ -87,7 +87,7 @@ module czf_sel_load
 
   always_ff @(posedge clk) begin
     waddr <= {row_stream, hit_index};
-    for (int a = 0; a < NANT; a++) begin
+    for (int a = 0; a < NLANE; a++) begin
       wdata[a].re <= vcol_data[a].re;
       wdata[a].im <= fp_neg(vcol_data[a].im);
     end

@@ -8,20 +8,20 @@ module czf_sel_rows
     // Rows of the passes
     input logic                 load_we,
     input logic [SEL_ROW_W-1:0] load_waddr,
-    input cfp_t [     NANT-1:0] load_wdata,
+    input cfp_t [    NLANE-1:0] load_wdata,
 
     // Rows written back by the projection
     input logic                 proj_we,
     input logic [SEL_ROW_W-1:0] proj_waddr,
-    input cfp_t [     NANT-1:0] proj_wdata,
+    input cfp_t [    NLANE-1:0] proj_wdata,
 
     // Read data in the cycle after the read
     input  logic                 re,
     input  logic [SEL_ROW_W-1:0] raddr,
-    output cfp_t [     NANT-1:0] rdata
+    output cfp_t [    NLANE-1:0] rdata
 );
 
-  localparam int ROW_W = $bits(cfp_t) * NANT;
+  localparam int ROW_W = $bits(cfp_t) * NLANE;
 
   // WRITE PORT
   // The passes and the iterations never write in one cycle.

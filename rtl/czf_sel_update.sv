@@ -19,12 +19,12 @@ module czf_sel_update
     input logic                    rd_drop,         // last projection pass of an iteration
     input logic                    rd_norm,         // normalization, energy and rsqrt
     input logic                    rd_scale,        // normalization, q = x rsqrt(n)
-    input cfp_t [        NANT-1:0] rdata,
+    input cfp_t [       NLANE-1:0] rdata,
 
     // Dot product
-    output cfp_t [NANT-1:0] q_dot,
-    input  cfp_t            d,
-    input  cfp_t [NANT-1:0] x_late,
+    output cfp_t [NLANE-1:0] q_dot,
+    input  cfp_t             d,
+    input  cfp_t [NLANE-1:0] x_late,
 
     // Normalization, in the second read of a sample
     input fp_t  root,
@@ -41,7 +41,7 @@ module czf_sel_update
     output logic                    new_e0,
     output logic                    new_drop,
     output logic                    new_norm,
-    output cfp_t [        NANT-1:0] x_new,
+    output cfp_t [       NLANE-1:0] x_new,
 
     output logic overflow
 );
@@ -66,7 +66,7 @@ module czf_sel_update
     logic                        scale;
   } row_tag_t;
 
-  typedef cfp_t [NANT-1:0] row_t;
+  typedef cfp_t [NLANE-1:0] row_t;
 
   // TAGS
   logic     valid[1:NEW_STAGE];
@@ -100,14 +100,16 @@ module czf_sel_update
   // Q HOLDING
   // One q a sample, read twice a row: beside the row for d and beside d for the update.
   row_t [NSAMPLE-1:0] q_hold;  // flops, read by two multiplexers
-  cfp_t               product                                    [NANT];
+  cfp_t               product                                    [NLANE];
   logic               q_overflow;
 
   always_ff @(posedge clk) begin
     if (start) begin
       for (int s = 0; s < NSAMPLE; s++) q_hold[s] <= '0;
     end else if (valid[Q_STAGE] && tag[Q_STAGE].scale) begin
-      for (int a = 0; a < NANT; a++) q_hold[tag[Q_STAGE].sample][a] <= floor_at_q ? '0 : product[a];
+      for (int a = 0; a < NLANE; a++) begin
+        q_hold[tag[Q_STAGE].sample][a] <= floor_at_q ? '0 : product[a];
+      end
     end
   end
 
@@ -121,10 +123,10 @@ module czf_sel_update
   // is selected ahead of its register. The select of the other operand is held once a
   // multiplier, to cut its load from 400 selects to 50, and the block carries keep because
   // synthesis may otherwise join the equal copies back into one register.
-  logic            scale_next;
-  logic [NANT-1:0] scale_now;
-  row_t            operand;
-  row_t            q_update;
+  logic             scale_next;
+  logic [NLANE-1:0] scale_now;
+  row_t             operand;
+  row_t             q_update;
 
   assign scale_next = rst_n && !flush && valid[X_STAGE-1] && tag[X_STAGE-1].scale;
 
@@ -135,7 +137,7 @@ module czf_sel_update
   (* keep *)
   always_ff @(posedge clk) begin
     if (!rst_n || flush) scale_now <= '0;
-    else scale_now <= {NANT{scale_next}};
+    else scale_now <= {NLANE{scale_next}};
   end
 
   always_ff @(posedge clk) begin
@@ -143,10 +145,10 @@ module czf_sel_update
   end
 
   // UPDATE
-  logic product_overflow[NANT];
-  logic new_overflow    [NANT];
+  logic product_overflow[NLANE];
+  logic new_overflow    [NLANE];
 
-  for (genvar a = 0; a < NANT; a++) begin : g_update
+  for (genvar a = 0; a < NLANE; a++) begin : g_update
     cfp_t factor;
 
     assign factor = scale_now[a] ? '{im: FP_ZERO, re: root} : d;
@@ -190,7 +192,7 @@ module czf_sel_update
   always_comb begin
     q_overflow = 1'b0;
     sub_any    = 1'b0;
-    for (int a = 0; a < NANT; a++) begin
+    for (int a = 0; a < NLANE; a++) begin
       q_overflow |= product_overflow[a];
       sub_any |= new_overflow[a];
     end

@@ -9,7 +9,7 @@ import czf_float as fp
 import czf_model as model
 import czf_select as sel
 
-NANT = 8
+NLANE = 8
 NGROUPS = 1024
 
 ABORT_NONE = 0
@@ -88,7 +88,7 @@ def select(columns, nc, weights, u_limit, k_limit, alpha2, min_metric):
     column j of candidate c at sample s."""
     count = len(nc)
     samples = columns[0].shape[1]
-    shape = (count, sel.MAX_CANDIDATE_STREAMS, samples, NANT)
+    shape = (count, sel.MAX_CANDIDATE_STREAMS, samples, NLANE)
     re = np.zeros(shape, dtype=np.int64)
     im = np.zeros(shape, dtype=np.int64)
     w = np.full((count, sel.MAX_CANDIDATE_STREAMS), fp.FP_ONE, dtype=np.int64)
@@ -164,7 +164,7 @@ class UnitJob:
             raise ValueError("negative minimum metric")
         if len(self.passes()) > sel.MAX_PASSES:
             raise ValueError("more than seven passes")
-        if self.columns[0].shape != (self.streams, len(self.samples), NANT):
+        if self.columns[0].shape != (self.streams, len(self.samples), NLANE):
             raise ValueError("columns of the wrong shape")
         if (self.columns[0][:, :, self.nt:] != 0).any() or (self.columns[1][:, :, self.nt:] != 0).any():
             raise ValueError("entries at or above Nt are not +0")
@@ -191,7 +191,7 @@ class UnitJob:
         for stream in range(self.streams):
             for s in range(len(self.samples)):
                 entries = []
-                for a in range(NANT):
+                for a in range(NLANE):
                     entries.append(hex_float(self.columns[0][stream, s, a]))
                     entries.append(hex_float(self.columns[1][stream, s, a]))
                 out.append("col %d %d %s" % (stream, s, " ".join(entries)))
@@ -209,7 +209,7 @@ class UnitJob:
 def pack(values, nt):
     """Columns (N, S, 8) from complex values (N, S, nt)."""
     values = np.asarray(values, dtype=complex)
-    re = np.zeros(values.shape[:2] + (NANT,), dtype=np.int64)
+    re = np.zeros(values.shape[:2] + (NLANE,), dtype=np.int64)
     im = np.zeros_like(re)
     re[:, :, :nt] = fp.from_float(values.real)
     im[:, :, :nt] = fp.from_float(values.imag)
@@ -248,7 +248,7 @@ def reported_columns(rng, nt, nc, samples):
         v = v.reshape(len(owners), samples, nt, width)
         for position, c in enumerate(owners):
             values[first[c]:first[c + 1]] = v[position].transpose(2, 0, 1)
-    re = np.zeros((first[-1], samples, NANT), dtype=np.int64)
+    re = np.zeros((first[-1], samples, NLANE), dtype=np.int64)
     im = np.zeros_like(re)
     # V is exact in the format already, so this packs without rounding.
     re[:, :, :nt] = fp.from_float(values.real)

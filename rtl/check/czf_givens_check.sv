@@ -7,13 +7,13 @@ module czf_givens_check
     input logic rst_n,
 
     // Job
-    input logic                start,
-    input logic                flush,
-    input logic [COUNT8_W-1:0] users,
-    input logic [COUNT8_W-1:0] k,
-    input logic [COUNT8_W-1:0] nt,
-    input logic [PERIOD_W-1:0] period,
-    input logic                overflow,
+    input logic                   start,
+    input logic                   flush,
+    input logic [   COUNT8_W-1:0] users,
+    input logic [   COUNT8_W-1:0] k,
+    input logic [ANT_COUNT_W-1:0] nt,
+    input logic [   PERIOD_W-1:0] period,
+    input logic                   overflow,
 
     // Angle beats
     input logic              angle_valid,
@@ -26,7 +26,7 @@ module czf_givens_check
     input logic [STREAM_W-1:0] vcol_stream,
     input logic                vcol_first,
     input logic                vcol_last,
-    input cfp_t [    NANT-1:0] vcol_data,
+    input cfp_t [   NLANE-1:0] vcol_data,
 
     // Internal
     input logic user_done,
@@ -71,6 +71,11 @@ module czf_givens_check
   a_user_in_job :
   assert property (@(posedge clk) disable iff (!judge) angle_valid |-> COUNT8_W'(angle_user) < users)
   else $error("czf_givens: beat of user %0d in a job of %0d users", angle_user, users);
+
+  // czf_jobctl refuses a job of more antennas than the lanes.
+  a_nt_in_lanes :
+  assert property (@(posedge clk) disable iff (!judge) angle_valid |-> nt <= ANT_COUNT_W'(NLANE))
+  else $error("czf_givens: beat of a job of %0d antennas", nt);
 
   // Users come in order within a group, and every group starts again at user 0.
   logic [USER_W-1:0] next_user;
@@ -180,9 +185,9 @@ module czf_givens_check
         COLUMN_SPACING
     );
 
-  for (genvar a = 0; a < NANT; a++) begin : g_unused_rows
+  for (genvar a = 0; a < NLANE; a++) begin : g_unused_rows
     a_row_zero :
-    assert property (@(posedge clk) disable iff (!judge) vcol_valid && COUNT8_W'(a) >= nt |-> vcol_data[a] == '0)
+    assert property (@(posedge clk) disable iff (!judge) vcol_valid && ANT_COUNT_W'(a) >= nt |-> vcol_data[a] == '0)
     else $error("czf_givens: antenna row %0d not zero at Nt %0d", a, nt);
   end
 

@@ -21,8 +21,8 @@ module czf_givens_tb;
     int                nt;
     int                nc;
     angle_t            angles[   $];
-    bit     [FP_W-1:0] v_re  [NANT] [MAX_NC];
-    bit     [FP_W-1:0] v_im  [NANT] [MAX_NC];
+    bit     [FP_W-1:0] v_re  [NLANE] [MAX_NC];
+    bit     [FP_W-1:0] v_im  [NLANE] [MAX_NC];
   endclass
 
   case_c cases[$];
@@ -282,19 +282,19 @@ module czf_givens_tb;
     job_t                             job;
     logic    [1:0]                    lanes_valid;
     logic    [1:0]                    lanes_psi;
-    logic    [1:0][        ANT_W-1:0] lanes_row;
-    logic    [1:0][        ANT_W-1:0] lanes_col;
+    logic    [1:0][        LANE_W-1:0] lanes_row;
+    logic    [1:0][        LANE_W-1:0] lanes_col;
     logic    [1:0][ANGLE_INDEX_W-1:0] lanes_index;
 
     period = 8 * plan.k;
     draw_pattern(plan, pattern);
 
     job = '0;
-    job.nt = COUNT8_W'(plan.nt);
+    job.nt = ANT_COUNT_W'(plan.nt);
     job.users = COUNT8_W'(plan.users);
     job.k = COUNT8_W'(plan.k);
     job.period = PERIOD_W'(period);
-    job.ant_mask = 8'((1 << plan.nt) - 1);
+    job.ant_mask = NANT'((1 << plan.nt) - 1);
     for (int u = 0; u < plan.users; u++) begin
       job.nc[u] = 3'(plan.nc[u]);
       job.first_stream[u] = STREAM_W'(plan.first_stream[u]);
@@ -328,8 +328,8 @@ module czf_givens_tb;
           next_angle[pattern[p].user]++;
           lanes_valid[lane] = 1'b1;
           lanes_psi[lane]   = a.is_psi;
-          lanes_row[lane]   = ANT_W'(a.row);
-          lanes_col[lane]   = ANT_W'(a.col);
+          lanes_row[lane]   = LANE_W'(a.row);
+          lanes_col[lane]   = LANE_W'(a.col);
           lanes_index[lane] = ANGLE_INDEX_W'(a.index);
         end
         angle.valid       <= !pattern[p].idle;
@@ -412,7 +412,7 @@ module czf_givens_tb;
           $display("ERROR: group %0d stream %0d: wrong tags", e.grp, e.stream);
           ok = 1'b0;
         end
-        for (int r = 0; r < NANT; r++) begin
+        for (int r = 0; r < NLANE; r++) begin
           bit [FP_W-1:0] want_re;
           bit [FP_W-1:0] want_im;
           want_re = r < e.nt ? cases[e.case_index].v_re[r][e.column] : '0;
@@ -471,7 +471,7 @@ module czf_givens_tb;
     if (plan.users != 0) run_job(plan, MAX_GROUPS_A_JOB + 1);
     jobs += 3;
 
-    for (int nt = 2; nt <= NANT; nt++) begin
+    for (int nt = 2; nt <= NLANE; nt++) begin
       for (int i = 0; i < cases.size(); i++) if (cases[i].nt == nt) pool.push_back(i);
       while (pool.size() > 0) begin
         plan = plan_job(nt, pool);

@@ -111,7 +111,7 @@ module czf_sel_tb;
   endfunction
 
   job_c            jobs   [$];
-  cfp_t [NANT-1:0] columns[$];
+  cfp_t [NLANE-1:0] columns[$];
 
   task automatic read_vectors(input string path);
     int               fd;
@@ -123,7 +123,7 @@ module czf_sel_tb;
     fp_t              mm;
     fp_t              re;
     fp_t              im;
-    cfp_t  [NANT-1:0] column;
+    cfp_t  [NLANE-1:0] column;
 
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
@@ -198,7 +198,7 @@ module czf_sel_tb;
           if ($fscanf(fd, "%d %d", v[0], v[1]) != 2) $fatal(1, "malformed col line in %s", path);
           if (columns.size() != job.col_base + v[0] * job.samples + v[1])
             $fatal(1, "column %0d %0d out of order in %s", v[0], v[1], path);
-          for (int a = 0; a < NANT; a++) begin
+          for (int a = 0; a < NLANE; a++) begin
             if ($fscanf(fd, "%h %h", re, im) != 2) $fatal(1, "malformed col line in %s", path);
             column[a] = '{re: re, im: im};
           end
@@ -416,25 +416,19 @@ module czf_sel_tb;
   endfunction
 
   // A column as the front end gives it for a group that is not sampled, zero at and above Nt.
-  function automatic logic [NANT-1:0][2*FP_W-1:0] junk_column(input int nt);
-    logic [NANT-1:0][2*FP_W-1:0] column;
-    for (int a = 0; a < NANT; a++) column[a] = a < nt ? {junk_float(), junk_float()} : '0;
+  function automatic logic [NLANE-1:0][2*FP_W-1:0] junk_column(input int nt);
+    logic [NLANE-1:0][2*FP_W-1:0] column;
+    for (int a = 0; a < NLANE; a++) column[a] = a < nt ? {junk_float(), junk_float()} : '0;
     return column;
   endfunction
 
-  function automatic sel_table_t random_table();
-    sel_table_t table_value;
-    for (int c = 0; c < NCAND; c++) begin
-      table_value.cand[c].addr = {8'($urandom), 32'($urandom)};
-      table_value.cand[c].len = REPORT_LEN_W'($urandom);
-      table_value.cand[c].layout = LAYOUT_W'($urandom);
-      table_value.cand[c].nc = 3'($urandom_range(1, MAX_NC));
-    end
-    for (int i = 0; i < NSAMPLE; i++) table_value.sample[i] = GROUP_W'($urandom);
-    table_value.alpha2 = junk_float();
-    table_value.min_metric = junk_float();
-    return table_value;
-  endfunction
+  // The shared part of the selection table, every field noise.
+  task automatic random_table();
+    for (int c = 0; c < NCAND; c++) tab.entries.cand[c].nc = 3'($urandom_range(1, MAX_NC));
+    for (int i = 0; i < NSAMPLE; i++) tab.entries.sample[i] = GROUP_W'($urandom);
+    tab.entries.alpha2 = junk_float();
+    tab.entries.min_metric = junk_float();
+  endtask
 
   // Pulses low and every field that is not valid in the cycle filled with noise. The driver
   // assigns one time unit after the edge, so it reads the unit's outputs of the cycle it drives.
@@ -457,7 +451,7 @@ module czf_sel_tb;
     vcol.stream = STREAM_W'($urandom);
     vcol.first = 1'($urandom);
     vcol.last = 1'($urandom);
-    vcol.data = junk_column(NANT);
+    vcol.data = junk_column(NLANE);
     snr.valid = 1'b0;
     snr.row = STREAM_W'($urandom);
     snr.count = 3'($urandom);
@@ -479,15 +473,14 @@ module czf_sel_tb;
     return word;
   endfunction
 
-  function automatic sel_table_t job_table(input job_c job);
-    sel_table_t table_value;
-    table_value = random_table();
-    for (int c = 0; c < job.cands; c++) table_value.cand[c].nc = 3'(job.nc[c]);
-    for (int i = 0; i < job.samples; i++) table_value.sample[i] = GROUP_W'(job.sample[i]);
-    table_value.alpha2 = job.alpha2;
-    table_value.min_metric = job.min_metric;
-    return table_value;
-  endfunction
+  // The job's candidates, samples and thresholds, noise past them.
+  task automatic job_table(input job_c job);
+    random_table();
+    for (int c = 0; c < job.cands; c++) tab.entries.cand[c].nc = 3'(job.nc[c]);
+    for (int i = 0; i < job.samples; i++) tab.entries.sample[i] = GROUP_W'(job.sample[i]);
+    tab.entries.alpha2 = job.alpha2;
+    tab.entries.min_metric = job.min_metric;
+  endtask
 
   // The flush or reset of an aborted job, in the current cycle. Nothing more is due from it.
   task automatic abort_job(input int kind);
@@ -631,7 +624,7 @@ module czf_sel_tb;
     overflow_wrong = 1'b0;
 
     // the table from the doorbell on
-    tab.entries = job_table(job);
+    job_table(job);
     repeat ($urandom_range(2, 10)) step();
 
     aborted = 1'b0;
@@ -680,7 +673,7 @@ module czf_sel_tb;
     event_end = -1;
 
     // the table and the job word change once the result is pushed
-    tab.entries = random_table();
+    random_table();
     ctl.job = $bits(sel_job_t)'($urandom);
     repeat ($urandom_range(1, 12)) step();
     if (job_failures == 0) passed++;
