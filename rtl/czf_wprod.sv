@@ -16,7 +16,7 @@ module czf_wprod
   localparam int COLUMN_SLOTS = 4;  // groups in the X and H column stores
   localparam int COLUMN_ADDR = $clog2(COLUMN_SLOTS) + STREAM_W;
   localparam int W_ROW_SLOTS = 8;  // groups in the W row store
-  localparam int W_ROW_ADDR = $clog2(W_ROW_SLOTS) + ANT_W;
+  localparam int W_ROW_ADDR = $clog2(W_ROW_SLOTS) + LANE_W;
   localparam int DELAY_DEPTH = 256;
   localparam int RECORDS = 32;
   localparam int POWER_DEPTH = 128;  // limit step, powers by entry
@@ -35,10 +35,10 @@ module czf_wprod
   logic [           COUNT8_W-1:0]              k;
   logic [           COUNT8_W-1:0]              nt;
   logic [            NSTREAM-1:0]              lane_used;
-  logic [               NANT-1:0]              row_used;
+  logic [              NLANE-1:0]              row_used;
   fp_t                                         gain;
   logic                                        frobenius;
-  logic [               NANT-1:0][  ANT_W-1:0] antenna;
+  logic [              NLANE-1:0][  ANT_W-1:0] antenna;
   logic [               NANT-1:0][NSTREAM-1:0] entry_used;
   logic [               NANT-1:0]              ant_used;
   logic                                        limit;
@@ -62,6 +62,8 @@ module czf_wprod
   logic                                        limit_overflow;
   logic                                        out_overflow;
   logic                                        word_limited;
+  logic                                        word_half;
+  logic [            GROUP_W-1:0]              word_grp;
 
   czf_wprod_ctl #(
       .STORE_DEPTH(STORE_DEPTH),
@@ -123,7 +125,8 @@ module czf_wprod
       .norm_take     (norm_take),
       .word_valid    (wwrite.valid),
       .word_bank     (wwrite.bank),
-      .word_addr     (wwrite.addr),
+      .word_half     (word_half),
+      .word_grp      (word_grp),
       .word_last     (wwrite.last),
       .sat_valid     (cfg.weight_sat_valid),
       .limited       (word_limited),
@@ -212,7 +215,7 @@ module czf_wprod
 
   // W is kept by column for the residual, and by row for the correction.
   logic                    w_valid;
-  logic [       ANT_W-1:0] w_row_index;
+  logic [      LANE_W-1:0] w_row_index;
   logic [    STREAM_W-1:0] w_col_index;
   logic                    w_final;
   logic [STORE_ADDR_W-1:0] w_column_addr;
@@ -355,7 +358,7 @@ module czf_wprod
   );
 
   logic                v_valid;
-  logic [   ANT_W-1:0] v_row;
+  logic [  LANE_W-1:0] v_row;
   logic [STREAM_W-1:0] v_col;
   logic                v_col_end;
   cfp_t                v_data;
@@ -442,6 +445,8 @@ module czf_wprod
       .overflow  (limit_overflow)
   );
 
+  assign wwrite.addr = {word_half, word_grp};
+
   czf_wprod_out #(
       .DELAY_DEPTH(DELAY_DEPTH)
   ) u_out (
@@ -458,6 +463,7 @@ module czf_wprod
       .scales      (scales),
       .scale_load  (scale_load),
       .limited     (scale_limited),
+      .half        (word_half),
       .word        (wwrite.data),
       .saturated   (cfg.weight_sat),
       .word_limited(word_limited),

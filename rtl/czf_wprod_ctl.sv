@@ -1,4 +1,4 @@
-// Job fields, input rows, group records and word write of the weight product.
+// Job fields, input rows, group records and half-word writes of the weight product.
 module czf_wprod_ctl
   import czf_pkg::*;
 #(
@@ -21,7 +21,7 @@ module czf_wprod_ctl
     input  logic                                 start,
     input  logic                                 flush,
     input  logic [        NANT-1:0]              ant_mask,
-    input  logic [    COUNT8_W-1:0]              job_nt,
+    input  logic [ ANT_COUNT_W-1:0]              job_nt,
     input  logic [    COUNT8_W-1:0]              job_k,
     input  logic [    PERIOD_W-1:0]              period,
     input  logic                                 job_frobenius,
@@ -32,12 +32,12 @@ module czf_wprod_ctl
     // Job fields for the stages
     output logic                                 clear,
     output logic [    COUNT8_W-1:0]              k,
-    output logic [    COUNT8_W-1:0]              nt,
+    output logic [    COUNT8_W-1:0]              nt,              // active antennas, one a lane
     output logic [     NSTREAM-1:0]              lane_used,
-    output logic [        NANT-1:0]              row_used,
+    output logic [       NLANE-1:0]              row_used,
     output fp_t                                  gain,
     output logic                                 frobenius,
-    output logic [        NANT-1:0][  ANT_W-1:0] antenna,
+    output logic [       NLANE-1:0][  ANT_W-1:0] antenna,         // physical antenna of each lane
     output logic [        NANT-1:0][NSTREAM-1:0] entry_used,
     output logic [        NANT-1:0]              ant_used,
     output logic                                 limit,
@@ -67,10 +67,11 @@ module czf_wprod_ctl
     output logic                                 fix_start,
     output logic                                 fix_identity,
     output logic                                 norm_take,
-    // Word write
+    // Half-word writes, two beats a group
     output logic                                 word_valid,
     output logic                                 word_bank,
-    output logic [     GROUP_W-1:0]              word_addr,
+    output logic                                 word_half,
+    output logic [     GROUP_W-1:0]              word_grp,
     output logic                                 word_last,
     output logic                                 sat_valid,
     input  logic                                 limited,
@@ -104,12 +105,12 @@ module czf_wprod_ctl
       ant_used  <= '0;
     end else begin
       k         <= job_k;
-      nt        <= job_nt;
+      nt        <= COUNT8_W'(job_nt);
       frobenius <= job_frobenius;
       limit     <= job_limit;
       ant_used  <= ant_mask;
       for (int j = 0; j < NSTREAM; j++) lane_used[j] <= COUNT8_W'(j) < job_k;
-      for (int a = 0; a < NANT; a++) row_used[a] <= COUNT8_W'(a) < job_nt;
+      for (int a = 0; a < NLANE; a++) row_used[a] <= ANT_COUNT_W'(a) < job_nt;
     end
   end
 
@@ -118,17 +119,18 @@ module czf_wprod_ctl
     ant_limit <= job_ant_limit;
   end
 
-  // Active antenna a drives the a-th set bit of the mask.
-  logic [NANT-1:0][  ANT_W-1:0] antenna_next;
-  logic [NANT-1:0][NSTREAM-1:0] entry_used_next;
+  // Active antenna a drives the a-th set bit of the mask. czf_jobctl refuses a mask of more than
+  // NLANE antennas, and set bits past the lanes are left unplaced.
+  logic [NLANE-1:0][  ANT_W-1:0] antenna_next;
+  logic [ NANT-1:0][NSTREAM-1:0] entry_used_next;
 
   always_comb begin
-    logic [ANT_W:0] count;
+    logic [ANT_COUNT_W-1:0] count;
     count = '0;
     antenna_next = '0;
     for (int p = 0; p < NANT; p++) begin
-      if (ant_mask[p]) begin
-        antenna_next[count[ANT_W-1:0]] = ANT_W'(p);
+      if (ant_mask[p] && count < ANT_COUNT_W'(NLANE)) begin
+        antenna_next[count[LANE_W-1:0]] = ANT_W'(p);
         count = count + 1'b1;
       end
     end
@@ -219,7 +221,7 @@ module czf_wprod_ctl
 
   // GROUP RECORDS
   // Each group's events are timed from the cycle its row 0 enters the stores. A record lives
-  // until the group's word is written, up to 25 groups at K = 1.
+  // until the group's first half-word is written, up to 25 groups at K = 1.
   typedef struct packed {
     logic [TIME_W-1:0]  origin;
     logic [GROUP_W-1:0] grp;
@@ -257,7 +259,7 @@ module czf_wprod_ctl
       event_offset[EVENT_RESID] <= TIME_W'(RESID_START - 1) + TIME_W'(period);
       event_offset[EVENT_FIX]   <= TIME_W'(FIX_START - 1) + TIME_W'(period) * 2;
       event_offset[EVENT_NORM]  <= TIME_W'(NORM_TAKE - 1) + TIME_W'(period) * 3;
-      event_offset[EVENT_WORD]  <= TIME_W'(WORD_WRITE - 1) + TIME_W'(period) * 4;
+      event_offset[EVENT_WORD]  <= TIME_W'(WORD_WRITE - 2) + TIME_W'(period) * 4;
     end
   end
 
@@ -319,22 +321,51 @@ module czf_wprod_ctl
   assign fix_start   = event_fire[EVENT_FIX];
   assign norm_take   = event_fire[EVENT_NORM];
 
-  // WORD WRITE
+  // HALF-WORD WRITES
+  // The word event fires a cycle ahead of the group's write time and sends the half without the
+  // group's last entry. The half of the job's highest masked antenna, which holds that entry,
+  // follows in the write time itself, with the last flag, the saturation count and the limited
+  // flag of the group.
+  logic last_half;
+  logic second_beat;
+  logic group_last;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      word_addr <= '0;
-      word_last <= 1'b0;
-      word_bank <= '0;
+      last_half <= 1'b0;
     end else begin
-      word_addr <= records[event_record[EVENT_WORD]].grp;
-      word_last <= records[event_record[EVENT_WORD]].last;
+      last_half <= |ant_mask[NANT-1:NANT/NHALF];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      second_beat <= 1'b0;
+    end else begin
+      second_beat <= event_fire[EVENT_WORD];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_grp   <= '0;
+      group_last <= 1'b0;
+      word_half  <= 1'b0;
+      word_bank  <= '0;
+    end else begin
+      if (event_due[EVENT_WORD]) begin
+        word_grp   <= records[event_record[EVENT_WORD]].grp;
+        group_last <= records[event_record[EVENT_WORD]].last;
+      end
+      word_half <= event_due[EVENT_WORD] ? !last_half : last_half;
       word_bank <= job_bank;
     end
   end
 
-  assign word_valid   = event_fire[EVENT_WORD];
-  assign sat_valid    = event_fire[EVENT_WORD];
-  assign word_limited = event_fire[EVENT_WORD] && limited;
+  assign word_valid   = event_fire[EVENT_WORD] || second_beat;
+  assign word_last    = second_beat && group_last;
+  assign sat_valid    = second_beat;
+  assign word_limited = second_beat && limited;
 
   // OVERFLOW
   always_ff @(posedge clk) begin

@@ -3,9 +3,9 @@ module czf_wprod_fix
   import czf_pkg::*;
 #(
     parameter  int STORE_DEPTH  = 32,
-    parameter  int W_SLOTS      = 8,                       // groups in the W row store
+    parameter  int W_SLOTS      = 8,                        // groups in the W row store
     localparam int STORE_ADDR_W = $clog2(STORE_DEPTH),
-    localparam int W_ADDR_W     = $clog2(W_SLOTS) + ANT_W
+    localparam int W_ADDR_W     = $clog2(W_SLOTS) + LANE_W
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -23,7 +23,7 @@ module czf_wprod_fix
     input  cfp_t [     NSTREAM-1:0] e_column,
     // Corrected W[a][c], column by column
     output logic                    v_valid,
-    output logic [       ANT_W-1:0] v_row,
+    output logic [      LANE_W-1:0] v_row,
     output logic [    STREAM_W-1:0] v_col,
     output logic                    v_col_end,
     output cfp_t                    v_data,
@@ -36,20 +36,19 @@ module czf_wprod_fix
 
   // SEQUENCE
   // Columns c outer, antennas a inner, so each column's norm can be summed as it leaves.
-  logic                      active;
-  logic                      group_identity;
-  logic [         ANT_W-1:0] antenna;
-  logic [      STREAM_W-1:0] col;
-  logic                      column_end;
-  logic                      final_entry;
-  logic [  STORE_ADDR_W-1:0] e_read_base;
-  logic [W_ADDR_W-ANT_W-1:0] w_slot;
+  logic                       active;
+  logic                       group_identity;
+  logic [         LANE_W-1:0] antenna;
+  logic [       STREAM_W-1:0] col;
+  logic                       column_end;
+  logic                       final_entry;
+  logic [   STORE_ADDR_W-1:0] e_read_base;
+  logic [W_ADDR_W-LANE_W-1:0] w_slot;
 
   assign read        = start || active;
   assign column_end  = COUNT8_W'(antenna) == nt - 1'b1;
   assign final_entry = column_end && COUNT8_W'(col) == k - 1'b1;
   assign w_addr      = {w_slot, antenna};
-
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -85,7 +84,7 @@ module czf_wprod_fix
   typedef struct packed {
     logic                identity;
     logic                column_end;
-    logic [ANT_W-1:0]    antenna;
+    logic [LANE_W-1:0]   antenna;
     logic [STREAM_W-1:0] col;
   } entry_t;
 

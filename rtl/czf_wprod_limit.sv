@@ -11,13 +11,13 @@ module czf_wprod_limit
     input  logic                           start,
     input  logic                           clear,
     input  logic [COUNT8_W-1:0]            k,
-    input  logic [COUNT8_W-1:0]            nt,
+    input  logic [COUNT8_W-1:0]            nt,          // active antennas, one a lane
     input  logic [ NSTREAM-1:0]            lane_used,
     input  logic                           frobenius,
     input  logic                           limit,
     input  logic [    NANT-1:0]            ant_used,
-    input  fp_t  [    NANT-1:0]            ant_limit,
-    input  logic [    NANT-1:0][ANT_W-1:0] antenna,
+    input  fp_t  [    NANT-1:0]            ant_limit,   // by physical antenna
+    input  logic [   NLANE-1:0][ANT_W-1:0] antenna,     // physical antenna of each lane
     // Entry powers, column by column, as czf_wprod_norm sums them
     input  logic                           e_valid,
     input  fp_t                            e_data,
@@ -43,7 +43,7 @@ module czf_wprod_limit
   localparam int Q_DONE = NORM_LOAD + FMUL_LAT;  // every q is in its ring
   localparam int ROW_LOAD = Q_DONE - 1;  // entry selects of row 0
   localparam int ROW_OPERAND = Q_DONE + 2;
-  localparam int MAX_TAKE = ROW_OPERAND + ROW_LAT + NANT;
+  localparam int MAX_TAKE = ROW_OPERAND + ROW_LAT + NLANE;
   localparam int STEP_LAT = MAX_TAKE + 1 + FRSQRT_LAT + 1 + FMUL_LAT + NSTREAM - NORM_LOAD;
   localparam int ROOT_WAIT = LIMIT_LAT - STEP_LAT;
   localparam int ROOT_ISSUE = MAX_TAKE + 1 + ROOT_WAIT;
@@ -96,7 +96,8 @@ module czf_wprod_limit
   end
 
   // LIMIT RECIPROCALS
-  // One reciprocal a cycle after the start, from the registered limits.
+  // One reciprocal a cycle after the start, from the registered limits. The sixteenth is in 24
+  // cycles after the start, well inside T0, so group 0 reads a complete set.
   logic                load_active;
   logic [   ANT_W-1:0] load_count;
   fp_t                 recip_operand;
@@ -217,7 +218,7 @@ module czf_wprod_limit
   // ROW ISSUE
   // Lane c of row a reads entry c Nt + a of the group. A Frobenius group has one q and one s.
   logic                                      row_active;
-  logic [       ANT_W-1:0]                   row_count;
+  logic [      LANE_W-1:0]                   row_count;
   logic [    E_ADDR_W-1:0]                   e_base;
   logic [SCALE_ADDR_W-1:0]                   q_base;
   logic [     NSTREAM-1:0][    E_ADDR_W-1:0] e_index;
@@ -255,10 +256,10 @@ module czf_wprod_limit
   end
 
   // Both selects are registered before the operands, which mask the lanes at and above K.
-  logic             pick_valid;
-  logic [ANT_W-1:0] pick_row;
-  fp_t              e_pick     [NSTREAM];
-  fp_t              q_pick     [NSTREAM];
+  logic              pick_valid;
+  logic [LANE_W-1:0] pick_row;
+  fp_t               e_pick     [NSTREAM];
+  fp_t               q_pick     [NSTREAM];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -285,11 +286,11 @@ module czf_wprod_limit
     end
   end
 
-  logic             operand_valid;
-  logic [ANT_W-1:0] operand_row;
-  logic [ANT_W-1:0] operand_antenna;
-  fp_t              e_operand       [NSTREAM];
-  fp_t              q_operand       [NSTREAM];
+  logic              operand_valid;
+  logic [LANE_W-1:0] operand_row;
+  logic [ ANT_W-1:0] operand_antenna;
+  fp_t               e_operand       [NSTREAM];
+  fp_t               q_operand       [NSTREAM];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -324,7 +325,7 @@ module czf_wprod_limit
   fp_t                row_power;
   logic               row_overflow;
   logic [ROW_LAT-1:0] stage_valid;
-  logic [  ANT_W-1:0] stage_row     [ROW_LAT];
+  logic [ LANE_W-1:0] stage_row     [ROW_LAT];
   logic [  ANT_W-1:0] stage_antenna [ROW_LAT];
 
   for (genvar c = 0; c < NSTREAM; c++) begin : g_term

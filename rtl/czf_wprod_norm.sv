@@ -7,12 +7,12 @@ module czf_wprod_norm
     input  logic                rst_n,
     input  logic                clear,
     input  logic [COUNT8_W-1:0] k,
-    input  logic [    NANT-1:0] row_used,
+    input  logic [   NLANE-1:0] row_used,
     input  logic                frobenius,
     input  fp_t                 gain,
     // Corrected weights, column by column
     input  logic                w_valid,
-    input  logic [   ANT_W-1:0] w_row,
+    input  logic [  LANE_W-1:0] w_row,
     input  logic [STREAM_W-1:0] w_col,
     input  logic                w_col_end,
     input  cfp_t                w_data,
@@ -74,7 +74,7 @@ module czf_wprod_norm
 
   logic                 square_overflow_aligned;
   logic [POWER_LAT-1:0] power_valid;
-  logic [    ANT_W-1:0] power_row               [POWER_LAT];
+  logic [   LANE_W-1:0] power_row               [POWER_LAT];
   logic [ STREAM_W-1:0] power_col               [POWER_LAT];
   logic [POWER_LAT-1:0] power_col_end;
 
@@ -114,8 +114,8 @@ module czf_wprod_norm
   // COLUMN NORMS
   // The sum reads the collected column in the cycle after its last entry, while the first entry
   // of the next column is written.
-  fp_t                 column_terms [NANT];
-  fp_t                 column_masked[NANT];
+  fp_t                 column_terms [NLANE];
+  fp_t                 column_masked[NLANE];
   logic                column_ready;
   logic [STREAM_W-1:0] column_index;
 
@@ -142,7 +142,7 @@ module czf_wprod_norm
   end
 
   always_comb begin
-    for (int a = 0; a < NANT; a++) column_masked[a] = row_used[a] ? column_terms[a] : FP_ZERO;
+    for (int a = 0; a < NLANE; a++) column_masked[a] = row_used[a] ? column_terms[a] : FP_ZERO;
   end
 
   fp_t                 norm;

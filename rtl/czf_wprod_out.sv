@@ -1,4 +1,4 @@
-// Weight scaling, Q1.11 rounding and assembly of the 1,536-bit word.
+// Weight scaling, Q1.11 rounding and assembly of the 3,072-bit word, sent a half-word a beat.
 module czf_wprod_out
   import czf_pkg::*;
   import czf_fp_pkg::*;
@@ -10,19 +10,20 @@ module czf_wprod_out
     input logic rst_n,
     input logic clear,
     input logic [DELAY_ADDR_W-1:0] delay,  // cycles from a corrected weight to its scaling
-    input logic [NANT-1:0][ANT_W-1:0] antenna,  // physical antenna of each active one
+    input logic [NLANE-1:0][ANT_W-1:0] antenna,  // physical antenna of each lane
     input logic [NANT-1:0][NSTREAM-1:0] entry_used,  // coefficients of the job's antennas and columns
     // Corrected weights, column by column
     input logic w_valid,
-    input logic [ANT_W-1:0] w_row,
+    input logic [LANE_W-1:0] w_row,
     input logic [STREAM_W-1:0] w_col,
     input cfp_t w_data,
     // Scales of the next group, loaded for its scaling window
     input fp_t [NSTREAM-1:0] scales,
     input logic scale_load,
     input logic limited,  // the limits scaled that group
-    // Word of the group, its saturated parts and whether it was limited
-    output wword_t word,
+    // Half-word of the group's word, its saturated parts and whether it was limited
+    input logic half,
+    output whalf_t word,
     output logic [7:0] saturated,
     output logic word_limited,
     output logic overflow
@@ -30,7 +31,7 @@ module czf_wprod_out
 
   typedef struct packed {
     logic                valid;
-    logic [ANT_W-1:0]    row;
+    logic [LANE_W-1:0]   row;
     logic [STREAM_W-1:0] col;
     cfp_t                data;
   } delayed_t;
@@ -103,7 +104,7 @@ module czf_wprod_out
   fp_t  [ NSTREAM-1:0] scale_next;
   logic                scale_limited;
   logic                operand_valid;
-  logic [   ANT_W-1:0] operand_row;
+  logic [  LANE_W-1:0] operand_row;
   logic [STREAM_W-1:0] operand_col;
   cfp_t                operand_data;
   fp_t                 operand_scale;
@@ -146,7 +147,7 @@ module czf_wprod_out
   cfp_t                scaled;
   logic                scale_overflow;
   logic [FMUL_LAT-1:0] scale_valid;
-  logic [   ANT_W-1:0] scale_row      [FMUL_LAT];
+  logic [  LANE_W-1:0] scale_row      [FMUL_LAT];
   logic [STREAM_W-1:0] scale_col      [FMUL_LAT];
 
   czf_cscale u_scale (
@@ -217,7 +218,9 @@ module czf_wprod_out
 
   // WORD ASSEMBLY
   // A group's word stays whole from its last entry to the first entry of the next group, one
-  // period after its own first entry, and is written in that cycle.
+  // period after its own first entry, and the half that holds the last entry is written in that
+  // cycle. The last entry is the highest active row of the last column, so every entry of the
+  // other half is in a cycle earlier, and that half is sent from the same register then.
   logic [NANT*NSTREAM-1:0][WCOEF_W-1:0] coefficients;
 
   always_ff @(posedge clk) begin
@@ -243,6 +246,7 @@ module czf_wprod_out
   end
 
   wword_t word_mask;
+  wword_t word_whole;
 
   always_comb begin
     for (int p = 0; p < NANT; p++) begin
@@ -252,7 +256,8 @@ module czf_wprod_out
     end
   end
 
-  assign word = coefficients & word_mask;
+  assign word_whole = coefficients & word_mask;
+  assign word = half ? word_whole[WHALF_W+:WHALF_W] : word_whole[0+:WHALF_W];
 
   assign overflow = scale_valid[FMUL_LAT-1] && scale_overflow;
 

@@ -9,7 +9,7 @@ module czf_wprod_resid
     input  logic                    rst_n,
     input  logic                    clear,
     input  logic [    COUNT8_W-1:0] k,
-    input  logic [        NANT-1:0] row_used,
+    input  logic [       NLANE-1:0] row_used,
     input  fp_t  [     NSTREAM-1:0] lambda,    // lambda_k of row k, read live
     input  logic                    start,
     input  logic                    identity,
@@ -126,13 +126,13 @@ module czf_wprod_resid
 
   // T = H W
   // Operands are masked before their register, so the multipliers start from flops.
-  cfp_t h_terms[NANT];
-  cfp_t w_terms[NANT];
+  cfp_t h_terms[NLANE];
+  cfp_t w_terms[NLANE];
   cfp_t product;
   logic product_overflow;
 
   always_ff @(posedge clk) begin
-    for (int a = 0; a < NANT; a++) begin
+    for (int a = 0; a < NLANE; a++) begin
       h_terms[a] <= row_used[a] ? h_row[a] : '0;
       w_terms[a] <= row_used[a] ? w_column[a] : '0;
     end

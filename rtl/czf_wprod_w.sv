@@ -21,7 +21,7 @@ module czf_wprod_w
     input  cfp_t [    NSTREAM-1:0] h_column,
     // W[a][k], columns k outer
     output logic                   w_valid,
-    output logic [      ANT_W-1:0] w_row,
+    output logic [     LANE_W-1:0] w_row,
     output logic [   STREAM_W-1:0] w_col,
     output logic                   w_final,
     output cfp_t                   w_data,
@@ -33,7 +33,7 @@ module czf_wprod_w
   // SEQUENCE
   // Columns k outer, antennas a inner.
   logic                    active;
-  logic [       ANT_W-1:0] antenna;
+  logic [      LANE_W-1:0] antenna;
   logic [    STREAM_W-1:0] stream;
   logic                    final_entry;
   logic [GROUP_SLOT_W-1:0] slot;
@@ -67,7 +67,7 @@ module czf_wprod_w
   // CONTROL PIPELINE
   logic [STAGE_LAT-1:0] stage_valid;
   logic [STAGE_LAT-1:0] stage_final;
-  logic [    ANT_W-1:0] stage_row   [STAGE_LAT];
+  logic [   LANE_W-1:0] stage_row   [STAGE_LAT];
   logic [ STREAM_W-1:0] stage_col   [STAGE_LAT];
 
   always_ff @(posedge clk) begin

@@ -2,9 +2,9 @@
 module czf_wprod_wrows
   import czf_pkg::*;
 #(
-    parameter  int SLOTS        = 8,                    // groups held
+    parameter  int SLOTS        = 8,                     // groups held
     localparam int GROUP_SLOT_W = $clog2(SLOTS),
-    localparam int ADDR_W       = GROUP_SLOT_W + ANT_W
+    localparam int ADDR_W       = GROUP_SLOT_W + LANE_W
 ) (
     input  logic                clk,
     input  logic                rst_n,
@@ -12,7 +12,7 @@ module czf_wprod_wrows
     input  logic [COUNT8_W-1:0] k,
     // W[a][k], columns k outer, antennas a inner
     input  logic                valid,
-    input  logic [   ANT_W-1:0] row,
+    input  logic [  LANE_W-1:0] row,
     input  logic [STREAM_W-1:0] col,
     input  logic                final_entry,
     input  cfp_t                data,
@@ -25,7 +25,7 @@ module czf_wprod_wrows
   // ENTRIES
   // Row a is complete when W[a][K-1] arrives, and it is written in that cycle. Column 7 is never
   // held, because it can only be the last column.
-  cfp_t [     NSTREAM-2:0] held     [NANT];
+  cfp_t [     NSTREAM-2:0] held     [NLANE];
   cfp_t [     NSTREAM-1:0] row_data;
   logic                    we;
   logic [GROUP_SLOT_W-1:0] slot;
@@ -52,7 +52,7 @@ module czf_wprod_wrows
   end
 
   czf_wprod_store #(
-      .DEPTH(SLOTS * NANT)
+      .DEPTH(SLOTS * NLANE)
   ) u_ram (
       .clk  (clk),
       .rst_n(rst_n),

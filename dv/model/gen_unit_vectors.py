@@ -219,8 +219,9 @@ def x_matrix(values):
     return fp.from_float(values.real)[None], fp.from_float(values.imag)[None]
 
 
-def random_mask(rng, nt):
-    return sum(1 << int(p) for p in rng.choice(8, size=nt, replace=False))
+def random_mask(rng, nt, antennas=8):
+    """Nt antennas of the first `antennas` physical ones."""
+    return sum(1 << int(p) for p in rng.choice(antennas, size=nt, replace=False))
 
 
 def sparse_mask(rng, nt):
@@ -271,10 +272,35 @@ def pick_groups(pair, keep):
     return tuple(part[keep] for part in pair)
 
 
+# Limits of antennas 8 to 15 that a draw of release 1.4 never made come from a stream of their own,
+# so that every job drawn then keeps its draws. wprod_lines sets it.
+UPPER_RNG = None
+
+
+def half_words(words):
+    """The two 1,536-bit half-words of one group's word (16, 8, 2) as hex, half 0 first."""
+    words = np.asarray(words)
+    assert words.shape == (model.NANT, model.NSTREAM, 2), "a word by physical antenna"
+    halves = []
+    for half in range(2):
+        value = 0
+        for p in range(8):
+            for c in range(model.NSTREAM):
+                coef = (int(words[8 * half + p, c, 0]) & 0xFFF) | ((int(words[8 * half + p, c, 1]) & 0xFFF) << 12)
+                value |= coef << (24 * (8 * p + c))
+        halves.append("%0384x" % value)
+    return halves
+
+
+def last_half(mask):
+    """Half of the highest masked antenna, written second."""
+    return int(mask >> 8 != 0)
+
+
 class WprodJob:
     """A job of czf_wprod. lambdas are the eight values of the λ register by row, given for a job
     with the MMSE bit, where lam is the job's scale. Otherwise every row takes lam. limits are the
-    eight JOB_ANT_LIMIT values by physical antenna, driven also when the limit bit is clear."""
+    sixteen JOB_ANT_LIMIT values by physical antenna, driven also when the limit bit is clear."""
 
     def __init__(self, k, nt, mask, su=False, frobenius=False, lam=0, gain=fp.FP_ONE, bank=0,
                  flush_group=-1, flush_row=-1, lambdas=None, limit=False, limits=None):
@@ -290,7 +316,7 @@ class WprodJob:
         self.flush_row = flush_row
         self.lambdas = None if lambdas is None else [int(value) for value in lambdas]
         self.limit = limit
-        self.limits = [fp.FP_ONE] * 8 if limits is None else [int(value) for value in limits]
+        self.limits = [fp.FP_ONE] * model.NANT if limits is None else [int(value) for value in limits]
         self.groups = []
         self.results = []  # m, limited and the step's overflow of each group
 
@@ -323,6 +349,7 @@ class WprodJob:
             raise ValueError("a job without the limit bit has limited groups or step overflows")
         words = model.to_words(result.q11, self.mask)
         for n in range(groups):
+            halves = half_words(words[n])
             raised = [name for name in model.OVERFLOW_SOURCES if result.sources[name][n]]
             wanted = [sources[n]] if sources and sources[n] else []
             if raised != wanted:
@@ -332,20 +359,21 @@ class WprodJob:
             cycles = overflow_cycles(result.operations, n, self.k, self.nt, self.frobenius)
             self.groups.append(((h[0][n:n + 1], h[1][n:n + 1]), (x[0][n:n + 1], x[1][n:n + 1]),
                                 bool(use_identity[n]), min(cycles, default=-1),
-                                model.word_hex(words[n]), int(result.saturated[n]),
+                                halves, int(result.saturated[n]),
                                 bool(limited[n])))
             self.results.append((int(result.m[n]), bool(limited[n]), bool(limit_overflow[n])))
         return result
 
     def lines(self):
         lambdas = self.lambdas if self.lambdas is not None else [self.lam] * 8
-        out = ["job %d %d %02x %d %d %s %s %d %d %d %d %d" % (
+        out = ["job %d %d %04x %d %d %s %s %d %d %d %d %d" % (
             self.k, self.nt, self.mask, int(self.su), int(self.frobenius), hex_float(self.lam),
             hex_float(self.gain), self.bank, self.flush_group, self.flush_row,
             int(self.lambdas is not None), int(self.limit))]
         out.append("lambdas " + " ".join(hex_float(value) for value in lambdas))
         out.append("limits " + " ".join(hex_float(value) for value in self.limits))
-        for h, x, identity_group, rise, word, saturated, limited in self.groups:
+        second = last_half(self.mask)
+        for h, x, identity_group, rise, halves, saturated, limited in self.groups:
             out.append("group %d %d %d %d" % (int(identity_group), rise, saturated, int(limited)))
             for r in range(self.k):
                 for a in range(self.nt):
@@ -353,7 +381,9 @@ class WprodJob:
             for r in range(self.k):
                 for c in range(self.k):
                     out.append("x %d %d %s %s" % (r, c, hex_float(x[0][0, r, c]), hex_float(x[1][0, r, c])))
-            out.append("word %s" % word)
+            # half-words in the order of their writes
+            out.append("half %d %s" % (1 - second, halves[1 - second]))
+            out.append("half %d %s" % (second, halves[second]))
         out.append("end")
         return out
 
@@ -384,6 +414,12 @@ def refused_limit(rng):
     return int(rng.integers(0, 1 << fp.FRAC_BITS))
 
 
+def upper_refused(rng):
+    """Refused limits of antennas 8 to 15, from a stream of their own."""
+    source = rng if UPPER_RNG is None else UPPER_RNG
+    return [refused_limit(source) for _ in range(8)]
+
+
 def row_power(k, nt, gain, frobenius):
     """Mean row power p(a) of a group: K columns of power gain^2 per stream, or gain^2 in all."""
     power = fp.to_float(np.int64(gain)) ** 2
@@ -397,7 +433,7 @@ def draw_limits(rng, job, kind):
     refused gives those to every antenna, which only a job without the limit bit may have."""
     mean = row_power(job.k, job.nt, job.gain or fp.FP_ONE, job.frobenius)
     active = model.active_antennas(job.mask)
-    limits = [refused_limit(rng) for _ in range(8)]
+    limits = [refused_limit(rng) for _ in range(8)] + upper_refused(rng)
     tight = active[int(rng.integers(0, len(active)))]
     if kind == "refused":
         return limits
@@ -461,10 +497,11 @@ def channel_job(rng, k, nt, groups, su=False, flush=False, per_row=False, limits
     return job
 
 
-def tight_job(rng, k, nt, groups, sparse, su=False, frobenius=False):
+def tight_job(rng, k, nt, groups, sparse, su=False, frobenius=False, mask=None):
     """Many groups at the shortest period under one tight antenna, so that each group's m comes
     from its own rows. Most groups are limited, and no two limited groups share an m."""
-    mask = sparse_mask(rng, nt) if sparse else random_mask(rng, nt)
+    if mask is None:
+        mask = sparse_mask(rng, nt) if sparse else random_mask(rng, nt)
     while True:
         job = channel_job(rng, k, nt, groups, su=su, per_row=bool(rng.integers(0, 2)),
                           limits="tight", frobenius=frobenius, mask=mask, gain=1.0)
@@ -481,11 +518,12 @@ def limit_value(job, value):
     return limits
 
 
-def boundary_jobs(rng, k, nt, su=False, frobenius=False):
+def boundary_jobs(rng, k, nt, su=False, frobenius=False, mask=None):
     """Two jobs of the same four groups with every antenna in the mask at one limit. In the first,
     group 1 has m exactly 1.0 and is not limited. In the second the limit is one unit lower, and
     group 1 has the next float above 1.0 and is limited. The other groups fall on either side."""
-    mask = random_mask(rng, nt)
+    if mask is None:
+        mask = random_mask(rng, nt)
     while True:
         job, h, x, use_identity = channel_setup(rng, k, nt, 4, su=su, limits="spread",
                                                 frobenius=frobenius, mask=mask, gain=1.0)
@@ -513,7 +551,7 @@ def boundary_jobs(rng, k, nt, su=False, frobenius=False):
             raise ValueError("group 1 has m %07x, expected %07x" % (bound.results[1][0], m))
         if m == fp.FP_ONE:
             unlimited = bound.product(*target, limit=False)
-            if model.word_hex(model.to_words(unlimited.q11, mask)[0]) != bound.groups[1][4]:
+            if half_words(model.to_words(unlimited.q11, mask)[0]) != bound.groups[1][4]:
                 raise ValueError("a group at m = 1.0 changes its word")
         jobs.append(bound)
     return jobs
@@ -567,13 +605,14 @@ def quiet_companions(rng, job, groups, scale=1.0):
     raise ValueError("no companion groups without an overflow")
 
 
-def overflow_job(rng, case):
+def overflow_job(rng, case, mask=None):
     """Two matched-filter groups, the case and one more."""
     k = case["k"]
     nt = case["nt"]
     gain = case.get("gain", 1.0)
     gain = fp.FP_MAX if gain == "max" else int(fp.from_float(gain))
-    job = WprodJob(k, nt, random_mask(rng, nt), frobenius=case.get("frobenius", False),
+    job = WprodJob(k, nt, random_mask(rng, nt) if mask is None else mask,
+                   frobenius=case.get("frobenius", False),
                    lam=int(fp.from_float(case.get("lam", 0.0))), gain=gain,
                    bank=int(rng.integers(0, 2)))
     job.limits = draw_limits(rng, job, "spread")
@@ -613,14 +652,15 @@ LIMIT_OVERFLOW_CASES = (
 )
 
 
-def limit_overflow_job(rng, case, limit):
+def limit_overflow_job(rng, case, limit, mask=None):
     """Two matched-filter groups, the case and one more, with or without the limit bit."""
     k = case["k"]
     nt = case["nt"]
-    job = WprodJob(k, nt, random_mask(rng, nt), frobenius=case.get("frobenius", False),
+    job = WprodJob(k, nt, random_mask(rng, nt) if mask is None else mask,
+                   frobenius=case.get("frobenius", False),
                    gain=int(fp.from_float(case["gain"])), bank=int(rng.integers(0, 2)),
                    limit=limit)
-    limits = [refused_limit(rng) for _ in range(8)]
+    limits = [refused_limit(rng) for _ in range(8)] + upper_refused(rng)
     for a, p in enumerate(model.active_antennas(job.mask)):
         limits[p] = int(fp.from_float(case["value"] if a == case["row"] else 1.0))
     job.limits = limits
@@ -638,8 +678,61 @@ def random_limits(rng):
     return ("tight", "spread", "loose")[int(rng.integers(0, 3))]
 
 
+def upper_mask(rng, nt):
+    """A mask of Nt antennas of the sixteen with at least one of antennas 8 to 15."""
+    while True:
+        mask = random_mask(rng, nt, model.NANT)
+        if last_half(mask):
+            return mask
+
+
+SPREAD_MASK = 0x0FF0  # antennas 4 to 11
+UPPER_MASK = 0xFF00  # antennas 8 to 15
+
+
+def upper_jobs(rng):
+    """Jobs whose masks reach antennas 8 to 15, with limits on those antennas."""
+    jobs = []
+    # eight antennas across the halves and in the upper half, at the shortest period of each K
+    for mask in (SPREAD_MASK, UPPER_MASK):
+        for k in (1, 2, 4, 8):
+            jobs.append(channel_job(rng, k, 8, 24 if k == 1 else 8, per_row=k == 4, mask=mask,
+                                    limits=random_limits(rng)))
+    # two antennas either side of the halves' boundary, the outermost two and one antenna alone
+    for mask, k in ((0x0180, 2), (0x8001, 1), (0x8000, 1), (0x0100, 1)):
+        jobs.append(channel_job(rng, k, bin(mask).count("1"), 6, mask=mask,
+                                limits=random_limits(rng)))
+    # random masks of the sixteen antennas, limited and not
+    for nt in range(1, 9):
+        k = int(rng.integers(1, nt + 1))
+        jobs.append(channel_job(rng, k, nt, int(rng.integers(3, 9)), mask=upper_mask(rng, nt),
+                                per_row=rng.random() < 1 / 3,
+                                limits=("tight", "spread", "loose", None)[nt % 4]))
+    # long runs under one tight antenna, the tight one on the upper antennas where it falls
+    for k, mask in ((1, UPPER_MASK), (2, SPREAD_MASK), (4, None), (8, UPPER_MASK)):
+        nt = 8 if mask is not None else int(rng.integers(max(k, 2), 9))
+        mask = upper_mask(rng, nt) if mask is None else mask
+        jobs.append(tight_job(rng, k, nt, 24, False, frobenius=k == 4, mask=mask))
+    jobs.append(tight_job(rng, 2, 5, 12, False, su=True, mask=upper_mask(rng, 5)))
+    # m exactly 1.0 and the next float above it
+    jobs += boundary_jobs(rng, 2, 8, mask=SPREAD_MASK)
+    jobs += boundary_jobs(rng, 3, 4, frobenius=True, mask=upper_mask(rng, 4))
+    # a flush in the middle of a group, then an exact group
+    for k, mask in ((3, SPREAD_MASK), (6, UPPER_MASK)):
+        jobs.append(channel_job(rng, k, 8, 6, flush=True, mask=mask, limits="tight"))
+        jobs.append(channel_job(rng, k, 8, 1, mask=mask, limits="tight"))
+    # an overflow of the scaling and of r(a) on an upper antenna
+    jobs.append(overflow_job(rng, OVERFLOW_CASES[-1], mask=0x4000))
+    case = LIMIT_OVERFLOW_CASES[0]
+    jobs.append(limit_overflow_job(rng, case, True, mask=0x0280))
+    jobs.append(limit_overflow_job(rng, case, False, mask=0x0280))
+    return jobs
+
+
 def wprod_lines(rng, count):
-    """Jobs of count groups or more, then the overflow cases."""
+    """Jobs of count groups or more, then the overflow cases, then jobs of the upper antennas."""
+    global UPPER_RNG
+    UPPER_RNG = rng.spawn(1)[0]
     jobs = []
     pairs = [(k, nt) for nt in range(1, 9) for k in range(1, nt + 1)]
     # every K and Nt, mixed modes, a third with λ by row and a third with limits
@@ -702,14 +795,17 @@ def wprod_lines(rng, count):
             job.flush_group = 3
             job.flush_row = 1
             jobs.append(job)
+    jobs += upper_jobs(rng)
     limited_results = [result for job in jobs if job.limit for result in job.results]
     print("wprod: %d jobs, %d groups, %d jobs with the limit bit, %d of their groups, %d limited, "
-          "%d at m = 1.0, %d at the next float, %d with an overflow of the limit step" % (
+          "%d at m = 1.0, %d at the next float, %d with an overflow of the limit step, "
+          "%d jobs on antennas 8 to 15" % (
               len(jobs), sum(len(job.groups) for job in jobs), sum(job.limit for job in jobs),
               len(limited_results), sum(limited for _, limited, _ in limited_results),
               sum(m == fp.FP_ONE for m, _, _ in limited_results),
               sum(m == fp.FP_ONE + 1 for m, _, _ in limited_results),
-              sum(overflow for _, _, overflow in limited_results)))
+              sum(overflow for _, _, overflow in limited_results),
+              sum(last_half(job.mask) for job in jobs)))
     lines = []
     for job in jobs:
         lines += job.lines()

@@ -1,4 +1,4 @@
-// Assertions on the czf_wprod handshakes, group records, stores and limit step.
+// Assertions on the czf_wprod handshakes, group records, stores, limit step and half-word writes.
 module czf_wprod_check
   import czf_pkg::*;
 #(
@@ -12,68 +12,80 @@ module czf_wprod_check
     parameter int E_DEPTH      = 128,
     parameter int SCALE_DEPTH  = 16
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           clear,
-    input logic                           start,
-    input logic [           COUNT8_W-1:0] k,
-    input logic [           COUNT8_W-1:0] nt,
-    input logic [           PERIOD_W-1:0] period,
-    input logic                           bank,
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        clear,
+    input logic                                        start,
+    input logic   [           COUNT8_W-1:0]            k,
+    input logic   [           COUNT8_W-1:0]            nt,
+    input logic   [           PERIOD_W-1:0]            period,
+    input logic                                        bank,
+    input logic   [               NANT-1:0]            ant_mask,
     // X rows and H reads
-    input logic                           ginv_valid,
-    input logic                           flush,
-    input logic [           STREAM_W-1:0] ginv_row,
-    input logic                           ginv_last,
-    input logic [            GROUP_W-1:0] ginv_grp,
-    input logic                           hrow_rd_en,
+    input logic                                        ginv_valid,
+    input logic                                        flush,
+    input logic   [           STREAM_W-1:0]            ginv_row,
+    input logic                                        ginv_last,
+    input logic   [            GROUP_W-1:0]            ginv_grp,
+    input logic                                        hrow_rd_en,
     // Records and stages
-    input logic                           record_new,
-    input logic [            RECORDS-1:0] record_valid,
-    input logic [    $clog2(RECORDS)-1:0] record_write,
-    input logic                           w_start,
-    input logic                           w_busy,
-    input logic                           resid_start,
-    input logic                           resid_busy,
-    input logic                           fix_start,
-    input logic                           fix_busy,
-    input logic                           w_done,
-    input logic                           resid_done,
-    input logic                           w_first,
-    input logic                           e_first,
-    input logic                           fix_done,
-    input logic [$clog2(DELAY_DEPTH)-1:0] scale_delay,
+    input logic                                        record_new,
+    input logic   [            RECORDS-1:0]            record_valid,
+    input logic   [    $clog2(RECORDS)-1:0]            record_write,
+    input logic                                        w_start,
+    input logic                                        w_busy,
+    input logic                                        resid_start,
+    input logic                                        resid_busy,
+    input logic                                        fix_start,
+    input logic                                        fix_busy,
+    input logic                                        w_done,
+    input logic                                        resid_done,
+    input logic                                        w_first,
+    input logic                                        e_first,
+    input logic                                        fix_done,
+    input logic   [$clog2(DELAY_DEPTH)-1:0]            scale_delay,
     // Row lambda, taken by the residual
-    input logic                           lambda_use,
-    input logic                           lambda_valid,
+    input logic                                        lambda_use,
+    input logic                                        lambda_valid,
     // Limit step
-    input logic                           limit,
-    input fp_t  [               NANT-1:0] reciprocals,
-    input logic                           recip_valid,
-    input logic                           recip_use,
-    input logic                           power_write,
-    input logic [              ANT_W-1:0] power_row,
-    input logic [           STREAM_W-1:0] power_col,
-    input logic [    $clog2(E_DEPTH)-1:0] power_pointer,
-    input logic                           row_load,
-    input logic                           row_active,
-    input logic [              ANT_W-1:0] row_count,
-    input logic                           issue_active,
-    input logic [           STREAM_W-1:0] issue_count,
-    input logic [    $clog2(E_DEPTH)-1:0] power_base,
-    input logic [    $clog2(E_DEPTH)-1:0] group_entries,
-    input logic                           s_write,
-    input logic                           q_write,
-    input logic [$clog2(SCALE_DEPTH)-1:0] group_scales,
+    input logic                                        limit,
+    input fp_t    [               NANT-1:0]            ant_limit,
+    input logic   [              NLANE-1:0][ANT_W-1:0] antenna,
+    input logic                                        recip_issue,
+    input logic   [              ANT_W-1:0]            recip_issue_ant,
+    input fp_t                                         recip_operand,
+    input logic                                        recip_write,
+    input logic   [              ANT_W-1:0]            recip_write_ant,
+    input fp_t    [               NANT-1:0]            reciprocals,
+    input logic                                        recip_valid,
+    input logic                                        recip_use,
+    input logic                                        ratio_valid,
+    input logic   [             LANE_W-1:0]            ratio_row,
+    input fp_t                                         ratio_recip,
+    input logic                                        power_write,
+    input logic   [             LANE_W-1:0]            power_row,
+    input logic   [           STREAM_W-1:0]            power_col,
+    input logic   [    $clog2(E_DEPTH)-1:0]            power_pointer,
+    input logic                                        row_load,
+    input logic                                        row_active,
+    input logic   [             LANE_W-1:0]            row_count,
+    input logic                                        issue_active,
+    input logic   [           STREAM_W-1:0]            issue_count,
+    input logic   [    $clog2(E_DEPTH)-1:0]            power_base,
+    input logic   [    $clog2(E_DEPTH)-1:0]            group_entries,
+    input logic                                        s_write,
+    input logic                                        q_write,
+    input logic   [$clog2(SCALE_DEPTH)-1:0]            group_scales,
     // Words
-    input logic                           wwrite_valid,
-    input logic                           wwrite_last,
-    input logic                           wwrite_bank,
-    input logic [            GROUP_W-1:0] wwrite_addr,
-    input logic                           weight_sat_valid,
-    input logic [                    7:0] weight_sat,
-    input logic                           weight_limited,
-    input logic                           overflow
+    input logic                                        wwrite_valid,
+    input logic                                        wwrite_last,
+    input logic                                        wwrite_bank,
+    input logic   [              GROUP_W:0]            wwrite_addr,       // {half, group}
+    input whalf_t                                      wwrite_data,
+    input logic                                        weight_sat_valid,
+    input logic   [                    7:0]            weight_sat,
+    input logic                                        weight_limited,
+    input logic                                        overflow
 );
 
   // START
@@ -95,6 +107,15 @@ module czf_wprod_check
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!judge || clear);
+
+  // JOB
+  // czf_jobctl refuses a mask of more antennas than the lanes.
+  a_mask_in_lanes :
+  assert property (ginv_valid |-> $isunknown(
+      ant_mask
+  ) || popcount_ant(
+      ant_mask
+  ) <= ANT_COUNT_W'(NLANE));
 
   // X ROWS
   a_row_range :
@@ -181,8 +202,62 @@ module czf_wprod_check
   a_e_store_capacity :
   assert property ($isunknown(k) || e_groups * k <= STORE_DEPTH);
 
+  // HALF-WORD PAIRS
+  // Every group is written as two half-words in consecutive cycles, to one bank and group, each
+  // half once. The half of the job's highest masked antenna, which holds the last entry, is second.
+  logic               pair_open;
+  logic               first_bank;
+  logic [GROUP_W-1:0] first_grp;
+  logic               first_half;
+  logic               last_half;
+  logic               second_beat;
+
+  assign last_half   = |ant_mask[NANT-1:NANT/NHALF];
+  assign second_beat = wwrite_valid && pair_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      pair_open <= 1'b0;
+    end else if (wwrite_valid) begin
+      pair_open <= !pair_open;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wwrite_valid && !pair_open) begin
+      first_bank <= wwrite_bank;
+      first_grp  <= wwrite_addr[GROUP_W-1:0];
+      first_half <= wwrite_addr[GROUP_W];
+    end
+  end
+
+  a_pair_consecutive :
+  assert property (wwrite_valid && !pair_open |=> wwrite_valid);
+  a_pair_same_group :
+  assert property (second_beat |-> wwrite_bank == first_bank && wwrite_addr[GROUP_W-1:0] == first_grp);
+  a_pair_both_halves :
+  assert property (second_beat |-> wwrite_addr[GROUP_W] != first_half);
+  a_pair_last_entry_second :
+  assert property (second_beat |-> wwrite_addr[GROUP_W] == last_half);
+  a_pair_last_on_second :
+  assert property (wwrite_valid && wwrite_last |-> pair_open);
+
+  // Each half-word holds the coefficients of its eight physical antennas, column c of antenna p at
+  // 24 (8 (p mod 8) + c). Rows of antennas outside the mask and columns at or above K are zero.
+  localparam int HALF_ANT = NANT / NHALF;
+
+  for (genvar p = 0; p < HALF_ANT; p++) begin : g_half_row
+    for (genvar c = 0; c < NSTREAM; c++) begin : g_half_col
+      a_half_unused_zero :
+      assert property (wwrite_valid && !(ant_mask[HALF_ANT*wwrite_addr[GROUP_W]+p] &&
+                                         (COUNT8_W'(c) < k)) |->
+                       wwrite_data[WCOEF_W*(NSTREAM*p+c)+:WCOEF_W] == '0);
+    end
+  end
+
   // FIXED LATENCY
-  // Every group's word is written a fixed time after its first X row.
+  // The second half-word of every group is written a fixed time after its first X row, and the
+  // first half-word one cycle before it.
   localparam int TIME_W = 12;
 
   logic [TIME_W-1:0] now;
@@ -202,7 +277,7 @@ module czf_wprod_check
     end else begin
       now <= now + 1'b1;
       if (ginv_valid && !flush && ginv_row == '0) time_write <= time_write + 1'b1;
-      if (wwrite_valid) time_read <= time_read + 1'b1;
+      if (second_beat) time_read <= time_read + 1'b1;
     end
   end
 
@@ -214,9 +289,11 @@ module czf_wprod_check
   end
 
   a_word_latency :
-  assert property (wwrite_valid |-> now - row_time[time_read] == latency);
+  assert property (second_beat |-> now - row_time[time_read] == latency);
+  a_first_half_latency :
+  assert property (wwrite_valid && !pair_open |-> now - row_time[time_read] == latency - 1'b1);
   a_word_address :
-  assert property (wwrite_valid |-> wwrite_addr == row_grp[time_read]);
+  assert property (wwrite_valid |-> wwrite_addr[GROUP_W-1:0] == row_grp[time_read]);
   a_word_order :
   assert property (wwrite_valid |-> time_read != time_write);
 
@@ -224,7 +301,7 @@ module czf_wprod_check
   a_word_bank :
   assert property (wwrite_valid |-> wwrite_bank == bank);
   a_sat_with_word :
-  assert property (weight_sat_valid == wwrite_valid);
+  assert property (weight_sat_valid == second_beat);
   a_sat_range :
   assert property (weight_sat_valid |-> weight_sat <= 8'd128);
 
@@ -252,6 +329,46 @@ module czf_wprod_check
   assert property (recip_live |-> recip_valid && $stable(reciprocals));
   a_recip_valid_at_use :
   assert property (recip_use |-> recip_valid);
+
+  // Sixteen reciprocals a job, one for each physical antenna from that antenna's own limit, all of
+  // them written before the set counts as valid.
+  logic [NANT-1:0] recip_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) recip_written <= '0;
+    else if (recip_write) recip_written[recip_write_ant] <= 1'b1;
+  end
+
+  a_recip_operand :
+  assert property (recip_issue |-> recip_operand == ant_limit[recip_issue_ant]);
+  a_recip_all_antennas :
+  assert property (recip_valid |-> recip_written == '1);
+  a_recip_written_once :
+  assert property (recip_write |-> !recip_written[recip_write_ant]);
+
+  // Lane a takes the a-th set bit of the mask, and its row power is divided by the limit of that
+  // physical antenna.
+  function automatic logic [ANT_W-1:0] lane_antenna(input logic [NANT-1:0] mask, input int lane);
+    int seen;
+    seen = 0;
+    for (int p = 0; p < NANT; p++) begin
+      if (mask[p]) begin
+        if (seen == lane) return ANT_W'(p);
+        seen++;
+      end
+    end
+    return '0;
+  endfunction
+
+  for (genvar a = 0; a < NLANE; a++) begin : g_lane
+    a_lane_antenna :
+    assert property (ginv_valid && (COUNT8_W'(a) < nt) |-> antenna[a] == lane_antenna(ant_mask, a));
+  end
+
+  a_ratio_recip :
+  assert property (ratio_valid |-> ratio_recip == reciprocals[lane_antenna(
+      ant_mask, int'(ratio_row)
+  )]);
 
   // A ring entry is released at the last read of its group. More live entries than the ring holds
   // would mean that one was overwritten before that read.
@@ -343,6 +460,7 @@ bind czf_wprod czf_wprod_check #(
     .nt              (nt),
     .period          (cfg.job.period),
     .bank            (cfg.job.bank),
+    .ant_mask        (cfg.job.ant_mask),
     .ginv_valid      (ginv.valid),
     .flush           (cfg.flush),
     .ginv_row        (ginv.row),
@@ -367,9 +485,19 @@ bind czf_wprod czf_wprod_check #(
     .lambda_use      (u_resid.stage_valid[u_resid.X_READ_DELAY]),
     .lambda_valid    (lambda.valid),
     .limit           (limit),
+    .ant_limit       (ant_limit),
+    .antenna         (antenna),
+    .recip_issue     (u_limit.recip_valid[0]),
+    .recip_issue_ant (u_limit.recip_ant[0]),
+    .recip_operand   (u_limit.recip_operand),
+    .recip_write     (u_limit.recip_valid[czf_pkg::FRECIP_LAT]),
+    .recip_write_ant (u_limit.recip_ant[czf_pkg::FRECIP_LAT]),
     .reciprocals     (u_limit.reciprocals),
     .recip_valid     (u_limit.reciprocals_valid),
     .recip_use       (u_limit.stage_valid[u_limit.DOT_LAT-2]),
+    .ratio_valid     (u_limit.stage_valid[u_limit.DOT_LAT-1]),
+    .ratio_row       (u_limit.stage_row[u_limit.DOT_LAT-1]),
+    .ratio_recip     (u_limit.recip_row),
     .power_write     (e_valid_norm),
     .power_row       (u_norm.power_row[u_norm.POWER_LAT-1]),
     .power_col       (u_norm.power_col[u_norm.POWER_LAT-1]),
@@ -388,6 +516,7 @@ bind czf_wprod czf_wprod_check #(
     .wwrite_last     (wwrite.last),
     .wwrite_bank     (wwrite.bank),
     .wwrite_addr     (wwrite.addr),
+    .wwrite_data     (wwrite.data),
     .weight_sat_valid(cfg.weight_sat_valid),
     .weight_sat      (cfg.weight_sat),
     .weight_limited  (cfg.weight_limited),

@@ -5,7 +5,7 @@ module czf_wprod_tb;
   localparam int MAX_CYCLES = 2_000_000;
   localparam int START_GAP = 16;  // cycles from a start to the first X row, at least
   localparam int STORE_LAG = 2;  // X row on the interface to its write into the stores
-  localparam int WORD_LAT_CYCLES = 112 + LIMIT_LAT;  // store write to word write, plus 4P
+  localparam int WORD_LAT_CYCLES = 112 + LIMIT_LAT;  // store write to the second half-word, plus 4P
   localparam int WORD_LAT_PERIODS = 4;
   localparam int H_READ_LAT = 2;
   localparam int LAMBDA_LOAD = 12;  // start to the lambda register's valid, below START_GAP
@@ -51,9 +51,11 @@ module czf_wprod_tb;
     int                              rise;       // first cycle of the flag after the store write
     int                              saturated;
     bit                              limited;
-    cfp_t [NSTREAM-1:0][NANT-1:0]    h;
+    cfp_t [NSTREAM-1:0][NLANE-1:0]   h;
     cfp_t [NSTREAM-1:0][NSTREAM-1:0] x;
-    wword_t                          word;
+    int                              halves;     // half-words read
+    bit                              half[2];    // half of each write, in write order
+    whalf_t                          data[2];
   } group_t;
 
   typedef struct {
@@ -77,6 +79,12 @@ module czf_wprod_tb;
 
   job_t   jobs  [$];
   group_t groups[$];
+
+  function automatic void push_group(input group_t group, input string path);
+    if (group.halves != 2 || group.half[0] == group.half[1])
+      $fatal(1, "a group without its two half-words in %s", path);
+    groups.push_back(group);
+  endfunction
 
   task automatic read_vectors(input string path);
     int     fd;
@@ -136,7 +144,7 @@ module czf_wprod_tb;
           end
         end
         "group": begin
-          if (in_group) groups.push_back(group);
+          if (in_group) push_group(group, path);
           group = '{default: '0};
           if ($fscanf(fd, "%d %d %d %d", value, group.rise, group.saturated, limit) != 4)
             $fatal(1, "malformed group line in %s", path);
@@ -155,11 +163,15 @@ module czf_wprod_tb;
             $fatal(1, "malformed x line in %s", path);
           group.x[row][col] = '{re: re, im: im};
         end
-        "word": begin
-          if ($fscanf(fd, "%h", group.word) != 1) $fatal(1, "malformed word line in %s", path);
+        "half": begin
+          if (group.halves == 2) $fatal(1, "more than two half-words of a group in %s", path);
+          if ($fscanf(fd, "%d %h", value, group.data[group.halves]) != 2)
+            $fatal(1, "malformed half line in %s", path);
+          group.half[group.halves] = value != 0;
+          group.halves++;
         end
         "end": begin
-          if (in_group) groups.push_back(group);
+          if (in_group) push_group(group, path);
           in_group = 1'b0;
           jobs.push_back(job);
         end
@@ -170,10 +182,13 @@ module czf_wprod_tb;
   endtask
 
   // SCOREBOARD
+  // One half-word write. Beat 1 is the group's second, with its last flag, saturation count and
+  // limited flag.
   typedef struct {
     int              index;
     int              job_index;
     int              grp;
+    int              beat;
     bit              last;
     bit              bank;
     longint unsigned due;
@@ -200,35 +215,54 @@ module czf_wprod_tb;
 
   function automatic void check_write(input write_t expected);
     group_t g;
-    g = groups[expected.index];
-    if (wwrite.addr != GROUP_W'(expected.grp) || wwrite.bank !== expected.bank
+    bit     half;
+    whalf_t data;
+    g    = groups[expected.index];
+    half = g.half[expected.beat];
+    data = g.data[expected.beat];
+    if (wwrite.addr !== {half, GROUP_W'(expected.grp)} || wwrite.bank !== expected.bank
         || wwrite.last !== expected.last) begin
       fail($sformatf(
-           "job %0d group %0d written at address %0d bank %0b last %0b, expected %0d %0b %0b",
+           "job %0d group %0d beat %0d written at half %0b address %0d bank %0b last %0b, expected %0b %0d %0b %0b",
            expected.job_index,
            expected.grp,
-           wwrite.addr,
+           expected.beat,
+           wwrite.addr[GROUP_W],
+           wwrite.addr[GROUP_W-1:0],
            wwrite.bank,
            wwrite.last,
+           half,
            expected.grp,
            expected.bank,
            expected.last
            ));
     end
-    for (int p = 0; p < NANT; p++) begin
+    for (int p = 0; p < NLANE; p++) begin
       for (int c = 0; c < NSTREAM; c++) begin
-        if (wwrite.data[WCOEF_W*(8*p+c)+:WCOEF_W] !== g.word[WCOEF_W*(8*p+c)+:WCOEF_W]) begin
+        if (wwrite.data[WCOEF_W*(8*p+c)+:WCOEF_W] !== data[WCOEF_W*(8*p+c)+:WCOEF_W]) begin
           fail($sformatf(
                "job %0d group %0d antenna %0d column %0d: %06h, expected %06h",
                expected.job_index,
                expected.grp,
-               p,
+               8 * half + p,
                c,
                wwrite.data[WCOEF_W*(8*p+c)+:WCOEF_W],
-               g.word[WCOEF_W*(8*p+c)+:WCOEF_W]
+               data[WCOEF_W*(8*p+c)+:WCOEF_W]
                ));
         end
       end
+    end
+    if (expected.beat == 0) begin
+      if (cfg.weight_sat_valid !== 1'b0 || cfg.weight_limited !== 1'b0) begin
+        fail($sformatf(
+             "job %0d group %0d: saturation pulse %0b or limited flag %0b on the first half-word",
+             expected.job_index,
+             expected.grp,
+             cfg.weight_sat_valid,
+             cfg.weight_limited
+             ));
+      end
+      return;
     end
     if (cfg.weight_sat_valid !== 1'b1 || int'(cfg.weight_sat) != g.saturated) begin
       fail($sformatf(
@@ -263,14 +297,15 @@ module czf_wprod_tb;
         failures_before = failed;
         if (wwrite.valid) begin
           if (writes.size() == 0) begin
-            fail($sformatf("word written at address %0d with none due", wwrite.addr));
+            fail($sformatf("half-word written at address %0h with none due", wwrite.addr));
           end else begin
             expected = writes.pop_front();
             if (expected.due != cycle) begin
               fail($sformatf(
-                   "job %0d group %0d written at cycle %0d, due at %0d",
+                   "job %0d group %0d beat %0d written at cycle %0d, due at %0d",
                    expected.job_index,
                    expected.grp,
+                   expected.beat,
                    cycle,
                    expected.due
                    ));
@@ -285,9 +320,10 @@ module czf_wprod_tb;
           if (writes.size() > 0 && writes[0].due < cycle) begin
             expected = writes.pop_front();
             fail($sformatf(
-                 "job %0d group %0d never written (due at cycle %0d)",
+                 "job %0d group %0d beat %0d never written (due at cycle %0d)",
                  expected.job_index,
                  expected.grp,
+                 expected.beat,
                  expected.due
                  ));
           end
@@ -315,8 +351,8 @@ module czf_wprod_tb;
   // H BUFFER
   // czf_gram's skew buffer as czf_wprod sees it: H rows by group, read data two cycles after the
   // read. A read must come with the X row of the same group and row, except in a flush cycle.
-  cfp_t [NANT-1:0] h_store[  MAX_GROUPS] [NSTREAM];
-  cfp_t [NANT-1:0] h_pipe [H_READ_LAT-1];
+  cfp_t [NLANE-1:0] h_store[  MAX_GROUPS] [NSTREAM];
+  cfp_t [NLANE-1:0] h_pipe [H_READ_LAT-1];
 
   initial begin
     for (int n = 0; n < H_READ_LAT - 1; n++) h_pipe[n] = '0;
@@ -389,7 +425,7 @@ module czf_wprod_tb;
     job_running = job_index;
     cfg.job           <= '0;
     cfg.job.ant_mask  <= job.mask;
-    cfg.job.nt        <= COUNT8_W'(job.nt);
+    cfg.job.nt        <= ANT_COUNT_W'(job.nt);
     cfg.job.users     <= COUNT8_W'(1);
     cfg.job.k         <= COUNT8_W'(job.k);
     cfg.job.period    <= PERIOD_W'(8 * job.k);
@@ -460,8 +496,11 @@ module czf_wprod_tb;
       @(posedge clk);
     end
     idle();
-    writes.push_back('{index: index, job_index: job_index, grp: n, last: n == job.count - 1,
-                     bank: job.bank, due: row0 + longint'(word_lag)});
+    // The half without the last entry goes one cycle ahead of the group's write time.
+    writes.push_back('{index: index, job_index: job_index, grp: n, beat: 0, last: 1'b0,
+                     bank: job.bank, due: row0 + longint'(word_lag) - 1});
+    writes.push_back('{index: index, job_index: job_index, grp: n, beat: 1,
+                     last: n == job.count - 1, bank: job.bank, due: row0 + longint'(word_lag)});
     rise = row0 + longint'(rise_lag);
     if (g.rise >= 0 && (overflow_due < 0 || rise < overflow_due)) overflow_due = rise;
   endtask
@@ -542,11 +581,11 @@ module czf_wprod_tb;
       if (jobs[n].limit) limit_jobs++;
     end
 
-    $display("%0d words checked, %0d with saturated parts, %0d dropped by flushes", words_checked,
-             saturating_words, words_dropped);
+    $display("%0d half-words checked, %0d groups with saturated parts, %0d half-words dropped by flushes",
+             words_checked, saturating_words, words_dropped);
     $display("%0d jobs, %0d with an overflow, %0d with the limit bit, %0d limited words",
              jobs.size(), overflow_jobs, limit_jobs, limited_words);
-    if (writes.size() != 0) fail($sformatf("%0d words never written", writes.size()));
+    if (writes.size() != 0) fail($sformatf("%0d half-words never written", writes.size()));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "czf_wprod unit test failed");
     $finish;
