@@ -10,8 +10,9 @@ module czf_wmem_layout
     czf_wpair_if.wmem  pair
 );
 
-  // Each half of 32 words keeps the full width and tiling, so the macro pins and the read path
-  // are those of the full memory, with one row of macros a half in place of two.
+  // Each array of 32 words keeps the full width of 1,536 bits and the tiling, so the macro pins
+  // and the read path are those of the full memory, with one row of six macros an array in place
+  // of two. The eight arrays hold 48 macros, half of the 96 of the full memory.
   localparam int LAYOUT_WORDS = 64;
 
   czf_wmem #(
