@@ -1,4 +1,4 @@
-// Assertions on the fraction copies and the interpolated weights, part by part.
+// Assertions on the fraction copies of both halves and the interpolated weights, part by part.
 module czf_winterp_check
   import czf_pkg::*;
 (
@@ -9,7 +9,7 @@ module czf_winterp_check
     input logic   [ALPHA_W-1:0]              pair_alpha,
     input wword_t                            pair_w0,
     input wword_t                            pair_w1,
-    input logic   [   NANT-1:0][ALPHA_W-1:0] alpha_row,
+    input logic   [   NANT-1:0][ALPHA_W-1:0] alpha_row,   // both halves, antenna order
     input wword_t                            weights
 );
 
@@ -18,6 +18,19 @@ module czf_winterp_check
 
   function automatic logic in_range(input wq_t value, input wq_t a, input wq_t b);
     return (value >= a && value <= b) || (value >= b && value <= a);
+  endfunction
+
+  // The weight as the specification writes it, with the difference and the multiply, which the
+  // unit never forms.
+  function automatic wq_t interpolated(input wq_t w0, input wq_t w1,
+                                       input logic [ALPHA_W-1:0] alpha);
+    int low;
+    int high;
+    int step;
+    low  = {{(32 - WQ_W) {w0[WQ_W-1]}}, w0};
+    high = {{(32 - WQ_W) {w1[WQ_W-1]}}, w1};
+    step = ({{(32 - ALPHA_W) {1'b0}}, alpha} * (high - low) + 128) >>> ALPHA_W;
+    return WQ_W'(low + step);
   endfunction
 
   // START
@@ -41,29 +54,40 @@ module czf_winterp_check
   default disable iff (!settled[1]);
 
   // FRACTION COPIES
-  // Copy 0 holds the fraction of the cycle before and every other copy equals it. The copies load
-  // in every cycle, valid tone or not, so the checks hold in every cycle, unknown bits included.
-  a_alpha_copy :
-  assert property (alpha_row[0] === $past(pair_alpha))
-  else $error("fraction copy of row 0 differs from the fraction a cycle earlier");
+  // Every copy, in either half, holds the fraction of the cycle before. The copies load in every
+  // cycle, valid tone or not, so the check holds in every cycle, unknown bits included.
+  logic [ALPHA_W-1:0] alpha_before;
 
-  for (genvar m = 1; m < NANT; m++) begin : g_row
-    a_copies_equal :
-    assert property (alpha_row[m] === alpha_row[0])
-    else $error("fraction copy of row %0d differs from that of row 0", m);
+  always_ff @(posedge clk) alpha_before <= pair_alpha;
+
+  for (genvar m = 0; m < NANT; m++) begin : g_row
+    a_alpha_copy :
+    assert property (alpha_row[m] === alpha_before)
+    else $error("fraction copy of antenna row %0d differs from the fraction a cycle earlier", m);
   end
 
   // EVERY PART
-  // A zeroed tone is valid here but may come with words that were never read, so the range and
-  // known checks wait for known inputs. Each part is judged with the fraction copy of its row.
+  // A zeroed tone is valid here but may come with words that were never read, so the value
+  // checks wait for known inputs. The fraction is the checker's own copy, so a wrong copy in the
+  // unit shows here too.
   for (genvar k = 0; k < NPART; k++) begin : g_part
     localparam int ROW = k / ROW_PARTS;
 
     logic inputs_known;
+    wq_t  expected;
+    wq_t  expected_before;  // of the tone whose weights are in the register
+    wq_t  actual;
 
-    assign inputs_known = !$isunknown(
-        {alpha_row[ROW], pair_w0[WQ_W*k+:WQ_W], pair_w1[WQ_W*k+:WQ_W]}
-    );
+    assign inputs_known = !$isunknown({alpha_before, pair_w0[WQ_W*k+:WQ_W], pair_w1[WQ_W*k+:WQ_W]});
+    assign expected = interpolated(pair_w0[WQ_W*k+:WQ_W], pair_w1[WQ_W*k+:WQ_W], alpha_before);
+    assign actual = weights[WQ_W*k+:WQ_W];
+
+    always_ff @(posedge clk) expected_before <= expected;
+
+    a_exact :
+    assert property (pair_valid && inputs_known |=> actual == expected_before)
+    else
+      $error("part %0d of antenna row %0d is %0d, expected %0d", k, ROW, actual, expected_before);
 
     a_between :
     assert property (pair_valid && inputs_known |=> in_range(
@@ -72,7 +96,7 @@ module czf_winterp_check
     else $error("part %0d of the weights outside its two words", k);
 
     a_alpha_zero :
-    assert property (pair_valid && alpha_row[ROW] == '0 && !$isunknown(
+    assert property (pair_valid && alpha_before == '0 && !$isunknown(
         pair_w0[WQ_W*k+:WQ_W]
     ) |=> weights[WQ_W*k+:WQ_W] == $past(
         pair_w0[WQ_W*k+:WQ_W]
@@ -93,6 +117,6 @@ bind czf_winterp czf_winterp_check u_winterp_check (
     .pair_alpha(pair.alpha),
     .pair_w0   (pair.w0),
     .pair_w1   (pair.w1),
-    .alpha_row (alpha_row),
+    .alpha_row ({g_half[1].u_half.alpha_row, g_half[0].u_half.alpha_row}),
     .weights   (tone.weights)
 );
