@@ -125,6 +125,7 @@ module czf_seq
 
   // TONE CONTROL
   czf_seq_tone #(
+      .COPIES       (tone.PARTS),
       .STAGES       (SEQ_STAGES),
       .LOOKUP_STAGE (LOOKUP_STAGE),
       .LOOKUP_LAT   (LOOKUP_LAT),

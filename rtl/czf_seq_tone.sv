@@ -2,6 +2,7 @@
 module czf_seq_tone
   import czf_pkg::*;
 #(
+    parameter int COPIES        = 2,   // copies of the column register, one a part of czf_tone
     parameter int STAGES        = 11,  // input port to czf_tone_if
     parameter int LOOKUP_STAGE  = 3,   // tone-map request
     parameter int LOOKUP_LAT    = 2,   // tone-map rd_en to rd_data
@@ -37,20 +38,20 @@ module czf_seq_tone
     output logic [ALPHA_W-1:0] pair_alpha,
 
     // To czf_tone
-    output logic                    out_valid,
-    output logic [ AXIS_DATA_W-1:0] out_columns,
-    output logic [ AXIS_USER_W-1:0] out_user,
-    output logic                    out_last,
-    output logic                    out_zero,
-    output logic [        NANT-1:0] out_ant_mask,
-    output logic [TONE_SHIFT_W-1:0] out_shift,
+    output logic                                     out_valid,
+    output logic [      COPIES-1:0][AXIS_DATA_W-1:0] out_columns,
+    output logic [ AXIS_USER_W-1:0]                  out_user,
+    output logic                                     out_last,
+    output logic                                     out_zero,
+    output logic [        NANT-1:0]                  out_ant_mask,
+    output logic [TONE_SHIFT_W-1:0]                  out_shift,
 
     output logic range_event
 );
 
   localparam int RANGE_STAGE = LOOKUP_STAGE - 1;
   localparam int ENTRY_STAGE = LOOKUP_STAGE + LOOKUP_LAT + 1;
-  localparam int LANE_W = 2 * IQ_W;  // one complex sample
+  localparam int COMPLEX_W = 2 * IQ_W;  // one complex sample
 
   if (ENTRY_STAGE >= REQUEST_STAGE) begin : g_stage_error
     $error("tone-map entry arrives after the weight request stage");
@@ -81,7 +82,6 @@ module czf_seq_tone
   logic      [       STAGES:1] valid;
   tone_ctl_t                   ctl          [  STAGES:1];
   logic      [AXIS_DATA_W-1:0] data         [STAGES-1:1];
-  logic      [AXIS_DATA_W-1:0] columns;
   logic      [AXIS_DATA_W-1:0] columns_next;
   tone_ctl_t                   ctl_in;
   tone_ctl_t                   ctl_next     [  STAGES:2];
@@ -139,8 +139,8 @@ module czf_seq_tone
     for (int c = 0; c < NSTREAM; c++) begin
       for (int s = 0; s < NSTREAM; s++) begin
         if (lane_enable[s] && lane_column[s] == STREAM_W'(c)) begin
-          columns_next[LANE_W*c+:LANE_W] = columns_next[LANE_W*c+:LANE_W]
-              | data[STAGES-1][LANE_W*s+:LANE_W];
+          columns_next[COMPLEX_W*c+:COMPLEX_W] = columns_next[COMPLEX_W*c+:COMPLEX_W]
+              | data[STAGES-1][COMPLEX_W*s+:COMPLEX_W];
         end
       end
     end
@@ -151,7 +151,17 @@ module czf_seq_tone
     data[1] <= s_axis_tdata;
     for (int k = 2; k <= STAGES; k++) ctl[k] <= ctl_next[k];
     for (int k = 2; k < STAGES; k++) data[k] <= data[k-1];
-    columns <= columns_next;
+  end
+
+  // COLUMN COPIES
+  // Each part of czf_tone takes its own copy of the columns, so that a bit drives the product rows
+  // of eight antennas as in release 1.4 rather than sixteen. The block carries keep because
+  // synthesis may otherwise join the equal copies back into one register.
+  logic [COPIES-1:0][AXIS_DATA_W-1:0] columns;
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    for (int m = 0; m < COPIES; m++) columns[m] <= columns_next;
   end
 
   // TONE-MAP LOOKUP

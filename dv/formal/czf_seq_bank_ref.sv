@@ -22,6 +22,7 @@ module czf_seq_bank_ref
     input logic             job_end,
     input logic             job_ok,
     input logic             job_bank,
+    input logic [ NANT+2:0] job_mode,       // FFT code and antenna mask of the ending job
 
     // Reference state
     output bank_state_e [NBANK-1:0] state,
@@ -29,8 +30,10 @@ module czf_seq_bank_ref
     output logic [TXV_QUEUE_DEPTH-1:0] pend_valid,
     output logic [TXV_QUEUE_DEPTH-1:0] pend_bank,
     output logic [TXV_QUEUE_DEPTH-1:0][NANT+2:0] pend_mode,  // FFT code and antenna mask
+    output logic [NBANK-1:0][NANT+2:0] record_mode,  // FFT code and mask of each bank's job
     output logic [NBANK-1:0] named_flight,
     output logic resp_bank,  // bank of the vector answered now
+    output logic [NANT+2:0] resp_mode,  // FFT code and mask of the vector answered now
     output logic queue_full
 );
 
@@ -53,6 +56,7 @@ module czf_seq_bank_ref
   end
 
   assign resp_bank = flight_bank[TXV_LAT];
+  assign resp_mode = flight_mode[TXV_LAT];
 
   always_comb begin
     named_flight = '0;
@@ -128,6 +132,13 @@ module czf_seq_bank_ref
       if (job_end && job_bank == 1'(b)) next_state[b] = job_ok ? BANK_READY : BANK_EMPTY;
       if (disp_grant && grant_bank == 1'(b)) next_state[b] = BANK_WRITING;
     end
+  end
+
+  // BANK RECORDS
+  // A job that ends well writes the FFT size and the mask that TX vectors must match. The records
+  // are RAM-like and keep their contents through a reset.
+  always_ff @(posedge clk) begin
+    if (job_end && job_ok) record_mode[job_bank] <= job_mode;
   end
 
   always_ff @(posedge clk) begin

@@ -33,6 +33,7 @@ module czf_seq_commit_check
     input logic                              job_end,
     input logic                              job_ok,
     input logic                              job_bank,
+    input logic        [           NANT+2:0] job_mode,       // FFT code and mask
     input logic                              cancel_commit,
     input logic        [          NBANK-1:0] release_bank
 );
@@ -68,8 +69,10 @@ module czf_seq_commit_check
   logic        [TXV_QUEUE_DEPTH-1:0]           ref_pend_valid;
   logic        [TXV_QUEUE_DEPTH-1:0]           ref_pend_bank;
   logic        [TXV_QUEUE_DEPTH-1:0][NANT+2:0] ref_pend_mode;
+  logic        [          NBANK-1:0][NANT+2:0] ref_record_mode;
   logic        [          NBANK-1:0]           ref_named_flight;
   logic                                        ref_resp_bank;
+  logic        [           NANT+2:0]           ref_resp_mode;
   logic                                        ref_queue_full;
 
   assign commit = s_axis_tvalid & s_axis_tuser[TUSER_PPDU_START];
@@ -91,13 +94,16 @@ module czf_seq_commit_check
       .job_end        (job_end),
       .job_ok         (job_ok),
       .job_bank       (job_bank),
+      .job_mode       (job_mode),
       .state          (ref_state),
       .active_bank    (ref_active),
       .pend_valid     (ref_pend_valid),
       .pend_bank      (ref_pend_bank),
       .pend_mode      (ref_pend_mode),
+      .record_mode    (ref_record_mode),
       .named_flight   (ref_named_flight),
       .resp_bank      (ref_resp_bank),
+      .resp_mode      (ref_resp_mode),
       .queue_full     (ref_queue_full)
   );
 
@@ -232,6 +238,18 @@ module czf_seq_commit_check
   assert property (txv_resp_valid && txv_resp_accept |-> !ref_queue_full)
   else $error("vector accepted with two already pending");
 
+  // All 16 mask bits take part in the mode match.
+  a_accept_mode :
+  assert property (txv_resp_valid && txv_resp_accept |->
+      ref_resp_mode == ref_record_mode[ref_resp_bank])
+  else
+    $error(
+        "vector accepted with FFT code and mask %h for bank %0d, whose job had %h",
+        ref_resp_mode,
+        ref_resp_bank,
+        ref_record_mode[ref_resp_bank]
+    );
+
   a_active_not_writing :
   assert property (state[active_bank] != BANK_WRITING)
   else $error("active bank is WRITING");
@@ -302,6 +320,7 @@ bind czf_seq czf_seq_commit_check #(
     .job_end        (bank.job_end),
     .job_ok         (bank.job_ok),
     .job_bank       (bank.job_bank),
+    .job_mode       ({bank.job_meta.nfft, bank.job_meta.ant_mask}),
     .cancel_commit  (seqctl.cancel_commit),
     .release_bank   (seqctl.release_bank)
 );

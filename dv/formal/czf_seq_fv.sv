@@ -54,6 +54,7 @@ module czf_seq_fv
   localparam bit CHECK_ACTIVE = CHECK_ALL || PROOF == "active";
   localparam bit CHECK_GRANT = CHECK_ALL || PROOF == "grant";
   localparam bit CHECK_RESPONSE = CHECK_ALL || PROOF == "response";
+  localparam bit CHECK_MODE = CHECK_ALL || PROOF == "mode";
   localparam bit CHECK_COVER = PROOF == "cover";
 
   // DESIGN
@@ -117,8 +118,10 @@ module czf_seq_fv
   logic        [TXV_QUEUE_DEPTH-1:0]           ref_pend_valid;
   logic        [TXV_QUEUE_DEPTH-1:0]           ref_pend_bank;
   logic        [TXV_QUEUE_DEPTH-1:0][NANT+2:0] ref_pend_mode;
+  logic        [          NBANK-1:0][NANT+2:0] ref_record_mode;
   logic        [          NBANK-1:0]           ref_named_flight;
   logic                                        ref_resp_bank;
+  logic        [           NANT+2:0]           ref_resp_mode;
   logic                                        ref_queue_full;
 
   assign commit = s_axis_tvalid & s_axis_tuser[TUSER_PPDU_START];
@@ -140,13 +143,16 @@ module czf_seq_fv
       .job_end        (job_end),
       .job_ok         (job_ok),
       .job_bank       (job_bank),
+      .job_mode       ({job_meta.nfft, job_meta.ant_mask}),
       .state          (ref_state),
       .active_bank    (ref_active),
       .pend_valid     (ref_pend_valid),
       .pend_bank      (ref_pend_bank),
       .pend_mode      (ref_pend_mode),
+      .record_mode    (ref_record_mode),
       .named_flight   (ref_named_flight),
       .resp_bank      (ref_resp_bank),
+      .resp_mode      (ref_resp_mode),
       .queue_full     (ref_queue_full)
   );
 
@@ -348,6 +354,24 @@ module czf_seq_fv
     end
   end
 
+  // MODE MATCH
+  // The FFT code and all 16 mask bits of an accepted vector equal those of the job that wrote its
+  // bank, so a vector that differs in the upper half of the mask alone is refused.
+  logic [NANT+2:0] resp_mode_diff;
+  logic            resp_upper_only;  // differs in mask bits 15:8 and nowhere else
+
+  assign resp_mode_diff = ref_resp_mode ^ ref_record_mode[ref_resp_bank];
+  assign resp_upper_only = resp_mode_diff[NANT-1:NANT/2] != '0
+      && resp_mode_diff[NANT+2:NANT] == '0 && resp_mode_diff[NANT/2-1:0] == '0;
+
+  if (CHECK_MODE) begin : g_mode
+    always @(posedge clk) begin
+      if (check && txv_resp_valid && txv_resp_accept) begin
+        accept_mode : assert (ref_resp_mode == ref_record_mode[ref_resp_bank]);
+      end
+    end
+  end
+
   // REACHABILITY
   // Every event that the properties above speak of must be reachable under the contract.
   if (CHECK_COVER) begin : g_cover
@@ -356,6 +380,10 @@ module czf_seq_fv
         cover_accepted : cover (txv_resp_valid && txv_resp_accept);
         cover_refused : cover (txv_resp_valid && !txv_resp_accept);
         cover_refused_full : cover (txv_resp_valid && txv_resp_code == 3'(TXV_FULL));
+        cover_refused_upper :
+        cover (txv_resp_valid && txv_resp_code == 3'(TXV_MODE) && resp_upper_only);
+        cover_accepted_upper :
+        cover (txv_resp_valid && txv_resp_accept && ref_resp_mode[NANT-1:NANT/2] != '0);
         cover_queue_full : cover (&pend_valid);
         cover_grant : cover (bank.disp_grant);
         cover_grant_reused : cover (bank.disp_grant && dut.state[bank.grant_bank] == BANK_USED);

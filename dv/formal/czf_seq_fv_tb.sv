@@ -2,7 +2,7 @@
 module czf_seq_fv_tb;
   import czf_pkg::*;
 
-  localparam int MODES = 2;
+  localparam int MODES = 4;
   localparam int JOB_MIN = 3;
   localparam int JOB_MAX = 80;
   localparam int NGROUPS = 16;
@@ -66,15 +66,26 @@ module czf_seq_fv_tb;
   always #5 clk = ~clk;
 
   // MODES
-  // Mode 0 is two users of one stream on four antennas, mode 1 one user of two streams on eight.
+  // Mode 0 is two users of one stream on antennas 0 to 3, mode 1 one user of two streams on
+  // antennas 0 to 7. Modes 2 and 3 are modes 0 and 1 with antennas of the upper half added, so a
+  // vector of one against a bank of the other differs only in mask bits 15:8.
+  function automatic logic [NANT-1:0] mode_mask(input int mode);
+    unique case (mode)
+      0: return 16'h000f;
+      1: return 16'h00ff;
+      2: return 16'hf00f;
+      default: return 16'hffff;
+    endcase
+  endfunction
+
   function automatic bank_meta_t mode_meta(input int mode);
     bank_meta_t meta;
     meta = '0;
     meta.ngroups = NGROUPS_W'(NGROUPS);
     meta.tmap_slot = SLOT_W'($urandom_range(0, NSLOT - 1));
-    if (mode == 0) begin
+    meta.ant_mask = mode_mask(mode);
+    if (mode % 2 == 0) begin
       meta.nfft = NFFT_1024;
-      meta.ant_mask = 8'h0f;
       meta.users = 4'd2;
       meta.nc[0] = 3'd1;
       meta.nc[1] = 3'd1;
@@ -82,7 +93,6 @@ module czf_seq_fv_tb;
       meta.k = 4'd2;
     end else begin
       meta.nfft = NFFT_4096;
-      meta.ant_mask = 8'hff;
       meta.users = 4'd1;
       meta.nc[0] = 3'd2;
       meta.k = 4'd2;
@@ -96,18 +106,17 @@ module czf_seq_fv_tb;
     user = '0;
     nss  = '0;
     txv_bank <= 1'($urandom_range(0, 1));
-    if (mode == 0) begin
+    txv_ant_mask <= mode_mask(mode);
+    if (mode % 2 == 0) begin
       user[5:3] = 3'd1;
       nss[2:0]  = 3'd1;
       nss[5:3]  = 3'd1;
-      txv_nfft     <= 3'(NFFT_1024);
-      txv_ant_mask <= 8'h0f;
-      txv_users    <= ($urandom_range(0, 15) == 0) ? 4'd0 : 4'd2;
+      txv_nfft  <= 3'(NFFT_1024);
+      txv_users <= ($urandom_range(0, 15) == 0) ? 4'd0 : 4'd2;
     end else begin
       nss[2:0] = 3'd2;
-      txv_nfft     <= 3'(NFFT_4096);
-      txv_ant_mask <= 8'hff;
-      txv_users    <= ($urandom_range(0, 15) == 0) ? 4'd0 : 4'd1;
+      txv_nfft  <= 3'(NFFT_4096);
+      txv_users <= ($urandom_range(0, 15) == 0) ? 4'd0 : 4'd1;
     end
     txv_user <= user;
     txv_nss  <= nss;
@@ -203,6 +212,8 @@ module czf_seq_fv_tb;
   int swaps;
   int reads;
   int blends;
+  int upper_refused;
+  int upper_accepted;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -212,41 +223,52 @@ module czf_seq_fv_tb;
       if (u_fv.swap_now) swaps <= swaps + 1;
       if (u_fv.wread.rd_en) reads <= reads + 1;
       if (u_fv.wread.rd_blend) blends <= blends + 1;
+      if (u_fv.txv_resp_valid && u_fv.txv_resp_code == 3'(TXV_MODE) && u_fv.resp_upper_only) begin
+        upper_refused <= upper_refused + 1;
+      end
+      if (u_fv.txv_resp_valid && u_fv.txv_resp_accept && u_fv.ref_resp_mode[NANT-1:NANT/2] != '0)
+      begin
+        upper_accepted <= upper_accepted + 1;
+      end
     end
   end
 
   // RUN
   initial begin
-    clk           = 1'b0;
-    rst_n         = 1'b0;
-    tsf           = '0;
-    txv_valid     = 1'b0;
-    s_axis_tvalid = 1'b0;
-    s_axis_tuser  = '0;
-    disp_req      = 1'b0;
-    job_end       = 1'b0;
-    cancel_commit = 1'b0;
-    release_bank  = '0;
-    csi_max_age   = 32'd5000;
-    write_dropped = 1'b0;
-    tone_sat      = 1'b0;
-    engine        = ENGINE_IDLE;
-    cycle         = 0;
-    reset_left    = 3;
-    accepted      = 0;
-    refused       = 0;
-    grants        = 0;
-    swaps         = 0;
-    reads         = 0;
-    blends        = 0;
+    clk            = 1'b0;
+    rst_n          = 1'b0;
+    tsf            = '0;
+    txv_valid      = 1'b0;
+    s_axis_tvalid  = 1'b0;
+    s_axis_tuser   = '0;
+    disp_req       = 1'b0;
+    job_end        = 1'b0;
+    cancel_commit  = 1'b0;
+    release_bank   = '0;
+    csi_max_age    = 32'd5000;
+    write_dropped  = 1'b0;
+    tone_sat       = 1'b0;
+    engine         = ENGINE_IDLE;
+    cycle          = 0;
+    reset_left     = 3;
+    accepted       = 0;
+    refused        = 0;
+    grants         = 0;
+    swaps          = 0;
+    reads          = 0;
+    blends         = 0;
+    upper_refused  = 0;
+    upper_accepted = 0;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
     wait (cycle == cycles);
     $display(
         "czf_seq_fv_tb: %0d cycles, %0d accepted, %0d refused, %0d grants, %0d swaps, %0d reads",
         cycles, accepted, refused, grants, swaps, reads);
     $display("czf_seq_fv_tb: %0d blended reads", blends);
+    $display("czf_seq_fv_tb: %0d refused MODE on mask bits 15:8 alone, %0d accepted with them set",
+             upper_refused, upper_accepted);
     if (accepted == 0 || refused == 0 || grants == 0 || swaps == 0 || reads == 0
-        || blends == 0) begin
+        || blends == 0 || upper_refused == 0 || upper_accepted == 0) begin
       $error("stimulus left an event unexercised");
     end
     $finish;

@@ -13,10 +13,13 @@ module czf_seq_check
     input logic rst_n,
 
     // TX vectors
-    input logic       txv_valid,
-    input logic       txv_resp_valid,
-    input logic       txv_resp_accept,
-    input logic [2:0] txv_resp_code,
+    input logic            txv_valid,
+    input logic            txv_bank,
+    input logic [     2:0] txv_nfft,
+    input logic [NANT-1:0] txv_ant_mask,
+    input logic            txv_resp_valid,
+    input logic            txv_resp_accept,
+    input logic [     2:0] txv_resp_code,
 
     // Tones
     input logic                        s_axis_tvalid,
@@ -35,12 +38,14 @@ module czf_seq_check
     input logic      [    ALPHA_W-1:0] pair_alpha,
     input logic                        tone_valid,
     input logic                        tone_zero,
+    input logic      [       NANT-1:0] tone_ant_mask,
 
     // Bank table
     input bank_state_e [          NBANK-1:0] state,
     input logic                              active_bank,
     input logic        [TXV_QUEUE_DEPTH-1:0] pend_valid,
     input ppdu_cfg_t   [TXV_QUEUE_DEPTH-1:0] pend_cfg,
+    input bank_meta_t  [          NBANK-1:0] record,
     input logic        [                1:0] pending_count,
     input logic                              disp_req,
     input logic                              disp_grant,
@@ -128,6 +133,30 @@ module czf_seq_check
   assert property (txv_resp_valid |-> txv_resp_accept == (txv_resp_code == 3'(TXV_OK)))
   else $error("TX-vector accept bit disagrees with its code");
 
+  // Mode match takes all 16 bits of the mask. An accepted vector has the FFT size and the mask of
+  // the record of its bank as it stands in the response cycle, which is the record checked.
+  logic [TXV_LAT:1]           txv_bank_before;
+  logic [TXV_LAT:1][     2:0] txv_nfft_before;
+  logic [TXV_LAT:1][NANT-1:0] txv_mask_before;
+
+  always_ff @(posedge clk) begin
+    txv_bank_before <= {txv_bank_before[TXV_LAT-1:1], txv_bank};
+    txv_nfft_before <= {txv_nfft_before[TXV_LAT-1:1], txv_nfft};
+    txv_mask_before <= {txv_mask_before[TXV_LAT-1:1], txv_ant_mask};
+  end
+
+  a_txv_accept_mode :
+  assert property (disable iff (!settled[TXV_LAT]) txv_resp_valid && txv_resp_accept |->
+      txv_mask_before[TXV_LAT] == record[txv_bank_before[TXV_LAT]].ant_mask
+      && txv_nfft_before[TXV_LAT] == 3'(record[txv_bank_before[TXV_LAT]].nfft))
+  else
+    $error(
+        "vector accepted with mask %h for bank %0d, whose job used mask %h",
+        txv_mask_before[TXV_LAT],
+        txv_bank_before[TXV_LAT],
+        record[txv_bank_before[TXV_LAT]].ant_mask
+    );
+
   a_txv_code_range :
   assert property (txv_resp_valid |-> txv_resp_code <= 3'(TXV_FULL))
   else $error("TX-vector code out of range");
@@ -147,6 +176,10 @@ module czf_seq_check
     a_grant_not_named :
     assert property (disp_grant |-> !(pend_valid[i] && pend_cfg[i].bank == grant_bank))
     else $error("grant on a bank that pending vector %0d names", i);
+
+    a_pending_mask :
+    assert property (pend_valid[i] |-> pend_cfg[i].ant_mask == record[pend_cfg[i].bank].ant_mask)
+    else $error("pending vector %0d carries another mask than its bank's record", i);
 
     a_pending_complete :
     assert property (pend_valid[i] |->
@@ -222,6 +255,16 @@ module czf_seq_check
   a_one_cfg_per_ppdu :
   assert property (s_axis_tvalid && !ppdu_start && seen_tone |-> tone_cfg == last_cfg)
   else $error("configuration changed inside a PPDU");
+
+  // A tone reaches czf_tone with all 16 mask bits of the configuration it took at the port.
+  logic [SEQ_STAGES:1][NANT-1:0] mask_before;  // [k]: k cycles back
+
+  always_ff @(posedge clk) mask_before <= {mask_before[SEQ_STAGES-1:1], tone_cfg.ant_mask};
+
+  a_tone_mask :
+  assert property (disable iff (!settled[SEQ_STAGES]) tone_valid |->
+      tone_ant_mask == mask_before[SEQ_STAGES])
+  else $error("tone reached czf_tone with another antenna mask than its configuration");
 
   a_tone_latency :
   assert property (s_axis_tvalid |-> ##SEQ_STAGES tone_valid)
@@ -358,6 +401,9 @@ bind czf_seq czf_seq_check #(
     .clk            (clk),
     .rst_n          (rst_n),
     .txv_valid      (txv_valid),
+    .txv_bank       (txv_bank),
+    .txv_nfft       (txv_nfft),
+    .txv_ant_mask   (txv_ant_mask),
     .txv_resp_valid (txv_resp_valid),
     .txv_resp_accept(txv_resp_accept),
     .txv_resp_code  (txv_resp_code),
@@ -377,10 +423,12 @@ bind czf_seq czf_seq_check #(
     .pair_alpha     (pair.alpha),
     .tone_valid     (tone.valid),
     .tone_zero      (tone.zero),
+    .tone_ant_mask  (tone.ant_mask),
     .state          (state),
     .active_bank    (active_bank),
     .pend_valid     (u_bank.pend_valid),
     .pend_cfg       (u_bank.pend_cfg),
+    .record         (record),
     .pending_count  (seqctl.pending_count),
     .disp_req       (bank.disp_req),
     .disp_grant     (bank.disp_grant),
