@@ -1,4 +1,4 @@
-// Tone product: 8x8 complex matrix-vector product, rounding, saturation and masks.
+// Tone product: 16x8 complex matrix-vector product in two antenna halves, with the output markers.
 module czf_tone
   import czf_pkg::*;
 (
@@ -7,49 +7,30 @@ module czf_tone
 
     czf_tone_if.tone tone,
 
-    output logic                   m_axis_tvalid,
-    output logic [AXIS_DATA_W-1:0] m_axis_tdata,
-    output logic [AXIS_USER_W-1:0] m_axis_tuser,
-    output logic                   m_axis_tlast
+    output logic                       m_axis_tvalid,
+    output logic [AXIS_OUT_DATA_W-1:0] m_axis_tdata,
+    output logic [    AXIS_USER_W-1:0] m_axis_tuser,
+    output logic                       m_axis_tlast
 );
 
   localparam int STAGES = tone.PRODUCT_LAT;
-  localparam int PRODUCT_W = IQ_W + WQ_W;  // one real product
-  localparam int TERM_W = PRODUCT_W + 1;  // one part of a complex product
-  localparam int PAIR_W = TERM_W + 1;
-  localparam int QUAD_W = TERM_W + 2;
-  localparam int SUM_W = TERM_W + 3;  // exact sum of eight complex products
-  localparam logic signed [SUM_W-1:0] IQ_MAX = SUM_W'((1 << (IQ_W - 1)) - 1);
-  localparam logic signed [SUM_W-1:0] IQ_MIN = -SUM_W'(1 << (IQ_W - 1));
+  localparam int PARTS = tone.PARTS;
+  localparam int PART_ANTENNAS = NANT / PARTS;
+  localparam int PART_OUT_W = AXIS_OUT_DATA_W / PARTS;
 
   if (STAGES != 5) begin : g_stage_error
     $error("czf_tone has five stages");
   end
 
-  typedef logic signed [IQ_W-1:0] iq_t;
-  typedef logic signed [WQ_W-1:0] coef_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
+  if (PARTS != NHALF) begin : g_part_error
+    $error("czf_tone has one part per antenna half");
+  end
 
-  typedef struct packed {
-    logic [AXIS_USER_W-1:0]  user;
-    logic                    last;
-    logic                    zero;
-    logic [NANT-1:0]         ant_mask;
-    logic [TONE_SHIFT_W-1:0] shift;
-  } product_ctl_t;
-
-  // CONTROL
-  logic         [STAGES:1] valid;
-  product_ctl_t            ctl    [STAGES:1];
-  product_ctl_t            ctl_in;
-
-  assign ctl_in = '{
-          user: tone.user,
-          last: tone.last,
-          zero: tone.zero,
-          ant_mask: tone.ant_mask,
-          shift: tone.shift
-      };
+  // MARKERS
+  // tvalid, tuser and tlast only travel beside the data.
+  logic [STAGES:1]                  valid;
+  logic [STAGES:1][AXIS_USER_W-1:0] user;
+  logic [STAGES:1]                  last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) valid <= '0;
@@ -57,156 +38,33 @@ module czf_tone
   end
 
   always_ff @(posedge clk) begin
-    ctl[1] <= ctl_in;
-    for (int k = 2; k <= STAGES; k++) ctl[k] <= ctl[k-1];
+    user <= {user[STAGES-1:1], tone.user};
+    last <= {last[STAGES-1:1], tone.last};
   end
 
-  // STAGE 1: PRODUCTS
-  // czf_seq has already moved each lane to the column that it feeds.
-  iq_t   [NSTREAM-1:0] column_re;
-  iq_t   [NSTREAM-1:0] column_im;
-  coef_t [   NANT-1:0][NSTREAM-1:0] weight_re;
-  coef_t [   NANT-1:0][NSTREAM-1:0] weight_im;
-
-  always_comb begin
-    for (int c = 0; c < NSTREAM; c++) begin
-      column_re[c] = tone.columns[2*IQ_W*c+:IQ_W];
-      column_im[c] = tone.columns[2*IQ_W*c+IQ_W+:IQ_W];
-    end
-  end
-
-  always_comb begin
-    for (int p = 0; p < NANT; p++) begin
-      for (int c = 0; c < NSTREAM; c++) begin
-        weight_re[p][c] = tone.weights[WCOEF_W*(NSTREAM*p+c)+:WQ_W];
-        weight_im[p][c] = tone.weights[WCOEF_W*(NSTREAM*p+c)+WQ_W+:WQ_W];
-      end
-    end
-  end
-
-  // Each product is written out as the sum of one row of the column for every weight bit, the
-  // sign bit's row subtracted. Synthesis then builds AND gates and a tree of adders. Its own
-  // multiplier recodes the weight through a chain of wide nets, which does not fit behind the
-  // input delay.
-  function automatic product_t signed_product(input iq_t x, input coef_t w);
-    product_t row;
-    product_t sum;
-    sum = '0;
-    for (int j = 0; j < WQ_W; j++) begin
-      row = w[j] ? PRODUCT_W'(x) <<< j : '0;
-      sum = (j == WQ_W - 1) ? sum - row : sum + row;
-    end
-    return sum;
-  endfunction
-
-  product_t product_rr[NANT][NSTREAM];
-  product_t product_ii[NANT][NSTREAM];
-  product_t product_ri[NANT][NSTREAM];
-  product_t product_ir[NANT][NSTREAM];
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < NANT; p++) begin
-      for (int c = 0; c < NSTREAM; c++) begin
-        product_rr[p][c] <= signed_product(column_re[c], weight_re[p][c]);
-        product_ii[p][c] <= signed_product(column_im[c], weight_im[p][c]);
-        product_ri[p][c] <= signed_product(column_re[c], weight_im[p][c]);
-        product_ir[p][c] <= signed_product(column_im[c], weight_re[p][c]);
-      end
-    end
-  end
-
-  // STAGE 2: COMPLEX TERMS AND FIRST ADDER LEVEL
-  logic signed [TERM_W-1:0] term_re[NANT][  NSTREAM];
-  logic signed [TERM_W-1:0] term_im[NANT][  NSTREAM];
-  logic signed [PAIR_W-1:0] pair_re[NANT][NSTREAM/2];
-  logic signed [PAIR_W-1:0] pair_im[NANT][NSTREAM/2];
-
-  always_comb begin
-    for (int p = 0; p < NANT; p++) begin
-      for (int c = 0; c < NSTREAM; c++) begin
-        term_re[p][c] = TERM_W'(product_rr[p][c]) - TERM_W'(product_ii[p][c]);
-        term_im[p][c] = TERM_W'(product_ri[p][c]) + TERM_W'(product_ir[p][c]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < NANT; p++) begin
-      for (int k = 0; k < NSTREAM / 2; k++) begin
-        pair_re[p][k] <= PAIR_W'(term_re[p][2*k]) + PAIR_W'(term_re[p][2*k+1]);
-        pair_im[p][k] <= PAIR_W'(term_im[p][2*k]) + PAIR_W'(term_im[p][2*k+1]);
-      end
-    end
-  end
-
-  // STAGE 3: SECOND ADDER LEVEL
-  logic signed [QUAD_W-1:0] quad_re[NANT][NSTREAM/4];
-  logic signed [QUAD_W-1:0] quad_im[NANT][NSTREAM/4];
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < NANT; p++) begin
-      for (int k = 0; k < NSTREAM / 4; k++) begin
-        quad_re[p][k] <= QUAD_W'(pair_re[p][2*k]) + QUAD_W'(pair_re[p][2*k+1]);
-        quad_im[p][k] <= QUAD_W'(pair_im[p][2*k]) + QUAD_W'(pair_im[p][2*k+1]);
-      end
-    end
-  end
-
-  // STAGE 4: LAST ADDER LEVEL AND ROUNDING TERM
-  // The rounding term depends only on the PPDU's shift, so it enters the last level as a third
-  // operand and costs no stage of its own.
-  logic signed [SUM_W-1:0] round_term;
-  logic signed [SUM_W-1:0] rounded_re [NANT];
-  logic signed [SUM_W-1:0] rounded_im [NANT];
-
-  assign round_term = (ctl[3].shift == '0) ? '0 : SUM_W'(1) <<< (ctl[3].shift - 1'b1);
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < NANT; p++) begin
-      rounded_re[p] <= SUM_W'(quad_re[p][0]) + SUM_W'(quad_re[p][1]) + round_term;
-      rounded_im[p] <= SUM_W'(quad_im[p][0]) + SUM_W'(quad_im[p][1]) + round_term;
-    end
-  end
-
-  // STAGE 5: SHIFT, SATURATION AND MASKS
-  function automatic logic [IQ_W:0] saturate(input logic signed [SUM_W-1:0] value);
-    if (value > IQ_MAX) return {1'b1, IQ_MAX[IQ_W-1:0]};
-    if (value < IQ_MIN) return {1'b1, IQ_MIN[IQ_W-1:0]};
-    return {1'b0, value[IQ_W-1:0]};
-  endfunction
-
-  logic [AXIS_DATA_W-1:0] out_data;
-  logic                   out_sat;
-
-  always_comb begin
-    logic drive;
-    logic [IQ_W:0] part_re;
-    logic [IQ_W:0] part_im;
-    out_data = '0;
-    out_sat  = 1'b0;
-    for (int p = 0; p < NANT; p++) begin
-      drive   = ctl[4].ant_mask[p] & ~ctl[4].zero;
-      part_re = saturate(rounded_re[p] >>> ctl[4].shift);
-      part_im = saturate(rounded_im[p] >>> ctl[4].shift);
-      if (drive) begin
-        out_data[2*IQ_W*p+:2*IQ_W] = {part_im[IQ_W-1:0], part_re[IQ_W-1:0]};
-        out_sat = out_sat | part_re[IQ_W] | part_im[IQ_W];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) tone.sat <= 1'b0;
-    else tone.sat <= valid[4] & out_sat;
-  end
-
-  always_ff @(posedge clk) begin
-    m_axis_tdata <= out_data;
-  end
-
-  // OUTPUT
   assign m_axis_tvalid = valid[STAGES];
-  assign m_axis_tuser  = ctl[STAGES].user;
-  assign m_axis_tlast  = ctl[STAGES].last;
+  assign m_axis_tuser  = user[STAGES];
+  assign m_axis_tlast  = last[STAGES];
+
+  // ANTENNA HALVES
+  // Half a takes antennas 8a to 8a + 7, the upper or lower half of the word and of the output.
+  logic [PARTS-1:0] part_sat;
+
+  for (genvar a = 0; a < PARTS; a++) begin : g_half
+    czf_tone_half u_half (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (tone.valid),
+        .in_columns (tone.columns[a]),
+        .in_zero    (tone.zero),
+        .in_ant_mask(tone.ant_mask[PART_ANTENNAS*a+:PART_ANTENNAS]),
+        .in_shift   (tone.shift),
+        .in_weights (tone.weights[WHALF_W*a+:WHALF_W]),
+        .out_data   (m_axis_tdata[PART_OUT_W*a+:PART_OUT_W]),
+        .out_sat    (part_sat[a])
+    );
+  end
+
+  assign tone.sat = |part_sat;
 
 endmodule

@@ -7,16 +7,16 @@ module czf_tone_check
     input logic clk,
     input logic rst_n,
 
-    input logic                   tone_valid,
-    input logic [AXIS_USER_W-1:0] tone_user,
-    input logic                   tone_last,
-    input logic                   tone_zero,
-    input logic [       NANT-1:0] tone_ant_mask,
-    input logic                   tone_sat,
-    input logic                   m_axis_tvalid,
-    input logic [AXIS_DATA_W-1:0] m_axis_tdata,
-    input logic [AXIS_USER_W-1:0] m_axis_tuser,
-    input logic                   m_axis_tlast
+    input logic                       tone_valid,
+    input logic [    AXIS_USER_W-1:0] tone_user,
+    input logic                       tone_last,
+    input logic                       tone_zero,
+    input logic [           NANT-1:0] tone_ant_mask,
+    input logic                       tone_sat,
+    input logic                       m_axis_tvalid,
+    input logic [AXIS_OUT_DATA_W-1:0] m_axis_tdata,
+    input logic [    AXIS_USER_W-1:0] m_axis_tuser,
+    input logic                       m_axis_tlast
 );
 
   // START
