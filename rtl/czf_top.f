@@ -86,10 +86,12 @@ rtl/czf_wprod_out.sv
 rtl/czf_wprod_ctl.sv
 rtl/czf_wprod.sv
 rtl/czf_wmem.sv
+rtl/czf_winterp_half.sv
 rtl/czf_winterp.sv
 rtl/czf_seq_txv.sv
 rtl/czf_seq_bank.sv
 rtl/czf_seq_tone.sv
 rtl/czf_seq.sv
+rtl/czf_tone_half.sv
 rtl/czf_tone.sv
 rtl/czf_top.sv

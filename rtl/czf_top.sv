@@ -41,10 +41,10 @@ module czf_top
     input logic                   s_axis_tlast,
 
     // Tone output
-    output logic                   m_axis_tvalid,
-    output logic [AXIS_DATA_W-1:0] m_axis_tdata,
-    output logic [AXIS_USER_W-1:0] m_axis_tuser,
-    output logic                   m_axis_tlast,
+    output logic                       m_axis_tvalid,
+    output logic [AXIS_OUT_DATA_W-1:0] m_axis_tdata,
+    output logic [    AXIS_USER_W-1:0] m_axis_tuser,
+    output logic                       m_axis_tlast,
 
     // TX vector
     input  logic                txv_valid,
