@@ -668,6 +668,35 @@ def read_table(path):
     return rows
 
 
+def squeeze(text):
+    """A line with its runs of white space folded, so that alignment by the formatter is no edit."""
+    return " ".join(text.split())
+
+
+def locate(lines, row):
+    """The recorded line if it still holds the old text, else its one new place. The text is
+    compared as written first, then with white space folded."""
+    number = int(row["line"])
+    for form in (str.strip, squeeze):
+        old = form(row["old"])
+        if 0 < number <= len(lines) and form(lines[number - 1]) == old:
+            return number
+        places = [n for n, text in enumerate(lines, start=1) if form(text) == old]
+        if len(places) == 1:
+            return places[0]
+    return None
+
+
+def place_of(row):
+    """File and line that a row applies to now, or its recorded place if its line is not found."""
+    path = ROOT / row["file"]
+    if path.exists():
+        number = locate(path.read_text(encoding="utf-8").splitlines(), row)
+        if number is not None:
+            return row["file"], number
+    return row["file"], int(row["line"])
+
+
 def syntax_ok(relative, number, new_line):
     lines = (ROOT / relative).read_text(encoding="utf-8").splitlines(keepends=True)
     lines[number - 1] = new_line + "\n"
@@ -748,7 +777,8 @@ def main():
         print(f"the table already holds the draw {args.seed}; a new draw needs a new seed label",
               file=sys.stderr)
         return 1
-    taken = {(row["file"], int(row["line"])) for row in existing}
+    # A row whose line moved keeps its line out of the draw at its new place.
+    taken = {place_of(row) for row in existing}
     survey = load_survey(args.survey) if args.survey else None
 
     # Candidate lines by unit and class

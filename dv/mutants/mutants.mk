@@ -19,7 +19,7 @@ MUTANT_ARGS = --table $(MUTANT_TABLE) --out $(MUTANT_OUT) --jobs $(MUTANT_JOBS) 
   $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS)) \
   $(if $(strip $(MUTANT_IDS)),--ids $(MUTANT_IDS))
 
-.PHONY: mutants mutants-survey
+.PHONY: mutants mutants-survey test-mutants
 
 # The unmutated copy takes the cases and unit vectors of the repository's own build, when they
 # come from the same seed, and its unit testbenches come from the compiler cache once those of the
@@ -34,3 +34,9 @@ mutants: $(UNIT_BENCHES) $(if $(filter $(SEED),$(TOP_SEED)),$(TB_CASE_LIST)) | $
 # Coverage of every top-level case on the unmutated RTL, read by draw.py --survey.
 mutants-survey: | $(LOGS)
 	$(PYTHON) dv/mutants/run.py --survey $(MUTANT_ARGS) 2>&1 | tee $(LOGS)/mutants_survey.log
+
+# The runner's job slots against a job server of its own, a few seconds, so make test runs them.
+test: test-mutants
+
+test-mutants: | $(LOGS)
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/mutants/test_slots.py 2>&1 | tee $(LOGS)/test_mutants.log

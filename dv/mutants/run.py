@@ -75,7 +75,7 @@ def apply_row(directory, row):
     """Puts the mutant line into the copy; returns the line it went to, or None if gone."""
     path = directory / row["file"]
     lines = path.read_text(encoding="utf-8").splitlines(keepends=True)
-    number = locate(lines, row)
+    number = draw.locate(lines, row)
     if number is None:
         return None
     text = lines[number - 1]
@@ -84,25 +84,6 @@ def apply_row(directory, row):
     lines[number - 1] = indent + row["new"] + ending
     path.write_text("".join(lines), encoding="utf-8")
     return number
-
-
-def squeeze(text):
-    """A line with its runs of white space folded, so that alignment by the formatter is no edit."""
-    return " ".join(text.split())
-
-
-def locate(lines, row):
-    """The recorded line if it still holds the old text, else its one new place. The text is
-    compared as written first, then with white space folded."""
-    number = int(row["line"])
-    for form in (str.strip, squeeze):
-        old = form(row["old"])
-        if 0 < number <= len(lines) and form(lines[number - 1]) == old:
-            return number
-        places = [n for n, text in enumerate(lines, start=1) if form(text) == old]
-        if len(places) == 1:
-            return places[0]
-    return None
 
 
 # A make above this script must not pass its own variables into the copies.
@@ -126,42 +107,74 @@ class Slots:
         match = re.search(r"--jobserver-auth=(?:fifo:(\S+)|(\d+),(\d+))", flags)
         if match and match.group(1):
             self.fifo = match.group(1)
-            self.read_fd = self.write_fd = os.open(self.fifo, os.O_RDWR)
+            self.read_fd = self.write_fd = os.open(self.fifo, os.O_RDWR | os.O_NONBLOCK)
         elif match:
             # The pipe of an older make is open here only when the recipe is marked recursive.
             read_fd, write_fd = int(match.group(2)), int(match.group(3))
             try:
                 if stat.S_ISFIFO(os.fstat(read_fd).st_mode) and \
                         stat.S_ISFIFO(os.fstat(write_fd).st_mode):
-                    self.read_fd, self.write_fd = read_fd, write_fd
+                    self.read_fd, self.write_fd = self.private_reader(read_fd), write_fd
             except OSError:
                 pass
+        # A waiting job watches this pipe besides the job server, so that the own slot, when it
+        # is released, reaches a job that is already waiting for a token.
+        self.wake_read, self.wake_write = os.pipe()
+        os.set_blocking(self.wake_read, False)
+        os.set_blocking(self.wake_write, False)
+
+    @staticmethod
+    def private_reader(read_fd):
+        """A non-blocking reader of make's pipe of its own. A read from the shared descriptor
+        would block when make takes the token between select and read."""
+        try:
+            return os.open(f"/proc/self/fd/{read_fd}", os.O_RDONLY | os.O_NONBLOCK)
+        except OSError:
+            return read_fd
 
     def shared(self):
         return self.read_fd is not None
 
-    def acquire(self):
-        """Waits for a slot; returns what release() must be given back."""
-        self.limit.acquire()
+    def take_own(self):
         with self.lock:
             if self.own_free:
                 self.own_free = False
-                return None
+                return True
+        return False
+
+    def acquire(self):
+        """Waits for a slot, the own one or a token, whichever comes first; returns what release()
+        must be given back."""
+        self.limit.acquire()
+        if self.take_own():
+            return None
         if self.read_fd is None:
             return b""
         while True:
-            select.select([self.read_fd], [], [])
-            try:
-                token = os.read(self.read_fd, 1)
-            except BlockingIOError:
-                continue
-            if token:
-                return token
+            ready, _, _ = select.select([self.read_fd, self.wake_read], [], [])
+            if self.wake_read in ready:
+                try:
+                    os.read(self.wake_read, 64)
+                except BlockingIOError:
+                    pass
+            if self.take_own():
+                return None
+            if self.read_fd in ready:
+                try:
+                    token = os.read(self.read_fd, 1)
+                except BlockingIOError:
+                    continue
+                if token:
+                    return token
 
     def release(self, token):
         if token is None:
             with self.lock:
                 self.own_free = True
+            try:
+                os.write(self.wake_write, b"!")
+            except BlockingIOError:
+                pass
         elif token:
             os.write(self.write_fd, token)
         self.limit.release()
