@@ -11,6 +11,7 @@ module czf_jobctl_eq
     input  logic                                    jobq_head_flushed,
     input  job_t                                    jobq_head,
     input  logic        [         31:0]             jobq_head_stamp,
+    input  logic        [  NLAYOUT-1:0]             jobq_head_layouts,
     output logic                                    jobq_pop,
     input  logic        [         31:0]             jobq_cycle,
     input  logic        [         31:0]             jobq_csi_max_age,
@@ -78,25 +79,30 @@ module czf_jobctl_eq
     input layout_cfg_t [NLAYOUT-1:0] desc_layout_cfg,
     input logic                      wwrite_valid,
     input logic                      wwrite_bank,
-    input logic        [GROUP_W-1:0] wwrite_addr,
+    input logic        [  GROUP_W:0] wwrite_addr,
     input logic                      wwrite_last,
 
     // Selection table and unit
-    input  sel_table_t                                tab_entries,
-    output logic                                      sel_start,
-    output sel_job_t                                  sel_job,
-    output logic                                      sel_flush,
-    output logic                                      sel_pass_start,
-    output logic       [      CAND_W-1:0]             sel_pass_first_cand,
-    output logic       [    COUNT8_W-1:0]             sel_pass_cands,
-    output logic       [SEL_STREAM_W-1:0]             sel_pass_first_stream,
-    input  logic                                      sel_pass_stored,
-    output logic                                      sel_iterate,
-    input  logic                                      sel_done,
-    input  logic       [    COUNT8_W-1:0]             sel_chosen_users,
-    input  logic       [    COUNT8_W-1:0]             sel_chosen_streams,
-    input  logic       [       NUSER-1:0][CAND_W-1:0] sel_order,
-    input  logic                                      sel_overflow
+    output logic                                     tab_rd_en,
+    output logic      [      CAND_W-1:0]             tab_rd_cand,
+    input  sel_cand_t                                tab_rd_data,
+    output logic      [    SAMPLE_W-1:0]             tab_last_index,
+    input  logic      [     GROUP_W-1:0]             tab_last_sample,
+    input  logic                                     tab_table_bad,
+    output logic                                     sel_start,
+    output sel_job_t                                 sel_job,
+    output logic                                     sel_flush,
+    output logic                                     sel_pass_start,
+    output logic      [      CAND_W-1:0]             sel_pass_first_cand,
+    output logic      [    COUNT8_W-1:0]             sel_pass_cands,
+    output logic      [SEL_STREAM_W-1:0]             sel_pass_first_stream,
+    input  logic                                     sel_pass_stored,
+    output logic                                     sel_iterate,
+    input  logic                                     sel_done,
+    input  logic      [    COUNT8_W-1:0]             sel_chosen_users,
+    input  logic      [    COUNT8_W-1:0]             sel_chosen_streams,
+    input  logic      [       NUSER-1:0][CAND_W-1:0] sel_order,
+    input  logic                                     sel_overflow
 );
 
   // INTERFACES
@@ -113,6 +119,7 @@ module czf_jobctl_eq
   assign jobq.head_flushed           = jobq_head_flushed;
   assign jobq.head                   = jobq_head;
   assign jobq.head_stamp             = jobq_head_stamp;
+  assign jobq.head_layouts           = jobq_head_layouts;
   assign jobq.cycle                  = jobq_cycle;
   assign jobq.csi_max_age            = jobq_csi_max_age;
   assign jobq.abort_job              = jobq_abort_job;
@@ -137,7 +144,9 @@ module czf_jobctl_eq
   assign wwrite.bank                 = wwrite_bank;
   assign wwrite.addr                 = wwrite_addr;
   assign wwrite.last                 = wwrite_last;
-  assign tab.entries                 = tab_entries;
+  assign tab.rd_data                 = tab_rd_data;
+  assign tab.last_sample             = tab_last_sample;
+  assign tab.table_bad               = tab_table_bad;
   assign sel.pass_stored             = sel_pass_stored;
   assign sel.done                    = sel_done;
   assign sel.chosen_users            = sel_chosen_users;
@@ -190,6 +199,9 @@ module czf_jobctl_eq
   assign sel_pass_cands              = sel.pass_cands;
   assign sel_pass_first_stream       = sel.pass_first_stream;
   assign sel_iterate                 = sel.iterate;
+  assign tab_rd_en                   = tab.rd_en;
+  assign tab_rd_cand                 = tab.rd_cand;
+  assign tab_last_index              = tab.last_index;
 
   // DESIGN
   czf_jobctl dut (

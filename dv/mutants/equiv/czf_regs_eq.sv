@@ -1,7 +1,9 @@
 // czf_regs with every interface signal on a flat port, for equivalence proofs of its mutants.
 module czf_regs_eq
   import czf_pkg::*;
-(
+#(
+    localparam int SEL_SHARED_W = NCAND * 3 + NSAMPLE * GROUP_W + 2 * FP_W  // shared table fields
+) (
     input logic clk,
     input logic rst_n,
 
@@ -27,6 +29,7 @@ module czf_regs_eq
     output logic [NUSER-1:0][AXI_ADDR_W-1:0] jobq_head_addr,
     output logic        [     NANT-1:0] jobq_head_ant_mask,
     output logic        [         31:0] jobq_head_stamp,
+    output logic        [  NLAYOUT-1:0] jobq_head_layouts,
     input  logic                        jobq_pop,
     output logic        [         31:0] jobq_cycle,
     output logic        [         31:0] jobq_csi_max_age,
@@ -87,7 +90,13 @@ module czf_regs_eq
     input  logic                     seqctl_active_write,
 
     // Selection table
-    output sel_table_t                seltab_entries
+    output logic [SEL_SHARED_W-1:0] seltab_entries,
+    input  logic                    seltab_rd_en,
+    input  logic [      CAND_W-1:0] seltab_rd_cand,
+    output sel_cand_t               seltab_rd_data,
+    input  logic [    SAMPLE_W-1:0] seltab_last_index,
+    output logic [     GROUP_W-1:0] seltab_last_sample,
+    output logic                    seltab_table_bad
 );
 
   // INTERFACES
@@ -143,6 +152,7 @@ module czf_regs_eq
   assign jobq_head_addr       = jobq.head.addr;
   assign jobq_head_ant_mask   = jobq.head.ant_mask;
   assign jobq_head_stamp      = jobq.head_stamp;
+  assign jobq_head_layouts    = jobq.head_layouts;
   assign jobq_cycle           = jobq.cycle;
   assign jobq_csi_max_age     = jobq.csi_max_age;
   assign jobq_abort_job       = jobq.abort_job;
@@ -156,6 +166,12 @@ module czf_regs_eq
   assign seqctl_csi_max_age   = seqctl.csi_max_age;
   assign seqctl_tone_shift    = seqctl.tone_shift;
   assign seltab_entries       = seltab.entries;
+  assign seltab.rd_en         = seltab_rd_en;
+  assign seltab.rd_cand       = seltab_rd_cand;
+  assign seltab_rd_data       = seltab.rd_data;
+  assign seltab.last_index    = seltab_last_index;
+  assign seltab_last_sample   = seltab.last_sample;
+  assign seltab_table_bad     = seltab.table_bad;
 
   // QUEUE HEAD
   // The user addresses leave on a port of their own, because the proof compares them only for a

@@ -9,12 +9,12 @@ module czf_wprod_out_eq
     input logic rst_n,
     input logic clear,
     input logic [DELAY_ADDR_W-1:0] delay,
-    input logic [NANT-1:0][ANT_W-1:0] antenna,
+    input logic [NLANE-1:0][ANT_W-1:0] antenna,
     input logic [NANT-1:0][NSTREAM-1:0] entry_used,
 
     // Corrected weights
     input logic w_valid,
-    input logic [ANT_W-1:0] w_row,
+    input logic [LANE_W-1:0] w_row,
     input logic [STREAM_W-1:0] w_col,
     input cfp_t w_data,
 
@@ -23,8 +23,9 @@ module czf_wprod_out_eq
     input logic scale_load,
     input logic limited,
 
-    // Word, saturation and limited flag
-    output wword_t word,
+    // Half-word, saturation and limited flag
+    input logic half,
+    output whalf_t word,
     output logic [7:0] saturated,
     output logic word_limited,
     output logic overflow
@@ -46,6 +47,7 @@ module czf_wprod_out_eq
       .scales      (scales),
       .scale_load  (scale_load),
       .limited     (limited),
+      .half        (half),
       .word        (word),
       .saturated   (saturated),
       .word_limited(word_limited),

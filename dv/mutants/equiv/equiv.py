@@ -15,7 +15,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent))
 sys.dont_write_bytecode = True
 import draw  # noqa: E402
-from run import locate, squeeze  # noqa: E402
+from draw import locate, squeeze  # noqa: E402
 
 # UNITS
 # Harnesses of each unit, each with its sources in read order. A row is proved through the
@@ -54,8 +54,8 @@ UNITS = {
 # user addresses of the queue head count only for a job with a nonzero antenna mask. The interface
 # specification (Sounding jobs, Flow) fails a zero mask with BAD_MODE, and a job that fails its
 # checks issues no read, so its addresses are never used. A mask that is not zero does not make the
-# job pass, so this compares more jobs than that rule needs. Every other output is compared in
-# every cycle.
+# job pass, so this compares more jobs than that rule needs. The bank and address of a weight
+# half-word write count only with its valid. Every other output is compared in every cycle.
 RESULT_FIELDS = ["jobq_result_id", "jobq_result_status", "jobq_result_bank",
                  "jobq_result_overflow", "jobq_result_singular", "jobq_result_weight_sat",
                  "jobq_result_cycles_doorbell", "jobq_result_cycles_dispatch",
@@ -95,8 +95,10 @@ QUALIFIERS = {
     # czf_wprod_out has no valid of its own for the word or the saturation count, so both are
     # compared in every cycle.
     "czf_wprod_out_eq": ([], {}),
-    # The harness takes the antenna mask to its reader inside, so no output has a valid to wait for.
-    "czf_wprod_ctl_eq": ([], {}),
+    # The bank and address of a half-word write count only with its valid, as czf_wmem and
+    # czf_jobctl read them.
+    "czf_wprod_ctl_eq": ([], {field: "\\gold.word_valid " for field in
+                              ("word_bank", "word_half", "word_grp")}),
 }
 
 RAM_PORT = re.compile(r"^(.*)\.equiv_(read|raddr|write|waddr|wdata|value)$")
