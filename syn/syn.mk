@@ -64,9 +64,14 @@ PNR_MAX_CELLS ?= 150000
 PNR_PARTS_czf_wprod := czf_wprod_ctl czf_wprod_w czf_wprod_resid czf_wprod_fix czf_wprod_norm \
 	czf_wprod_limit czf_wprod_out czf_wprod_store czf_wprod_transpose czf_wprod_wrows \
 	czf_wprod_collect
-# The weight memory at full depth is 48 macros, so layout takes czf_wmem_layout, whose 64-word
+# The weight memory at full depth is 96 macros, so layout takes czf_wmem_layout, whose 64-word
 # banks keep the full width, the macro shape and the tiling across the word.
 PNR_PARTS_czf_wmem := czf_wmem_layout
+# czf_tone holds its two antenna halves, the marker delay line and the OR of their saturation
+# flags. Both halves are czf_tone_half with the same parameters, so one layout stands for both.
+PNR_PARTS_czf_tone := czf_tone_half
+# czf_winterp holds only its two antenna halves, both czf_winterp_half with the same parameters.
+PNR_PARTS_czf_winterp := czf_winterp_half
 # czf_sel holds only the instances of its parts and the OR of their overflow flags.
 PNR_PARTS_czf_sel := czf_sel_load czf_sel_dot czf_sel_update czf_sel_energy czf_sel_metric \
 	czf_sel_ctl czf_sel_rows
@@ -77,13 +82,19 @@ PNR_TABLE = $(PYTHON) syn/pnr_table.py
 # Units whose ports drive macro data pins straight need a hold buffer on each such pin: the
 # reduced weight memory, the store of czf_wprod once it is a RAM, and the row store of czf_sel,
 # whose write select is the only logic between its ports and the macros.
-PNR_VARS_czf_wmem_layout := POST_CTS_TCL=$(abspath syn/hold_repair.tcl)
 PNR_VARS_czf_wprod_store := POST_CTS_TCL=$(abspath syn/hold_repair.tcl)
 PNR_VARS_czf_sel_rows := POST_CTS_TCL=$(abspath syn/hold_repair.tcl)
-# czf_winterp has three 1,536-bit word ports, more pins than the edge of a die at 40% takes.
-PNR_VARS_czf_winterp := CORE_UTILIZATION=30
-# czf_jobctl takes the job word in and gives it out, 5,286 pins with the selection fields.
-PNR_VARS_czf_jobctl := CORE_UTILIZATION=13
+# The 48 macros of czf_wmem_layout, with a 2 um halo, close the die edges in rows 2 um apart and
+# global routing stops on congestion. The platform's 10 um halo and a larger die open channels
+# between them for the 7,711 ports and the macro pins.
+PNR_VARS_czf_wmem_layout := POST_CTS_TCL=$(abspath syn/hold_repair.tcl) MACRO_PLACE_HALO='10 10' \
+	CORE_UTILIZATION=30
+# czf_jobctl takes the job word in and gives it out, 3,494 pins, more than the edge of a die at
+# 40% takes.
+PNR_VARS_czf_jobctl := CORE_UTILIZATION=30
+# czf_unpack has 2,662 pins with the job word and the report, descriptor and angle ports, a few
+# more than the edge of a die at 40% takes.
+PNR_VARS_czf_unpack := CORE_UTILIZATION=30
 
 # The routed design's checks and the equivalence proof, each one line of pnr.rpt. The reader
 # judges the lines and fails on any that is missing, unparsed or not met.
