@@ -24,6 +24,49 @@ The units talk through SystemVerilog interfaces. Only ``czf_top`` has flat ports
 ``rst_n`` once and gives each unit its own registered copy, so every unit leaves reset on the same
 cycle.
 
+Sixteen transmit chains
+-----------------------
+
+The block drives sixteen transmit chains, and a job uses up to eight of them, any eight. The tone
+path and the weight memory are built for sixteen. A weight word is 3,072 bits, eight columns for
+each of the 16 physical antennas, and ``m_axis_tdata`` is 512 bits, antenna ``p`` in bits
+``32p + 31`` to ``32p``. ``L`` stays 16.
+
+The sounding units carry ``NLANE`` = 8 lanes. A column of V, a row of H or W and a selection row
+are the job's active antennas in mask order, and the physical antennas appear only in the limits
+and where czf_wprod places the coefficients in the word. czf_jobctl refuses a job of more than
+eight antennas with ``BAD_MODE``, and a selection job on more than eight likewise, until the
+sounding path takes sixteen. A job on any eight antennas runs as a job of release 1.4.0 on
+antennas 0 to 7 did, with the same ``P``, schedule and job time, and its word is the same once its
+rows are placed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - at sixteen chains
+   * - czf_regs
+     - ``JOB_ANT_HI`` and the limits of antennas 8 to 15, layouts of 128 entries with a second
+       descriptor window, the 4-bit row of an entry, and a read port of the selection table for
+       czf_jobctl
+   * - czf_jobctl
+     - the 16-bit mask and its count in the checks, more than eight antennas refused, the
+       selection table read through czf_regs
+   * - czf_unpack
+     - up to 64 pairs a layout, bit 3 of the row dropped on the 3-bit lane row of czf_angle_if
+   * - czf_givens, czf_gram, czf_sel, czf_gj
+     - unchanged on their eight lanes
+   * - czf_wprod
+     - sixteen limit reciprocals, the word written as two half-words, the half that holds the
+       group's last entry second
+   * - czf_wmem
+     - eight arrays of 512 x 1,536 bits, 96 macros, read four at a time
+   * - czf_seq
+     - the 16-bit mask in the bank records, the pending vectors and the configuration of every
+       tone, and two copies of the column register
+   * - czf_winterp, czf_tone
+     - two antenna halves each, 128 parts and 8x8 products a half
+
 Sounding schedule
 -----------------
 

@@ -79,11 +79,11 @@ same unit routes clean on them.
      - unit
      - wrapper
      - macros
-   * - weight bank half (even or odd groups), 512 x 1,536, four
+   * - weight bank array (even or odd groups, antennas 0 to 7 or 8 to 15), 512 x 1,536, eight
      - czf_wmem
      - czf_ram_1p
      - 12 fakeram7_256x256 each (2 rows, 6 columns)
-   * - weight bank half for layout, 32 x 1,536, four
+   * - weight bank array for layout, 32 x 1,536, eight
      - czf_wmem_layout
      - czf_ram_1p
      - 6 fakeram7_256x256 each (1 row, 6 columns)
@@ -91,10 +91,10 @@ same unit routes clean on them.
      - czf_regs
      - czf_ram_1p
      - 2 fakeram7_2048x39 each (2 rows)
-   * - descriptor table, 256 x 32, two
+   * - descriptor table, 512 x 32, two
      - czf_regs
      - czf_ram_1r1w
-     - 2 fakeram7_256x32 each (one a copy)
+     - 4 fakeram7_256x32 each (2 rows, two copies)
    * - report buffer bank, 256 x 128, two
      - czf_rdma
      - czf_ram_1r1w
@@ -124,7 +124,7 @@ same unit routes clean on them.
      - czf_ram_1r1w
      - 4 fakeram7_128x64 (2 rows, two copies)
 
-A weight half takes fakeram7_256x256, whose 12 tiles cover 39,336 um2 with their halos, ahead of
+A weight array takes fakeram7_256x256, whose 12 tiles cover 39,336 um2 with their halos, ahead of
 fakeram7_128x64 (96 tiles, 50,921 um2). A tone-map slot of 19 bits still takes two
 fakeram7_2048x39 (8,301 um2), each with 20 of its 39 bits unused, ahead of 16 fakeram7_256x32
 (9,097 um2).

@@ -7,6 +7,12 @@ czf_gram on czf_vcol_if. It is a linear systolic array of four stages, one for e
 ``i`` (0 to 3), with a column of V as the unit of work. A new column enters the array every eight
 cycles, so the K columns of a group take exactly ``P = 8K`` cycles in every mode.
 
+The block drives sixteen transmit chains, but the unit works on ``NLANE`` = 8 lanes, the rows of a
+column, counted as active antennas in mask order. czf_jobctl refuses a job of more than eight
+antennas, so we take the job's Nt in 4 bits and every row, angle row and collector index in 3 bits,
+as in release 1.4.0. A job on any eight of the sixteen antennas runs here exactly as one on
+antennas 0 to 7.
+
 Array
 -----
 
@@ -200,6 +206,7 @@ czf_givens_check is bound into the unit and asserts:
 
 * angle lanes are valid only inside a beat, every beat names a user of the job, users come in
   order, and every group starts with user 0;
+* every beat belongs to a job of at most ``NLANE`` antennas;
 * groups end at least P cycles apart, every group is complete at the end of its window, no group
   starts inside the previous window, and no launch starts while the previous one is running;
 * no more than 32 users' angle sets are live (taken at the user's last beat, given back for the

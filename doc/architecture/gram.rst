@@ -8,6 +8,11 @@ order, with antennas at and above Nt set to zero. G takes one dot product of len
 czf_cdot8 (eight complex MACs), ``K(K+1)/2`` entries a group, sent on czf_gmat_if in row-major
 order of the upper triangle.
 
+A row of H has ``NLANE`` = 8 lanes, the job's active antennas in mask order. The physical antenna
+of a lane matters only where czf_wprod places the coefficients in the weight word. czf_jobctl
+refuses a job of more than eight antennas, so the unit keeps the widths of release 1.4.0, and only
+the compare of a lane with Nt takes the 5-bit count of the 16-bit mask.
+
 Column input
 ------------
 

@@ -83,15 +83,21 @@ or 3 or when ``SNR_POS + 8 * codes`` is above its header bits, with one code in 
 the other layout limits, so ``CHECK_LAT`` stays 6.
 
 In a job with the limit bit set, an antenna of the mask whose ``JOB_ANT_LIMIT`` has the sign set
-or a zero exponent fails ``BAD_MODE``. The eight tests read the sign and exponent bits of the held
-job and are ORed into the mode flag of the first stage, so ``BAD_MODE`` keeps its priority and
+or a zero exponent fails ``BAD_MODE``. The sixteen tests read the sign and exponent bits of the
+held job and are ORed into the mode flag of the first stage, so ``BAD_MODE`` keeps its priority and
 ``CHECK_LAT`` stays 6. Limits of antennas outside the mask are not looked at, and a job with the
 bit clear is never refused for its limits.
 
+The mode checks take the whole 16-bit mask and its count ``nt`` (0 to 16), and the ``K > Nt`` and
+``Nc(u) > Nt`` tests compare in 5 bits. A job whose mask has more than eight antennas
+(``SOUND_ANT_MAX``) fails ``BAD_MODE``, because the sounding units carry eight lanes. The test sits
+in the first stage with the other mode tests, so ``CHECK_LAT`` stays 6, and any eight of the
+sixteen antennas pass it.
+
 Where the specification is silent we chose the following.
 
-* A layout also fails ``BAD_LAYOUT`` when its field count is above 64 or its header or group bits
-  are above 1,024. The registers are wide enough to hold such values.
+* A layout also fails ``BAD_LAYOUT`` when its field count is above 128 or its header or group
+  bits are above 1,024. The registers are wide enough to hold such values.
 * The take waits for ``rd.idle`` for flushed jobs too, as for every other job.
 * An abort acts on a job in CHECK, GRANT or RUN in the cycle of the APB write. An abort in IDLE or
   END does nothing, and the status of a job waiting in END to push is not changed. A job taken in
@@ -100,6 +106,7 @@ Where the specification is silent we chose the following.
   comes in the cycle of the abort, the bank has already gone to ``WRITING``, so the job ends through
   ``job_end`` with ``job_ok`` low and a flush pulse.
 * The last weight write is recognised on ``wwrite.last`` for the job's bank, after the last token.
+  czf_wprod gives the flag with the second half-word of the last group.
 
 Header token
 ------------
@@ -198,12 +205,16 @@ but it needs no grant and writes no weights. It never raises ``bank.disp_req``, 
 a weight write, whatever its ending, and it locks no tone-map slot. ``jobq.run_layouts`` holds the
 layouts of candidates 0 to ``C - 1`` and ``jobq.run_sel`` is high through its push. Both follow the
 queue head while the engine is idle, so they are set from the cycle after the take at the latest.
-The candidates come from ``tab.entries``, which czf_regs holds still while the job is queued or
-running.
+The layouts come from ``jobq.head_layouts``, which the queue keeps for every entry, for a weight
+job and a selection job alike, so czf_jobctl needs no copy of the table for its locks.
 
-The part czf_jobctl_sel reads the table through one candidate port, ``tab.entries.cand[i]`` for a
-walk index ``i``. A walk reads one candidate a cycle. The checks make one walk over all
-candidates, and after each pass starts a second walk fills the job word of the next pass.
+The part czf_jobctl_sel reads the table through the read port of czf_regs on czf_seltab_if, which
+czf_regs holds still while the job is queued or running. A walk puts its index ``i`` on
+``tab.rd_cand`` with ``tab.rd_en``, and candidate ``i`` comes back registered in the next cycle,
+where the candidate register of release 1.4.0 stood, so the timing of the checks is unchanged. A
+walk reads one candidate a cycle. The checks make one walk over all candidates, and after each
+pass starts a second walk fills the job word of the next pass. A walk stops when the job reaches
+END, because the table is unlocked after the push.
 
 Checks
 ~~~~~~
@@ -220,8 +231,9 @@ the table, as in the sounding checks.
    * - t
      - take
    * - t + 1
-     - walk reads candidate 0, job-wide mode flags and ``s_last`` registered (SU, mask zero,
-       ``K_LIMIT > Nt``, samples not increasing, ``SEL_ALPHA2`` and ``SEL_MIN_METRIC``)
+     - walk reads candidate 0, job-wide mode flags registered (SU, mask zero, ``Nt > 8``,
+       ``K_LIMIT > Nt``), and czf_regs registers ``s_last`` and its table flag (samples not
+       increasing, ``SEL_ALPHA2`` and ``SEL_MIN_METRIC``) from the job's sample count
    * - t + 2 + c
      - candidate registered, pass packing, stream count, ``Nc(c) > Nt``
    * - t + 3 + c
@@ -304,9 +316,13 @@ czf_jobctl_check is bound into czf_jobctl. It asserts:
   push only with space, busy until the push and idle after it;
 * a flushed job pushes ``ABORTED`` in the next cycle and never requests a grant, and a job without
   a grant reports a dispatch count of zero and bank 0;
-* the job in the engine locks every layout of its users and its tone-map slot;
+* the job in the engine locks every layout of its users and its tone-map slot, and a selection
+  job every layout of the candidates that its walk has read;
 * a job one of whose users names a layout with ``layout_overlong`` ends ``BAD_LAYOUT`` unless it
   fails ``BAD_MODE``;
+* a job with a zero mask or more than eight antennas ends ``BAD_MODE``, and so does one whose K,
+  the streams of one of its users, or for a selection job ``K_LIMIT``, pass the count of all 16
+  mask bits, and ``nt`` of every job in the engine that was not flushed is that count;
 * no ``disp_req`` and no push before ``CHECK_LAT``, and at ``CHECK_LAT`` exactly one of them (or a
   full FIFO);
 * a grant only with a request, the request held until grant or abort and dropped after the grant,
@@ -335,6 +351,11 @@ czf_jobctl_check is bound into czf_jobctl. It asserts:
 * for a selection job: no ``job_end``, no ``disp_req`` and no weight write while it is in the
   engine, ``run_sel`` high exactly then, its candidates' layouts locked, no push and no
   ``sel.start`` before ``8 + C`` cycles after the take and one of them then (unless aborted);
+* table reads only by a selection job in the engine and only of its own candidates, every one of
+  them read by the start of pass 0, the sample index equal to the job's sample count from the
+  second cycle after the take, and a job whose table flag is set ends ``BAD_MODE``. The checker
+  keeps the candidates as they are read, and the checker of czf_regs compares every read with the
+  table;
 * passes in order, each on an idle reader, at most six, each with the first candidate,
   candidate count and first stream that the checker's own packing of the table gives, and a job
   word at ``cfg.start`` with those users, ``K``, ``P = 8K``, ``Ngroups = s_last + 1``, MMSE equal

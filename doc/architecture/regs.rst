@@ -6,7 +6,8 @@ the four-entry job queue, the four-entry result FIFO, the descriptor table, the 
 the four tone-map slots with their locks, the selection table, and the fault, counter and
 interrupt registers. It talks to czf_jobctl through ``czf_jobq_if``, serves czf_unpack on
 ``czf_desc_if`` and czf_seq on ``czf_tmap_if``, exchanges controls and status with czf_seq on
-``czf_seqctl_if``, and gives the selection table to czf_jobctl and czf_sel on ``czf_seltab_if``.
+``czf_seqctl_if``, and on ``czf_seltab_if`` gives czf_sel the shared fields of the selection table
+and czf_jobctl a read port of it, one candidate at a time.
 
 The unit is split into four modules.
 
@@ -24,7 +25,8 @@ The unit is split into four modules.
      - layout registers, descriptor RAM, tone-map RAMs, port sharing, entry validation and the
        read pipeline of the tables
    * - czf_regs_sel
-     - the selection table in flops, its decode, lock refusal and read multiplexer
+     - the selection table in flops, its decode, lock refusal and read multiplexer, the candidate
+       read port of czf_jobctl and the job's last sample and table flag
 
 APB access
 ----------
@@ -75,18 +77,23 @@ clears the pipeline and ``read_ready``, so a transfer held through reset starts 
 cycle out of reset and no stale ``pready`` follows it. Reads have no side effects (``RESULT_POP``
 is a write), so an abandoned read leaves only the fault bit it may have raised.
 
-The decode follows the ``REG_*`` constants of the package. The limit window covers ``NANT`` words
-from ``JOB_ANT_LIMIT``, the user window covers ``NUSER`` blocks of 16 bytes from ``USER_BASE``, and
-where a word of the user window has the address of a ``RESULT_*`` register, the result register is
-decoded.
+The decode follows the ``REG_*`` constants of the package. The limits of antennas 0 to 7 take
+eight words from ``JOB_ANT_LIMIT`` (0x120), the user window covers ``NUSER`` blocks of 16 bytes
+from ``USER_BASE``, and where a word of the user window has the address of a ``RESULT_*`` register,
+the result register is decoded. The page from 0x240 to 0x27F is a second area of czf_regs_jobs,
+selected with its ``upper`` input. It holds ``JOB_ANT_HI`` at 0x240 and the limits of antennas 8 to
+15 at 0x260 to 0x27C, and every other word of it is unmapped. The two descriptor windows, 0x1000
+to 0x17FF, are decoded as one area. czf_regs refuses to elaborate if the package places the upper
+limits outside the page of ``JOB_ANT_HI`` or the second window outside that area.
 
 Staging and doorbell
 --------------------
 
-The staging registers are reset to zero, except ``JOB_GAIN`` and the eight ``JOB_ANT_LIMIT`` words,
-which reset to 1.0. czf_regs_jobs derives the
-fields of ``job_t`` from them one cycle later: ``users``, ``nc`` of every user, ``nt`` as the
-popcount of the mask, ``k`` as the sum of ``nc`` over the job's users, ``period = 8k`` and
+The staging registers are reset to zero, except ``JOB_GAIN`` and the sixteen ``JOB_ANT_LIMIT``
+words, which reset to 1.0. The job's 16-bit antenna mask is ``JOB_ANT_HI`` (7:0) above ``JOB_MODE``
+(7:0), held as one field that each register writes half of. czf_regs_jobs derives the fields of
+``job_t`` from them one cycle later: ``users``, ``nc`` of every user, ``nt`` as the popcount of the
+16-bit mask (5 bits, 0 to 16), ``k`` as the sum of ``nc`` over the job's users, ``period = 8k`` and
 ``first_stream`` as the running sum of ``nc``. A sum above 15 is held at 15 so that the dispatch
 check still sees it above eight. A doorbell comes at least two cycles after the last staging write
 (setup and access), so it always sees settled values.
@@ -108,7 +115,8 @@ entry at the read pointer.
   write has already left the queue and is not flushed.
 * Each entry carries the layouts that it names and a one-hot copy of its tone-map slot for the
   locks. A selection job names the layouts of its candidates and no slot (section Selection
-  jobs).
+  jobs). The layouts of the head also leave on ``jobq.head_layouts``, from which czf_jobctl takes
+  the lock of the job it runs.
 
 Result FIFO
 -----------
@@ -129,10 +137,13 @@ result stalls the engine and loses nothing.
 Descriptor table
 ----------------
 
-The eight layouts of 64 entries are 256 words of 32 bits. Word ``32l + j`` holds entries ``2j``
-(15:0) and ``2j + 1`` (31:16) of layout ``l``, so one read gives czf_unpack a pair. The table is
-held twice, in two ``czf_ram_1r1w`` written together, one read by czf_unpack and one by APB, so
-an APB read never waits for the unpack port and keeps its three wait states while a job runs.
+The eight layouts of 128 entries are 512 words of 32 bits. Word ``64l + j`` holds pair ``j``,
+entries ``2j`` (15:0) and ``2j + 1`` (31:16) of layout ``l``, so one read gives czf_unpack a pair.
+The first APB window holds pairs 0 to 31 of each layout and the second window pairs 32 to 63, so the
+word address is ``{paddr[9:7], paddr[10], paddr[6:2]}``: the layout, the window and the word in the
+window. The table is held twice, in two ``czf_ram_1r1w`` written together, one read by czf_unpack
+and one by APB, so an APB read never waits for the unpack port and keeps its three wait states while
+a job runs.
 
 .. list-table::
    :header-rows: 1
@@ -153,19 +164,21 @@ an APB read never waits for the unpack port and keeps its three wait states whil
      -
      - ``prdata`` with ``pready``
 
-A descriptor write checks both entries. φ needs ``col <= row <= 6`` and a width of at most 9, ψ
-needs ``col < row`` and a width of at most 7, skip is valid at any width and type 3 is invalid.
-Reserved bits are stored as written. A write with an invalid entry leaves the word unchanged and
+A descriptor write checks both entries. The row is 4 bits, bit 3 of the entry above bits 9:7.
+φ needs ``col <= row <= 14`` and a width of at most 9, ψ needs ``col < row`` and a width of at most
+7, skip is valid at any width and type 3 is invalid. Every 4-bit row is at most 15, so the upper
+bound of ψ needs no compare. A layout of release 1.x wrote bit 3 as 0 and keeps its meaning. The
+reserved bits 2:0 are stored as written. A write with an invalid entry leaves the word unchanged and
 raises ``BAD_ENTRY``. A write to a locked layout is refused with ``LOCKED_WRITE`` before the
 entries are looked at.
 
 Field bits
 ----------
 
-czf_jobctl refuses a layout whose field widths add up to more than ``GROUP_BITS``. Reading 64
-entries at dispatch would hold the descriptor port for 32 cycles, so we keep the sum ready
+czf_jobctl refuses a layout whose field widths add up to more than ``GROUP_BITS``. Reading 128
+entries at dispatch would hold the descriptor port for 64 cycles, so we keep the sum ready
 instead. Every accepted descriptor write also stores the two width codes in a register copy of
-the widths (8 x 64 x 4 bits), and every accepted descriptor write or ``LAYOUT_CFG`` write starts a
+the widths (8 x 128 x 4 bits), and every accepted descriptor write or ``LAYOUT_CFG`` write starts a
 sum of its layout:
 
 .. list-table::
@@ -178,9 +191,10 @@ sum of its layout:
    * - a + 1
      - request registered, descriptor RAM and width copy written
    * - a + 2
-     - widths of the entries below the field count in eight partial sums
+     - widths of the entries below the field count in sixteen partial sums of eight entries
    * - a + 3
-     - total stored in the layout's field-bit register
+     - the sixteen sums added in a tree of four levels, total stored in the layout's 12-bit
+       field-bit register (at most 2,048)
    * - a + 4
      - ``layout_overlong`` shows ``field bits > GROUP_BITS``
 
@@ -224,7 +238,7 @@ Selection jobs
 --------------
 
 Release 1.4.0 adds the select bit (18) to ``JOB_MODE``, ``JOB_SEL`` at 0x11C, the selection table
-from 0x400 to 0x644 and three result words. ``VERSION`` reads 0x00010400.
+from 0x400 to 0x644 and three result words. ``VERSION`` read 0x00010400 in that release.
 
 * The select bit and ``JOB_SEL`` are staged and queued like the MMSE bit and reach czf_jobctl as
   ``job_t.sel`` and ``job_t.sel_job``, with the counts minus one as written. The two fields lead
@@ -248,9 +262,49 @@ from 0x400 to 0x644 and three result words. ``VERSION`` reads 0x00010400.
   bits 3:0 and 11:8, and ``RESULT_SEL_ORDER0`` and ``RESULT_SEL_ORDER1`` show one candidate in bits
   4:0 of each byte, choices 0 to 3 and 4 to 7. All three read zero with the FIFO empty.
 
-The table takes 2,290 flops (65 bits a candidate, 10 a sample group and 25 a threshold), and the
-selection units can read every field in every cycle. Its read multiplexer of 146 words ends at
-``read_data`` like the other register multiplexers.
+The table takes 2,290 flops (65 bits a candidate, 10 a sample group and 25 a threshold). Its read
+multiplexer of 146 words ends at ``read_data`` like the other register multiplexers.
+
+Selection table ports
+---------------------
+
+czf_sel and czf_jobctl read the table on ``czf_seltab_if`` in two ways. Release 1.4.0 gave both
+units the whole table as one input. Since release 1.5.0 czf_jobctl reads it through a port, one
+candidate at a time.
+
+* ``entries`` carries what czf_sel reads in every cycle: the stream count of every candidate, the
+  16 sample groups and the two thresholds, 306 bits.
+* The candidate port takes ``rd_en`` and ``rd_cand`` from czf_jobctl. czf_regs_sel registers the
+  candidate's address, length, layout and streams in the next cycle (``READ_LAT`` = 1) and holds
+  them until the next read. czf_regs_sel refuses to elaborate for another latency.
+* czf_jobctl gives the job's sample count minus one on ``last_index``. czf_regs_sel registers, in
+  every cycle, the sample group at that index (``last_sample``) and ``table_bad``, which is set
+  when samples 0 to ``last_index`` do not increase, ``SEL_ALPHA2`` is negative, zero or at least
+  1.0, or ``SEL_MIN_METRIC`` is negative. Only the sign and exponent of the thresholds are looked
+  at. Both values arrive one cycle after the index, in the cycle in which czf_jobctl has registered
+  its own job-wide flags.
+
+Reads come only from a selection job in the engine, while the table is locked, so a read always
+sees the table that the job's doorbell found.
+
+Sixteen transmit chains
+-----------------------
+
+Release 1.5.0 adds ``JOB_ANT_HI`` at 0x240, the limits of antennas 8 to 15 at
+``0x260 + 4(p - 8)`` and the second descriptor window, and widens the field count of
+``LAYOUT_CFG`` to bits 7:0 and the row of a descriptor entry to 4 bits. ``VERSION`` reads
+0x00010500.
+
+* ``JOB_ANT_HI`` holds antennas 8 to 15 of the mask in bits 7:0, resets to 0 and reads back.
+  The limits of the upper antennas are staged, reset and read like those of the lower ones.
+  Firmware of release 1.x writes neither and runs on antennas 0 to 7 as before.
+* The doorbell copies the 16-bit mask, its count and the sixteen limits into the queue. The job
+  grows by 209 bits (eight mask bits, eight limits of 25 bits and a fifth bit of ``nt``) to 1,176
+  bits.
+* A layout has up to 128 entries (section Descriptor table). The field count is stored in 8 bits,
+  so a count above 128 is held as written and refused at dispatch.
+* czf_regs does not judge the antenna count. czf_jobctl refuses a job of more than eight antennas
+  with ``BAD_MODE`` until the sounding path takes sixteen.
 
 Tone-map slots
 --------------
@@ -346,7 +400,16 @@ czf_regs_check is bound into czf_regs. It asserts:
 * register values: the checker keeps ``JOB_MODE``, the ``JOB_ANT_LIMIT`` words and every layout
   register from the accepted writes, masked to the fields of the register map. Reads of them
   return that copy, ``layout_cfg`` holds its fields, a queued job carries its SU, Frobenius, MMSE
-  and limit bits and the eight limits of its doorbell cycle, and ``VERSION`` reads 0x00010400;
+  and limit bits and the sixteen limits of its doorbell cycle, and ``VERSION`` reads 0x00010500;
+* upper antennas: the checker keeps ``JOB_ANT_HI`` and the limits of antennas 8 to 15 from the
+  accepted writes, reads return them, every word of 0x240 to 0x27F other than these raises
+  ``APB_DECODE``, and a queued job carries ``JOB_ANT_HI`` (7:0) above ``JOB_MODE`` (7:0) of its
+  doorbell cycle as its mask, with ``nt`` its popcount;
+* descriptor entries: the checker keeps every word of both windows from the accepted writes. A
+  write to an unlocked layout is refused with ``BAD_ENTRY`` exactly when one of its entries breaks
+  the rule of the register map with the 4-bit row, a write to a locked layout is refused with
+  ``LOCKED_WRITE`` and not ``BAD_ENTRY``, a read of a written word returns it, czf_unpack reads only
+  locked layouts, and its data ``DESC_LAT`` cycles later equal the copy;
 * limited counts and selection results: the checker keeps the count and the selection fields of
   every pushed result in push order, and a read of ``RESULT_LIMITED``, ``RESULT_SEL`` or either
   order word returns the head in its first access cycle, or zero with the FIFO empty;
@@ -358,10 +421,14 @@ every word of the selection table from the accepted writes, and asserts:
 
 * ``JOB_SEL`` reads back that copy, and a queued job carries the select bit and the ``JOB_SEL``
   fields of its doorbell cycle;
-* reads of the table and ``seltab.entries`` match the copy, and a word of the page that the map
-  leaves out raises ``APB_DECODE``;
+* reads of the table, the table held in flops and the shared fields on ``seltab.entries`` match
+  the copy, and a word of the page that the map leaves out raises ``APB_DECODE``;
 * the lock is high exactly while a queued entry has the select bit or ``run_sel`` is high, the
   table does not change in the cycle after a locked one, a write under the lock is refused with
   ``LOCKED_WRITE``, and every other access of a mapped word is taken;
 * a queued selection job carries the layouts of its candidates 0 to ``C - 1`` and no tone-map
-  slot, and every layout of a valid entry is locked.
+  slot, every layout of a valid entry is locked, and so are the layouts of a selection job from
+  its take to its push;
+* a candidate read names a candidate of the table, comes only under the lock, returns the entry of
+  the read cycle one cycle later and holds it until the next read, and ``last_sample`` and
+  ``table_bad`` follow the index and the table one cycle later.

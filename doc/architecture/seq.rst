@@ -70,6 +70,11 @@ The lane map of an accepted vector is finished in the response cycle from the ba
 stream of each job user), because the record is then the one that the check used. Stream ``q`` of
 PPDU user ``j`` lands on input lane ``start(j) + q`` and feeds column ``first(user(j)) + q``.
 
+``txv_ant_mask`` is 16 bits, and so are the masks of the bank records, the pending vectors and the
+current configuration. ``MALFORMED`` tests all 16 bits for zero, and ``MODE`` compares all 16 with
+the record, so a vector whose mask differs from its bank's only in bits 15:8 is refused ``MODE``.
+Every tone carries the 16-bit mask of its configuration to czf_tone.
+
 Rules the specification leaves open:
 
 * the STALE check uses ``tsf`` and ``CSI_MAX_AGE`` as sampled in the cycle of ``txv_valid``;
@@ -215,8 +220,8 @@ outputs, so the word of group ``g + 1`` never reaches czf_winterp.
 
 The forced fraction travels with the tone's control and is presented on czf_wpair_if at stage 9,
 one cycle ahead of ``valid`` and the word pair. czf_winterp registers a copy of it for each
-antenna row in stage 10, so that no single register drives the row muxes of all 128 parts, a
-fan-out of 1,536 (see :doc:`winterp`).
+antenna row in stage 10, so that no single register drives the row muxes of all 256 parts, a
+fan-out of 3,072 (see :doc:`winterp`).
 
 We do not reset the control fields, only the valid bits. A tone that was in flight at a reset can
 therefore reach the request stage with a fraction and its valid bit clear, so ``rd_blend`` is
@@ -225,13 +230,16 @@ gated by ``rd_en`` like the rest of the request.
 The lane select moves each input lane to the W column that it feeds, so that the products in
 czf_tone start from a register. The lane map of a PPDU is one-to-one from used lanes to columns,
 so each column takes the OR of the lanes mapped to it, which is a plain mux. A column that no lane
-feeds gets zero.
+feeds gets zero. The columns are registered in two equal copies, one for each antenna half of
+czf_tone, so that a bit drives the product rows of eight antennas as in release 1.4.0 rather than
+sixteen. The block that writes the copies carries ``keep``, because synthesis may otherwise join
+equal registers.
 
 The data delay line is sized by ``Q = (t2 - t1 + τ) / α`` (System-on-Chip Architectures, chapter
 11, section 11.3.5 Queues). A tone is put on the line when the input register completes
 (``t1 = 1``) and czf_tone takes it in cycle ``t2 = 11``. With ``τ = 1`` for a one-cycle stage and
 one tone a cycle (``α = 1``), ``Q = (11 - 1 + 1) / 1 = 11`` registers of 256 data bits, which are
-stages 1 to 11. The last of them holds the data in column order.
+stages 1 to 11. The last of them holds the data in column order, in its two copies.
 
 Checker
 -------
@@ -240,15 +248,18 @@ czf_seq_check is bound into czf_seq and asserts:
 
 * a response exactly ``TXV_LAT`` cycles after every vector and never otherwise, with the accept bit
   matching the code;
-* at most two pending vectors, packed from the head, each naming a ``READY`` or ``USED`` bank;
+* an accepted vector has the FFT size and all 16 mask bits of the record of its bank in the
+  response cycle;
+* at most two pending vectors, packed from the head, each naming a ``READY`` or ``USED`` bank and
+  carrying the mask of that bank's record;
 * the active bank is never ``WRITING``, never loses its weights while active and changes only on a
   PPDU-start tone;
 * every bank state change is one of the legal steps, and ``WRITING`` is entered only by a grant;
 * a grant comes with a request, names the shadow in ``EMPTY`` or ``USED``, is not named by a
   pending vector and is not given within ``L`` cycles of a swap;
 * ``job_end`` names a ``WRITING`` bank;
-* every valid tone of a PPDU carries the configuration of its PPDU start, and a multiplied tone
-  has a one-to-one lane map;
+* every valid tone of a PPDU carries the configuration of its PPDU start, reaches czf_tone with
+  the 16-bit mask of that configuration, and a multiplied tone has a one-to-one lane map;
 * tones reach czf_wpair_if exactly ``PAIR_STAGE`` cycles and czf_tone_if exactly ``SEQ_STAGES``
   cycles after the port, tone-map reads and weight requests happen only at their stages, every
   tone-map read is from a locked slot, and a tone is multiplied exactly when a weight word was read

@@ -3,11 +3,24 @@ czf_tone
 
 czf_tone multiplies each tone by its weights, which czf_winterp forms from the words of the tone's
 group and the next (see :doc:`winterp`). It takes the tone with its lanes already moved to the W
-columns that they feed (czf_seq does this), forms the 8x8 complex
+columns that they feed (czf_seq does this), forms the 16x8 complex
 matrix-vector product with exact integer sums, rounds and shifts each part by the PPDU's
-``TONE_SHIFT``, saturates to 16 bits, and zeroes antennas outside the mask and tones that czf_seq
-marked ``zero`` (muted PPDU, index out of range, unoccupied tone, group at or above Ngroups). It
-takes one tone every cycle and never stalls.
+``TONE_SHIFT``, saturates to 16 bits, and zeroes antennas outside the 16-bit mask and tones that
+czf_seq marked ``zero`` (muted PPDU, index out of range, unoccupied tone, group at or above
+Ngroups). It takes one tone every cycle and never stalls, and drives 512 bits of ``m_axis_tdata``,
+antenna ``p`` in bits ``32p + 31`` to ``32p``.
+
+Antenna halves
+--------------
+
+The product is built as two instances of czf_tone_half, one for antennas 0 to 7 and one for
+antennas 8 to 15. Half ``a`` takes half-word ``a`` of the weights, its own copy of the columns
+from czf_seq, bits ``8a + 7`` to ``8a`` of the mask, ``zero`` and the shift, and drives bits
+``256a + 255`` to ``256a`` of the output. Each half is the 8x8 product of release 1.4.0 with its
+own control pipeline, so the shift, the mask and ``zero`` drive the outputs of eight antennas, and
+a column bit from its copy drives the product rows of eight antennas, as before. czf_tone keeps
+only the delay line of ``tvalid``, ``tuser`` and ``tlast`` and the OR of the two saturation
+pulses.
 
 Tone path
 ---------
@@ -44,23 +57,23 @@ the input's delayed by ``L``.
      - occupancy and group check, forced fraction, weight request with ``rd_blend``
    * - 8
      - czf_wmem
-     - request register, addresses of the two halves: even half at ``(g + 1) >> 1`` (held in range
-       at ``g`` = 1,023), odd half at ``g >> 1``
+     - request register, addresses of the two parities: even parity at ``(g + 1) >> 1`` (held in
+       range at ``g`` = 1,023), odd parity at ``g >> 1``
    * - 9
      - czf_wmem, czf_seq
-     - the half of group ``g`` read, and the other half of the same bank when the tone blends
-       (czf_wmem), ``alpha`` on czf_wpair_if (czf_seq)
+     - both antenna halves of group ``g`` read, and those of the other parity of the same bank when
+       the tone blends (czf_wmem), ``alpha`` on czf_wpair_if (czf_seq)
    * - 10
      - czf_wmem, czf_winterp, czf_seq
      - bank and parity select into ``w0`` and ``w1``, registered (czf_wmem), ``alpha`` registered
        in one copy per antenna row (czf_winterp), ``valid`` (czf_seq), czf_wpair_if
    * - 11
      - czf_winterp, czf_seq
-     - 128 folded products into the weight register (czf_winterp), lane select into columns
-       (czf_seq), czf_tone_if
+     - 256 folded products into the weight registers (czf_winterp), lane select into two copies of
+       the columns (czf_seq), czf_tone_if
    * - 12
      - czf_tone
-     - 256 products of 16 by 12 bits
+     - 512 products of 16 by 12 bits, 256 in each half
    * - 13
      - czf_tone
      - complex terms (``rr - ii``, ``ri + ir``) and first adder level
@@ -76,7 +89,7 @@ the input's delayed by ``L``.
 
 The registers on both sides of the tone-map read in czf_regs (stages 3 and 6) keep logic off both
 sides of that unit boundary in any one cycle. The fraction leaves czf_seq a stage before the word
-pair, because each bit of it selects in 1,536 muxes of czf_winterp and is copied there once per
+pair, because each bit of it selects in 3,072 muxes of czf_winterp and is copied there once per
 antenna row to share out that fan-out. Interpolation takes stage 11. czf_tone gives that
 stage back by adding the rounding term in its last adder level, because the term
 ``2^(shift-1)`` is a constant for the PPDU and needs no stage of its own, so ``L`` stays 16.
@@ -114,13 +127,16 @@ row, and that chain does not fit behind the 625 ps input delay of the unit when 
 buffered.
 
 The ``sat`` pulse goes back to czf_seq on czf_tone_if, in the cycle the tone leaves, when any part
-of an antenna in the mask saturated on a tone that was not zeroed. It counts the tone once.
+of an antenna in the mask saturated on a tone that was not zeroed. Each half registers its own
+pulse, and czf_tone gives their OR, so the tone counts once whichever halves saturated.
 
-A synthesis of czf_tone alone (``make synth-czf_tone``) with the slow-corner ASAP7 library at
-3,125 ps gives 142,190 cells, of which 10,991 are registers, and meets the clock with 291 ps to
-spare by the synthesis estimate and 373 ps with ideal clocks. The latest path runs from
-a column input through its rows into a product. The rows take more area than the multiplier
-that synthesis builds, but that multiplier misses the clock with ideal clocks.
+The czf_tone of release 1.4.0 had the products of one half. Its synthesis alone
+(``make synth-czf_tone``) with the slow-corner ASAP7 library at 3,125 ps gave 142,190 cells, of
+which 10,991 were registers, and met the clock with 291 ps to spare by the synthesis estimate and
+373 ps with ideal clocks. The latest path ran from a column input through its rows into a product.
+The rows take more area than the multiplier that synthesis builds, but that multiplier misses the
+clock with ideal clocks. The unit of sixteen chains is laid out by its part: both halves are
+czf_tone_half with the same parameters, so one layout of czf_tone_half stands for both.
 
 czf_tone_if
 -----------
@@ -134,7 +150,8 @@ czf_tone_if
      - meaning
    * - ``valid``, ``columns``, ``user``, ``last``
      - czf_seq
-     - the input beat, 11 cycles after the port, with column ``c`` in bits ``32c`` to ``32c + 31``
+     - the input beat, 11 cycles after the port, in two equal copies of the columns, one a half,
+       with column ``c`` in bits ``32c`` to ``32c + 31`` of each
    * - ``zero``
      - czf_seq
      - no weight word was read, the output is zero
@@ -143,12 +160,13 @@ czf_tone_if
      - the PPDU's configuration
    * - ``weights``
      - czf_winterp
-     - the tone's interpolated weights, aligned with the beat
+     - the tone's interpolated weights, 3,072 bits, aligned with the beat
    * - ``sat``
      - czf_tone
      - one-cycle pulse, the leaving tone saturated
 
-``PRODUCT_LAT`` (5) in czf_tone_if is the latency from ``valid`` to ``m_axis_tvalid``.
+``PRODUCT_LAT`` (5) in czf_tone_if is the latency from ``valid`` to ``m_axis_tvalid``, and
+``PARTS`` (2) the number of halves, one copy of the columns each.
 
 Checker
 -------
@@ -156,4 +174,4 @@ Checker
 czf_tone_check is bound into czf_tone and asserts that every tone leaves exactly
 ``PRODUCT_LAT`` cycles after it arrives and no tone leaves otherwise, that ``tuser`` and ``tlast``
 pass unchanged, that a zeroed tone and every antenna outside the mask leave as zero, and that
-``sat`` comes only with a multiplied tone.
+``sat`` comes only with a multiplied tone. The mask check runs over all 16 antennas.

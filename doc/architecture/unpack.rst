@@ -1,12 +1,13 @@
 czf_unpack
 ==========
 
-czf_unpack turns each group of every user's report into angle beats for czf_givens. On a group
-token it walks users 0 to U-1 in order and, for each, the descriptor pairs of its layout, one pair
-a cycle with no gap between users. A pair is descriptor entries ``2j`` and ``2j+1``. It reads the
-pair's bits from the report buffer, splits them into the two fields and sends the angle fields as
-10-bit angle indices. Skip fields only move the bit position. Every user's last pair leaves as a
-beat with ``user_last``, even when it holds no angle.
+czf_unpack turns each group of every user's report into angle beats for czf_givens. On a group token
+it walks users 0 to U-1 in order and, for each, the descriptor pairs of its layout, one pair a cycle
+with no gap between users. A pair is descriptor entries ``2j`` and ``2j+1``, and a layout of 128
+entries has 64 pairs. It reads the pair's bits from the report buffer, splits them into the two
+fields and sends the angle fields as 10-bit angle indices. Skip fields only move the bit position.
+The group's first pair and every user's last pair leave as beats, the latter with ``user_last``,
+even when they hold no angle.
 
 The unit also tells czf_jobctl whether the next group can start (``cfg.grp_data_ready``) and hands
 the words of finished groups back to czf_rdma. Before group 0 it runs the header step, which reads
@@ -58,11 +59,13 @@ from 0.
      -
      - beat on czf_angle_if
 
-The beat of pair ``n`` leaves at ``T + 10 + n`` if it holds an angle or ends its user. The first
-pair of user 0 therefore leaves at ``T + 10``, and the last beat of the group at
-``T + 9 + sum over u of ceil(FIELDS(u) / 2)``, at most ``T + 9 + P``. The dispatch check keeps that
-sum within ``P``, so a token that comes ``P`` cycles after the previous one is taken in the cycle
-of the previous group's last pair, and the pairs stay back to back.
+The beat of pair ``n`` leaves at ``T + 10 + n`` if it holds an angle, opens the group or ends its
+user. czf_givens opens its group window at the group's first beat, so a layout that begins with skip
+fields must not delay that beat. The first pair of user 0 therefore always leaves at ``T + 10``, and
+the last beat of the group at ``T + 9 + sum over u of ceil(FIELDS(u) / 2)``, at most ``T + 9 + P``.
+The dispatch check keeps that sum within ``P``, so a token that comes ``P`` cycles after the
+previous one is taken in the cycle of the previous group's last pair, and the pairs stay back to
+back.
 
 Bit addressing
 --------------
@@ -84,8 +87,15 @@ Angles
 ------
 
 A φ field of width ``b`` and code ``k`` becomes ``(2k + 1) << (9 - b)`` and a ψ field
-``(2k + 1) << (7 - b)``. Row, column and the ψ flag come from the entry. Entry ``2j+1`` of the
-last pair of a layout with an odd field count is not a field and is ignored.
+``(2k + 1) << (7 - b)``. The column and the ψ flag come from the entry, and the row from its bits
+9:7. Entry ``2j+1`` of the last pair of a layout with an odd field count is not a field and is
+ignored.
+
+The row on czf_angle_if is 3 bits, a lane of the sounding path, so we drop bit 3 of the entry's
+4-bit row. czf_jobctl refuses every job of more than eight antennas, so an entry with a row of 8
+or above names an angle outside its user's ``(Nt, Nc)``. It lands on the row 8 below, in that
+user's own angle set, and the specification leaves that user's weights undefined and no other
+user's. The row tag grows to 4 bits with the sounding path at sixteen antennas.
 
 Header step
 -----------
@@ -175,9 +185,12 @@ czf_unpack_check is bound into czf_unpack and asserts:
 * a token comes only inside a job, with ``cfg.grp_data_ready`` and the partition valid, and never
   while the previous group still has pairs to send;
 * ``cfg.grp_data_ready`` does not fall without a token, a start or a flush;
-* beats name users of the job in order, each user once a group, ending with its ``user_last``;
+* beats name users of the job in order, each user once a group, ending with its ``user_last``,
+  and the group's first beat, of user 0, leaves exactly 10 cycles after its token;
 * angle indices are not zero, ψ indices lie in the first quarter, φ codes are at most 9 bits and ψ
   codes at most 7, and no entry of type 3 is used;
+* every descriptor read names a pair whose first entry lies below the field count of its layout,
+  which may reach 128;
 * buffer reads stay inside the user's slice;
 * released words never decrease within a job and never pass the written words;
 * the header token comes once a job, inside the job, and the header reads never meet pair reads;

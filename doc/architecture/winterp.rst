@@ -4,9 +4,14 @@ czf_winterp
 czf_winterp forms the weights of each tone from two words of the PPDU's bank. czf_wmem gives
 ``w0``, the word of the tone's group ``g``, and ``w1``, the word of group ``g + 1``, on
 czf_wpair_if, and czf_seq gives the tone's fraction ``alpha`` there one cycle ahead of them. For
-each of the 128 real parts of the word, czf_winterp forms the interpolated weight of the interface
+each of the 256 real parts of the word, czf_winterp forms the interpolated weight of the interface
 specification (section Tone path) and registers it onto czf_tone_if. It takes one tone every cycle
 and has no state apart from the copies of the fraction and the weight register.
+
+The unit is two instances of czf_winterp_half, one for antennas 0 to 7 (word bits 1,535 to 0) and
+one for antennas 8 to 15, and holds nothing else. A half takes the fraction and its half-word of
+both words, and has its own fraction copies and 1,536-bit weight register. It is the czf_winterp of
+release 1.4.0 with its ports renamed, 128 parts, eight copies and the same arithmetic.
 
 .. list-table::
    :header-rows: 1
@@ -37,7 +42,7 @@ and has no state apart from the copies of the fraction and the weight register.
 
 The part of coefficient (antenna ``p``, column ``c``) is at bit ``24(8p + c)`` for I and
 ``24(8p + c) + 12`` for Q. Both words and the result use this layout, so czf_winterp treats the
-word as 128 independent 12-bit parts.
+word as 256 independent 12-bit parts, and each half as 128.
 
 Timing
 ------
@@ -51,9 +56,9 @@ Timing
    * - 9
      - fraction on czf_wpair_if
    * - 10
-     - word pair on czf_wpair_if, fraction registered in eight copies
+     - word pair on czf_wpair_if, fraction registered in sixteen copies, eight a half
    * - 11
-     - 128 folded products and the weight register, weights on czf_tone_if (``INTERP_LAT`` = 1)
+     - 256 folded products and the weight registers, weights on czf_tone_if (``INTERP_LAT`` = 1)
 
 The weight register and the copies are not reset and have no enable. They load every cycle, and
 czf_tone ignores the weights of a tone that is not valid or is zeroed.
@@ -61,11 +66,12 @@ czf_tone ignores the weights of a tone that is not valid or is zeroed.
 Fraction copies
 ---------------
 
-Each bit of the fraction selects a row in every one of the 128 parts, 1,536 muxes in all. In
-release 1.1.0 a single register in czf_seq drove them, and its path was the second latest of the
-synthesized block by the layout estimate (``make synth``, +17 ps), so we register the fraction
-once per antenna row to cut that fan-out. Copy ``m`` drives only the 16 parts of antenna ``m``
-(bits ``192m`` to ``192m + 191`` of the word), 192 muxes a bit. With the copies, no path from the
+Each bit of the fraction selects a row in every one of the 256 parts, 3,072 muxes in all. In release
+1.1.0 a single register in czf_seq drove the 1,536 muxes of eight antennas, and its path was the
+second latest of the synthesized block by the layout estimate (``make synth``, +17 ps), so we
+register the fraction once per antenna row to cut that fan-out. Copy ``m`` drives only the 16 parts
+of antenna ``m`` (bits ``192m`` to ``192m + 191`` of the word), 192 muxes a bit, so the sixteen
+antennas of this release leave the load of a copy as it was. With the copies, no path from the
 fraction is among the latest paths that ``make synth`` reports.
 
 czf_seq presents the fraction one stage early to make room for the copies, so ``INTERP_LAT`` and
@@ -112,7 +118,7 @@ difference ``w1 - w0`` is never formed.
      - 12
      - between ``w0`` and ``w1``
 
-Each bit of ``alpha`` selects in 1,536 muxes (12 bits of 128 parts), split over the eight copies
+Each bit of ``alpha`` selects in 3,072 muxes (12 bits of 256 parts), split over the sixteen copies
 of the fraction (Fraction copies).
 
 Why there is no saturation
@@ -135,12 +141,17 @@ weight in simulation either. czf_wmem gives ``w0`` on both outputs in that case 
 Synthesis
 ---------
 
-A synthesis of czf_winterp alone (``make synth-czf_winterp``) at the slow corner gives 36,751
-cells, of which 1,600 are registers (the weight register and the 64 bits of the copies), and
-4,791 um2. It meets 3,125 ps with 962 ps to spare by the layout estimate, on a path from a copy
-of the fraction through the row muxes and the tree into the weight register, and with 1,000 ps
-with ideal clocks, from ``pair.w0``. Before the copies the unit had 34,438 cells and 543 ps by the
-estimate, on a path from ``pair.alpha``.
+The figures below are those of the czf_winterp of release 1.4.0, which had the parts, copies and
+register of one half of this release. Its synthesis alone (``make synth-czf_winterp``) at the slow
+corner gave 36,751 cells, of which 1,600 were registers (the weight register and the 64 bits of the
+copies), and 4,791 um2. It met 3,125 ps with 962 ps to spare by the layout estimate, on a path from
+a copy of the fraction through the row muxes and the tree into the weight register, and with 1,000
+ps with ideal clocks, from ``pair.w0``. Before the copies the unit had 34,438 cells and 543 ps by
+the estimate, on a path from ``pair.alpha``.
+
+The layout takes czf_winterp by its part: both halves are czf_winterp_half with the same
+parameters, so one layout of czf_winterp_half stands for both. Each half has three 1,536-bit word
+ports, the pins of the release 1.4.0 unit.
 
 We synthesized two other ways of writing the same arithmetic in the same setup. Forming
 ``w1 - w0`` first and multiplying it by ``alpha`` with the multiply operator gave 29,853 cells and
@@ -152,9 +163,10 @@ multiply operator.
 Checker
 -------
 
-czf_winterp_check is bound into czf_winterp. In every cycle it asserts that the fraction copies
-hold the fraction of the cycle before, and for every part, one cycle after a valid tone on
-czf_wpair_if, it judges the weight with the copy of the part's antenna row:
+czf_winterp_check is bound into czf_winterp. In every cycle it asserts that every fraction copy,
+in either half, holds the fraction of the cycle before. For every part, one cycle after a valid
+tone on czf_wpair_if, it judges the weight with its own copy of that fraction, so a wrong copy in
+the unit shows in the weights too:
 
 .. list-table::
    :header-rows: 1
@@ -163,23 +175,23 @@ czf_wpair_if, it judges the weight with the copy of the part's antenna row:
    * - assertion
      - property
    * - ``a_alpha_copy``
-     - copy 0 equals ``pair.alpha`` of the cycle before, unknown bits included
-   * - ``a_copies_equal``
-     - copies 1 to 7 equal copy 0, unknown bits included
+     - each of the sixteen copies equals ``pair.alpha`` of the cycle before, unknown bits included
+   * - ``a_exact``
+     - the weight equals ``w0 + ((α(w1 - w0) + 128) >>> 8)``, formed in the checker with the
+       difference and the multiply that the unit never forms
    * - ``a_between``
      - the weight lies between ``w0`` and ``w1`` of the part, both included
    * - ``a_alpha_zero``
-     - with the row's copy of ``alpha`` at 0 the weight equals ``w0``
+     - with ``alpha`` at 0 the weight equals ``w0``
    * - ``a_known``
-     - the weight is known when the row's copy of ``alpha``, ``w0`` and ``w1`` of the part were
-       known
+     - the weight is known when ``alpha``, ``w0`` and ``w1`` of the part were known
 
 A zeroed tone is valid on czf_wpair_if but may come with words that were never read, so
-``a_between`` and ``a_known`` apply only when the inputs of the part were known, and
+``a_exact``, ``a_between`` and ``a_known`` apply only when the inputs of the part were known, and
 ``a_alpha_zero`` only when ``w0`` was. The checker starts judging from the start flags of
 czf_check_reset, one cycle after the reset has been seen.
 
-The copy checks use ``===``, because the copies load in every cycle and an unknown fraction
-between tones is copied as it is. In the event simulator on ``interp_ng1``, a copy of row 7 left
-unloaded fired ``a_copies_equal``, and the fraction given at the pair stage instead of a stage
+The copy checks use ``===``, because the copies load in every cycle and an unknown fraction between
+tones is copied as it is. In the event simulator on ``interp_ng1``, a copy of row 7 left unloaded
+fired the copy check of release 1.4.0, and the fraction given at the pair stage instead of a stage
 early fired ``a_pair_alpha`` of czf_seq_check. The testbench's IFFT sink failed both runs too.

@@ -6,9 +6,16 @@ the specification's section "Weights", steps 3 to 6: ``W = H^H X``, one residual
 ``E[k][c] = δ(k,c) - (T[k][c] + X[k][c] λ_k)`` with ``T = HW``, ``W <- W + WE`` (skipped when
 X = I), column norms, reciprocal square root,
 per-stream or Frobenius normalization with the output gain, the limit step of section "Power
-limits", rounding to Q1.11 and the word in physical-antenna rows. Three stages of eight complex MACs
-(czf_cdot8), a norm stage, the limit step and the scaling each take one group per P cycles and work
-on consecutive groups at the same time.
+limits", rounding to Q1.11 and the 3,072-bit word in physical-antenna rows, written as two
+half-words. Three stages of eight complex MACs (czf_cdot8), a norm stage, the limit step and the
+scaling each take one group per P cycles and work on consecutive groups at the same time.
+
+The stages work on ``NLANE`` = 8 lanes, the job's active antennas ``a < Nt`` in mask order, and
+the 16 physical antennas appear only in the limits and in the word. czf_wprod_ctl places lane
+``a`` at the ``a``-th set bit of the 16-bit mask. czf_jobctl refuses a job of more than eight
+antennas, so no set bit is left without a lane, and czf_wprod_ctl leaves any set bit past the
+eighth unplaced. Every lane index, row count and store address keeps its width of release
+1.4.0.
 
 Parts
 -----
@@ -25,7 +32,8 @@ of the unit is laid out with one of the parts (see Synthesis and layout, section
    * - czf_wprod_ctl
      - 1
      - job registers, the H reads and the two-cycle delay of X rows, the write counter of the input
-       rings, group records and stage starts, word write and its limited flag, overflow flag
+       rings, group records and stage starts, the two half-word writes and the limited flag,
+       overflow flag
    * - czf_wprod_transpose
      - 2
      - column stores of X and H
@@ -50,7 +58,7 @@ of the unit is laid out with one of the parts (see Synthesis and layout, section
      - limit reciprocals R, rings of e, s and q, row dots, maximum, root and the scales s'
    * - czf_wprod_out
      - 1
-     - W' delay line, scaling, rounding and the word register
+     - W' delay line, scaling, rounding, the word register and the half-word select
 
 Stages
 ------
@@ -97,7 +105,7 @@ is read from czf_gram in that cycle, so both are written together two cycles lat
    * - scaling and rounding
      - ``Nt x K``
      - ``u + 157 + 3P``
-     - word written at ``u + 160 + 4P``
+     - half-words written at ``u + 159 + 4P`` and ``u + 160 + 4P``
 
 Each stage starts only when its inputs of the whole group are stored, and it issues at most
 ``8K = P`` entries, so one start every P cycles never overlaps the previous group. The start times
@@ -121,9 +129,10 @@ are ``A + B P``, so a slot skipped by czf_jobctl shifts a group's events and kee
 * W' waits for its scale in a RAM delay line of ``92 + P`` cycles, read two cycles early. The entry
   and its scale are registered in between, and the scale is picked from the set that is loaded at
   the start of the group's window when the two meet. Each part is scaled, converted
-  with ``fp_to_q11`` and placed at bits ``24(8p + c)`` of the word register, ``p`` being the
-  physical antenna of active antenna ``a``. The word is masked to the job's antennas and K columns
-  and written in the last cycle before the next group's first entry replaces a coefficient.
+  with ``fp_to_q11`` and placed at bits ``24(8p + c)`` of the 3,072-bit word register, ``p``
+  (0 to 15) being the physical antenna of lane ``a``. The word is masked to the job's antennas and
+  K columns and leaves as two half-words (section Half-word writes), the second in the last cycle
+  before the next group's first entry replaces a coefficient.
 
 Limit step
 ----------
@@ -151,10 +160,11 @@ timing.
   from its ring. The set register takes ``s'_c`` for a limited group and ``s_c`` otherwise, and
   czf_wprod_out loads it, with the limited flag, at ``u + 156 + 3P``. The next group first writes
   the set at the end of that cycle when K = 1.
-* The reciprocals ``R(p) = recip(JOB_ANT_LIMIT(p))`` are formed on one czf_frecip, one a cycle from
-  the cycle after ``cfg.start``, and the register is valid 16 cycles after the start. It is written
-  only then, so it holds the job's values until its last word. The sounding path runs one job at a
-  time, so the next job's load never meets a group of the previous job.
+* The sixteen reciprocals ``R(p) = recip(JOB_ANT_LIMIT(p))`` are formed on one czf_frecip, one a
+  cycle from the cycle after ``cfg.start``, and the register is valid 24 cycles after the start,
+  long before group 0's first row dot. It is written only then, so it holds the job's values until
+  its last word. The sounding path runs one job at a time, so the next job's load never meets a
+  group of the previous job.
 
 The step takes 45 cycles from the cycle in which czf_wprod_norm's scales used to be complete to
 the cycle in which its set is: 2 for q and its ring, one each for the select and operand
@@ -162,6 +172,27 @@ registers, 13 for the row dot and ``r``, 8 for the rows, one to hold ``m``, 8 fo
 hold it, 2 for ``s'`` and 8 for its issues. Two of these, the select register and the held ``m``, are there for
 timing. The remaining three of ``LIMIT_LAT`` are spent between the held ``m`` and the root, where
 ``m`` is held for a period anyway, so they cost no register and do not lengthen the e and q rings.
+
+Half-word writes
+----------------
+
+czf_wwrite_if carries one half-word of 1,536 bits a beat, with the antenna half above the group in
+its address (``{half, group}``, half 1 holding antennas 8 to 15). Every group is written as two
+beats in consecutive cycles, one for each half, in every job. A half without an antenna of the
+mask is written as zeros, so no row of an earlier job on other antennas survives in a word.
+
+The half that holds the group's last scaled entry goes second. Entries come in antenna order
+within a column, so the last entry is that of lane ``Nt - 1`` in column ``K - 1``, which is the
+job's highest masked antenna. The second half is therefore half 1 when the mask has an antenna
+from 8 to 15, and half 0 otherwise. It is written at ``u + 160 + 4P``, the cycle of release
+1.4.0's word write, with the ``last`` flag of the job's last group, the saturation count and the
+limited flag of the group. The other half is complete a cycle earlier and is sent from the same
+register at ``u + 159 + 4P``, so no copy of the word is kept. The group's word event fires a cycle
+earlier than in release 1.4.0 and reads the group's record for both beats.
+
+A job on antennas 0 to 7 therefore writes its last word in the same cycle as before and keeps the
+job time of the formula. With the halves in a fixed order the all-zero upper half of such a job
+would carry ``last`` one cycle later (:doc:`../design_review`, finding 43).
 
 Stores
 ------
@@ -248,8 +279,8 @@ groups.
      - 154 entries
    * - group records
      - 32 entries (registers)
-     - the stage starts and the word write
-     - ``160 + 4P``
+     - the stage starts and the half-word writes
+     - ``159 + 4P``
      - 25 groups (K = 1)
 
 The wrapper keeps every two-port array in two one-port copies (see the RAM notes). A store of up
@@ -261,7 +292,10 @@ fakeram7_64x25 and the delay line 4 fakeram7_128x64 (two rows a copy), 228 macro
 The rings of the limit step count entries. A power is written at most once a cycle, so an entry
 lives at least 128 cycles before the ring comes back to it. A group's first power is written at
 ``u + 70 + 2P`` and its last row is read at ``u + 117 + 3P`` at the latest, 111 cycles later at
-K = 8 and 55 at K = 1, so every read falls inside the entry's life. The powers cannot go to a RAM,
+K = 8 and 55 at K = 1, so every read falls inside the entry's life. This holds for jobs of up
+to eight antennas only. At sixteen antennas and K = 8 a group's rows are read up to about 175
+cycles after its first power, so the ring must grow with the sounding path
+(:doc:`../design_review`, finding 42). The powers cannot go to a RAM,
 because they are written one entry a cycle in column order, read a row of eight at a time, and the
 macros have no write mask. The s entries of a group are written from ``u + 100 + 3P`` and read
 until ``u + 145 + 3P + K - 1``, and the q entries are read once, 8 cycles after the first is
@@ -286,9 +320,9 @@ Latency
    * - quantity
      - value
      - derivation
-   * - first X row to word write
+   * - first X row to the second half-word
      - ``162 + 4P``
-     - 2 to the stores, then the stage starts above
+     - 2 to the stores, then the stage starts above. The first half-word comes a cycle earlier
    * - last G entry to word write (czf_gj and czf_wprod)
      - ``194 + 8P``
      - ``32 + 4P`` in czf_gj plus ``162 + 4P``
@@ -312,10 +346,11 @@ Ports
    * - czf_lambda_if
      - ``λ_k`` of each row, valid from the header step to the job's last word
    * - czf_wwrite_if
-     - one word a group, to ``cfg.job.bank`` at the group's address, ``last`` on the job's last
-       group
+     - two half-words a group in consecutive cycles, to ``cfg.job.bank`` at ``{half, group}``,
+       ``last`` with the second half-word of the job's last group
    * - cfg
-     - ``weight_sat_valid`` with every word, ``weight_sat`` its saturated parts (at most 128) and
+     - ``weight_sat_valid`` with the second half-word of every group, ``weight_sat`` the saturated
+       parts of the whole word (at most 128) and
        ``weight_limited`` high when the limits scaled its group. ``wprod_overflow`` sticky, cleared
        by ``cfg.start``. ``job.limit`` and ``job.ant_limit`` are read by the limit step.
 
@@ -325,10 +360,11 @@ columns; one root and gain multiply per column (once for Frobenius); the limit s
 listed in section Power limits, only in a job with the limit bit set; and the scaling of every used
 entry.
 
-The word is written, and ``weight_sat_valid`` pulses, at ``u + 160 + 4P``. Both come from the same
-flop, so ``cfg.weight_sat_valid`` and ``wwrite.valid`` are high in the same single cycle, and
-``weight_sat`` in that cycle counts the saturated parts of that word. ``weight_limited`` is high in
-that cycle only, for a word whose group was limited.
+The second half-word is written, and ``weight_sat_valid`` pulses, at ``u + 160 + 4P``. Both come
+from the same flop, so ``cfg.weight_sat_valid`` is high in the single cycle of the second beat,
+and ``weight_sat`` in that cycle counts the saturated parts of the whole word. The first beat, a
+cycle earlier, carries no pulse. ``weight_limited`` is high in the cycle of the second beat only,
+for a word whose group was limited.
 
 Each operation raises its overflow in the cycle its result leaves its unit, and the sticky
 ``wprod_overflow`` is registered from it, so the flag is first high in the cycle after. The table
@@ -416,13 +452,20 @@ Checker
 czf_wprod_check asserts that X rows are in range and consecutive, that H is read only with an X
 row, that no group record is overwritten and no stage restarts while busy, that the input, W and E
 rings never hold more than 32 rows, that the column stores never hold more than 4 groups and the
-W row store more than 8, that every word is written exactly ``162 + 4P`` cycles after
-its group's first X row at that group's address and to the job's bank, that the saturation pulse
-comes with the word and counts at most 128, that the overflow flag is clear after a start, and
-that czf_gram's λ register is valid at every residual entry.
+W row store more than 8, that every second half-word is written exactly ``162 + 4P`` cycles after
+its group's first X row and the first one cycle before, at that group's address and to the job's
+bank, that the saturation pulse comes with the second half-word and counts at most 128, that the
+overflow flag is clear after a start, and that czf_gram's λ register is valid at every residual
+entry. Every group's two half-words come in consecutive cycles, to one bank and group, one for each
+half, with the half of the job's highest masked antenna second and ``last`` only on a second beat,
+and the mask of a job that reaches the unit has at most ``NLANE`` antennas. In every half-word
+the rows of antennas outside the mask and the columns at and above K are zero, and lane ``a`` is
+placed at the ``a``-th set bit of the mask.
 
-For the limit step it asserts that the reciprocal register is valid at every row and valid and
-unchanged from its load to the job's last word, that the power ring never holds more than 128 live
-entries and the s and q rings more than 16, an entry being live from its write to its group's last
-read, that every group's rows are read from the entry of its first power, and that
+For the limit step it asserts that each of the sixteen reciprocals is formed from its own antenna's
+limit and written once, that the register counts as valid only with all sixteen written, that every
+row takes the reciprocal of its lane's physical antenna, that the register is valid at every row and
+valid and unchanged from its load to the job's last word, that the power ring never holds more than
+128 live entries and the s and q rings more than 16, an entry being live from its write to its
+group's last read, that every group's rows are read from the entry of its first power, and that
 ``weight_limited`` is high only with a word of a job with the limit bit set.
