@@ -27,7 +27,9 @@
 #define CZF_JOB_ID                  0x00114u
 #define CZF_DOORBELL                0x00118u
 #define CZF_JOB_SEL                 0x0011cu
-#define CZF_JOB_ANT_LIMIT(p)        (0x00120u + 4u * (p))
+/* Antennas 0 to 7 from 0x120, and 8 to 15 from 0x260 */
+#define CZF_JOB_ANT_LIMIT(p) \
+  ((p) < 8u ? 0x00120u + 4u * (p) : 0x00260u + 4u * ((p) - 8u))
 #define CZF_USER_ADDR_LO(u)         (0x00140u + 16u * (u))
 #define CZF_USER_ADDR_HI(u)         (0x00144u + 16u * (u))
 #define CZF_USER_LEN(u)             (0x00148u + 16u * (u))
@@ -44,6 +46,7 @@
 #define CZF_RESULT_SEL_ORDER1       0x001e4u
 #define CZF_LAYOUT_CFG(l)           (0x00200u + 8u * (l))
 #define CZF_LAYOUT_GROUP_BITS(l)    (0x00204u + 8u * (l))
+#define CZF_JOB_ANT_HI              0x00240u
 #define CZF_SEL_ADDR_LO(c)          (0x00400u + 16u * (c))
 #define CZF_SEL_ADDR_HI(c)          (0x00404u + 16u * (c))
 #define CZF_SEL_LEN(c)              (0x00408u + 16u * (c))
@@ -52,10 +55,11 @@
 #define CZF_SEL_ALPHA2              0x00640u
 #define CZF_SEL_MIN_METRIC          0x00644u
 #define CZF_DESC_WORD(l, j)         (0x01000u + 128u * (l) + 4u * (j))
+#define CZF_DESC_WORD_HI(l, j)      (0x01400u + 128u * (l) + 4u * (j))
 #define CZF_TMAP_ENTRY(s, t)        (0x10000u + 0x4000u * (s) + 4u * (t))
 
 #define CZF_ID_VALUE                0x435a4642u
-#define CZF_VERSION_VALUE           0x00010400u
+#define CZF_VERSION_VALUE           0x00010500u
 
 /* CTRL commands */
 #define CZF_CTRL_ABORT              (1u << 0)
@@ -100,7 +104,7 @@ enum czf_bank_state {
 #define CZF_FAULT_SINGULAR          (1u << 12)
 #define CZF_FAULT_BAD_ENTRY         (1u << 13)
 
-/* JOB_MODE fields */
+/* JOB_MODE fields, with antennas 0 to 7 of the mask */
 #define CZF_JOB_MODE_VALUE(mask, users, su, frob, slot, nfft, ng) \
   (((uint32_t)(mask) & 0xffu) | ((((uint32_t)(users) - 1u) & 0x7u) << 8) | \
    (((uint32_t)(su) & 1u) << 12) | (((uint32_t)(frob) & 1u) << 13) | \
@@ -110,6 +114,10 @@ enum czf_bank_state {
 #define CZF_JOB_MODE_MMSE           (1u << 14)
 /* Limit: each group scaled so that no antenna of the mask passes its JOB_ANT_LIMIT */
 #define CZF_JOB_MODE_LIMIT          (1u << 15)
+/* JOB_ANT_HI: antennas 8 to 15 of a 16-bit mask, so that both registers can take the same mask */
+#define CZF_JOB_ANT_HI_VALUE(mask)  (((uint32_t)(mask) >> 8) & 0xffu)
+/* A job of more than 8 antennas, or a selection job on more than 8, ends BAD_MODE */
+#define CZF_JOB_ANT_MAX             8u
 /* Select: a selection job over the candidates of the selection table, parameters in JOB_SEL */
 #define CZF_JOB_MODE_SELECT         (1u << 18)
 
@@ -156,9 +164,9 @@ enum czf_job_status {
   CZF_JOB_ABORTED = 6
 };
 
-/* LAYOUT_CFG fields */
+/* LAYOUT_CFG fields: 1 to 128 fields, 0 to 1,024 header bits */
 #define CZF_LAYOUT_CFG_VALUE(fields, header_bits) \
-  (((uint32_t)(fields) & 0x7fu) | (((uint32_t)(header_bits) & 0x7ffu) << 16))
+  (((uint32_t)(fields) & 0xffu) | (((uint32_t)(header_bits) & 0x7ffu) << 16))
 
 /* LAYOUT_GROUP_BITS fields: group bits, header bit of the first SNR code, SNR mode */
 #define CZF_LAYOUT_GROUP_BITS_VALUE(group_bits, snr_pos, snr_mode) \
@@ -180,11 +188,18 @@ enum czf_snr_mode {
 #define CZF_SEL_FLOAT_MASK          0x01ffffffu
 #define CZF_SEL_ALPHA2_RESET        0x007e0000u
 
-/* Descriptor entry */
+/* Descriptor entry: row bits 2:0 in 9:7 and row bit 3 in bit 3, which release 1.x wrote as 0.
+   phi needs col <= row <= 14, psi col < row <= 15. */
 enum czf_field_type { CZF_FIELD_PHI = 0, CZF_FIELD_PSI = 1, CZF_FIELD_SKIP = 2 };
 #define CZF_DESC_ENTRY(type, width, row, col) \
   ((uint16_t)((((uint32_t)(type) & 0x3u) << 14) | ((((uint32_t)(width) - 1u) & 0xfu) << 10) | \
-              (((uint32_t)(row) & 0x7u) << 7) | (((uint32_t)(col) & 0x7u) << 4)))
+              (((uint32_t)(row) & 0x7u) << 7) | ((((uint32_t)(row) >> 3) & 1u) << 3) | \
+              (((uint32_t)(col) & 0x7u) << 4)))
+#define CZF_DESC_ROW(e) \
+  ((((uint32_t)(e) >> 7) & 0x7u) | ((((uint32_t)(e) >> 3) & 1u) << 3))
+/* Pair n (0 to 63), entries 2n and 2n + 1, in the first or second window */
+#define CZF_DESC_PAIR(l, n) \
+  ((n) < 32u ? CZF_DESC_WORD(l, n) : CZF_DESC_WORD_HI(l, (n) - 32u))
 
 /* Tone-map entry */
 #define CZF_TMAP_VALUE(occupied, group) \
