@@ -214,7 +214,7 @@ def selection_sets(rng, sets, nt, rho, codebook):
     antenna correlation rho, and its V is reconstructed bit-true from the quantized angles.
     """
     ncs = rng.integers(1, 3, size=(sets, SEL_CANDIDATES))
-    shape = (sets, SEL_CANDIDATES, sel.MAX_CANDIDATE_STREAMS, SEL_SAMPLES, model.NANT)
+    shape = (sets, SEL_CANDIDATES, sel.MAX_CANDIDATE_STREAMS, SEL_SAMPLES, model.NLANE)
     re = np.zeros(shape, dtype=np.int64)
     im = np.zeros(shape, dtype=np.int64)
     for nc in (1, 2):

@@ -163,7 +163,9 @@ class Field:
     col: int = 0
 
     def entry(self):
-        return (self.kind << 14) | ((self.width - 1) << 10) | (self.row << 7) | (self.col << 4)
+        # row bits 2:0 in 9:7 and row bit 3 in bit 3
+        return ((self.kind << 14) | ((self.width - 1) << 10) | ((self.row & 7) << 7) | ((self.row >> 3) << 3)
+                | (self.col << 4))
 
 
 @dataclass

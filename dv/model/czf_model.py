@@ -8,11 +8,13 @@ import numpy as np
 import czf_float as fp
 
 # SIZES
-NANT = 8
+NANT = 16  # physical transmit chains
+NLANE = 8  # active rows of a job, the lanes of the sounding datapath
+SOUND_ANT_MAX = 8  # antennas a job may use
 NSTREAM = 8
 NUSER = 8
 MAX_GROUPS = 1024
-MAX_FIELDS = 64
+MAX_FIELDS = 128
 MAX_LAYOUT_BITS = 1024
 NTONE = 4096
 NSLOT = 4
@@ -593,15 +595,15 @@ class LimitStep:
 
 
 def limit_row_values(row_limits, nt):
-    """JOB_ANT_LIMIT of each active row padded to eight rows with 1.0, the reset value.
+    """JOB_ANT_LIMIT of each active row padded to the eight active rows with 1.0, the reset value.
 
     row_limits holds Nt encodings, or Nt a group as (groups, Nt). None gives 1.0 on every row.
     """
     if row_limits is None:
-        return np.full(NANT, fp.FP_ONE, dtype=np.int64)
+        return np.full(NLANE, fp.FP_ONE, dtype=np.int64)
     values = np.asarray(row_limits, dtype=np.int64) & fp.FP_MASK
     assert values.shape[-1] == nt, "a limit for every active row"
-    pad = [(0, 0)] * (values.ndim - 1) + [(0, NANT - nt)]
+    pad = [(0, 0)] * (values.ndim - 1) + [(0, NLANE - nt)]
     return np.pad(values, pad, constant_values=fp.FP_ONE)
 
 
@@ -612,7 +614,7 @@ def limit_step(w, scale, k, nt, row_limits=None, limit=True):
     job. Only a job with the bit set is limited or counts the step's overflow.
     """
     groups = scale.shape[0]
-    rows = np.arange(NANT) < nt
+    rows = np.arange(NLANE) < nt
     columns = np.arange(NSTREAM) < k
     active = rows[:, None] & columns[None, :]
     counted = bool(limit)
@@ -631,7 +633,7 @@ def limit_step(w, scale, k, nt, row_limits=None, limit=True):
 
     # r(a) against each row's limit
     recips, o_recip = fp.recip(limit_row_values(row_limits, nt))
-    recips = np.broadcast_to(np.where(rows, recips, 0), (groups, NANT))
+    recips = np.broadcast_to(np.where(rows, recips, 0), (groups, NLANE))
     ratio, o_ratio = fp.mul(row_sum, recips)
     ratio = np.where(rows, ratio, 0)
 
@@ -657,7 +659,7 @@ def limit_step(w, scale, k, nt, row_limits=None, limit=True):
     underflow &= rows
 
     operations = {
-        "limit_recip": np.broadcast_to(o_recip & rows, (groups, NANT)) & counted,
+        "limit_recip": np.broadcast_to(o_recip & rows, (groups, NLANE)) & counted,
         "limit_square": o_square & columns & counted,
         "limit_product": o_terms & active & counted,
         "limit_sum": o_sum & rows & counted,
@@ -711,21 +713,22 @@ def stack_h(vs):
 
 
 def to_words(q11, ant_mask):
-    """Place active antenna rows at their physical antennas."""
-    words = np.zeros_like(q11)
-    for a, p in enumerate(active_antennas(ant_mask)):
+    """Place active antenna rows (groups, 8, 8, 2) at their physical antennas (groups, 16, 8, 2)."""
+    q11 = np.asarray(q11)
+    words = np.zeros((q11.shape[0], NANT) + q11.shape[2:], dtype=q11.dtype)
+    for a, p in enumerate(active_antennas(ant_mask)[:NLANE]):
         words[:, p] = q11[:, a]
     return words
 
 
 def word_hex(word):
-    """1,536-bit weight word of one group as 384 hex digits."""
+    """3,072-bit weight word of one group as 768 hex digits."""
     value = 0
     for p in range(NANT):
         for c in range(NSTREAM):
             coef = (int(word[p, c, 0]) & 0xFFF) | ((int(word[p, c, 1]) & 0xFFF) << 12)
             value |= coef << (24 * (8 * p + c))
-    return "%0384x" % value
+    return "%0768x" % value
 
 
 # MEMORY
@@ -760,7 +763,7 @@ class Memory:
 
 
 # LAYOUT REGISTERS
-LAYOUT_FIELDS_MASK = 0x7F
+LAYOUT_FIELDS_MASK = 0xFF
 LAYOUT_BITS_MASK = 0x7FF  # header bits (26:16) and group bits (10:0)
 LAYOUT_HEADER_LSB = 16
 SNR_POS_LSB = 16
@@ -772,6 +775,37 @@ LAYOUT_GROUP_STORED = LAYOUT_BITS_MASK | (SNR_POS_MASK << SNR_POS_LSB) | (SNR_MO
 
 SNR_NONE, SNR_USER, SNR_STREAM, SNR_INVALID = range(4)
 SNR_CODE_BITS = 8
+
+# DESCRIPTOR ENTRIES
+# The row's bit 3 sits in entry bit 3, which release 1.x kept reserved and wrote as 0.
+DESC_ROWS = 16
+PHI_MAX_ROW = 14
+PSI_MAX_ROW = 15
+PHI_MAX_WIDTH = 9
+PSI_MAX_WIDTH = 7
+FIELD_INVALID = 3
+
+
+def entry_fields(entry):
+    """(kind, width, row, col) of a 16-bit descriptor entry."""
+    entry = int(entry)
+    row = ((entry >> 7) & 7) | (((entry >> 3) & 1) << 3)
+    return (entry >> 14) & 3, ((entry >> 10) & 15) + 1, row, (entry >> 4) & 7
+
+
+def entry_word(kind, width, row=0, col=0):
+    """The 16-bit entry of the given fields, reserved bits 2:0 clear."""
+    return (kind << 14) | ((width - 1) << 10) | ((row & 7) << 7) | ((row >> 3) << 3) | (col << 4)
+
+
+def entry_valid(entry):
+    """The descriptor write check: an invalid entry is refused with BAD_ENTRY."""
+    kind, width, row, col = entry_fields(entry)
+    if kind == FIELD_PHI:
+        return col <= row <= PHI_MAX_ROW and width <= PHI_MAX_WIDTH
+    if kind == FIELD_PSI:
+        return col < row <= PSI_MAX_ROW and width <= PSI_MAX_WIDTH
+    return kind == FIELD_SKIP
 
 
 @dataclass
@@ -838,6 +872,12 @@ class Job:
     limit: bool = False
     ant_limit: tuple = (fp.FP_ONE,) * NANT  # JOB_ANT_LIMIT by physical antenna
 
+    def __post_init__(self):
+        # Cases of release 1.4 give the eight limits of antennas 0 to 7, the others keep their reset value.
+        limits = list(self.ant_limit)
+        assert len(limits) in (NLANE, NANT), "a limit for antennas 0 to 7 or for all 16"
+        self.ant_limit = limits + [fp.FP_ONE] * (NANT - len(limits))
+
     @property
     def nt(self):
         return bin(self.ant_mask).count("1")
@@ -856,6 +896,11 @@ class Job:
         return [int(self.ant_limit[p]) & fp.FP_MASK for p in active_antennas(self.ant_mask)]
 
     @property
+    def ant_hi_word(self):
+        """JOB_ANT_HI as staged: antennas 8 to 15."""
+        return (self.ant_mask >> 8) & 0xFF
+
+    @property
     def per_row_lambda(self):
         """lambda_k comes from the users' SNR codes: the MMSE bit is set and SU is not."""
         return self.mmse and not self.su
@@ -863,7 +908,7 @@ class Job:
     @property
     def mode_word(self):
         """JOB_MODE as staged."""
-        return (self.ant_mask | ((len(self.users) - 1) << 8) | (int(self.su) << 12)
+        return ((self.ant_mask & 0xFF) | ((len(self.users) - 1) << 8) | (int(self.su) << 12)
                 | (int(self.frobenius) << 13) | (int(self.mmse) << 14) | (int(self.limit) << 15) | (self.slot << 16)
                 | (self.nfft_code << 20) | (self.ng_code << 24))
 
@@ -906,7 +951,7 @@ def positive_limit(value):
 def check_job(job, layouts, tsf=0, csi_max_age=0xFFFFFFFF):
     """Dispatch checks in order of priority. Returns a status code."""
     nt = job.nt
-    if (job.ant_mask == 0 or any(u.nc > nt for u in job.users) or job.k > 8 or job.k > nt
+    if (job.ant_mask == 0 or nt > SOUND_ANT_MAX or any(u.nc > nt for u in job.users) or job.k > 8 or job.k > nt
             or not 1 <= job.ngroups <= MAX_GROUPS or job.nfft_code > 4 or job.ng_code > 4
             or (job.su and len(job.users) > 1)
             or (job.limit and not all(positive_limit(value) for value in job.row_limits))):
@@ -935,16 +980,14 @@ def unpack_angles(data, layout, ngroups, nt, nc):
     """Angle indices of one user from its report bytes, and whether every angle was named."""
     bits = np.unpackbits(np.frombuffer(data, dtype=np.uint8), bitorder="little").astype(np.int64)
     m = min(nc, nt - 1)
-    phi = np.zeros((ngroups, 8, 8), dtype=np.int64)
-    psi = np.zeros((ngroups, 8, 8), dtype=np.int64)
+    # Rows 8 to 15 are read like any row at or above Nt and never used.
+    phi = np.zeros((ngroups, DESC_ROWS, 8), dtype=np.int64)
+    psi = np.zeros((ngroups, DESC_ROWS, 8), dtype=np.int64)
     named = set()
     starts = layout.header_bits + np.arange(ngroups) * layout.group_bits
     offset = 0
     for entry in layout.entries:
-        kind = (entry >> 14) & 3
-        width = ((entry >> 10) & 15) + 1
-        row = (entry >> 7) & 7
-        col = (entry >> 4) & 7
+        kind, width, row, col = entry_fields(entry)
         positions = starts[:, None] + offset + np.arange(width)[None, :]
         code = (bits[positions] << np.arange(width)[None, :]).sum(axis=1)
         if kind == FIELD_PHI:
@@ -958,7 +1001,7 @@ def unpack_angles(data, layout, ngroups, nt, nc):
     for i in range(m):
         needed |= {(FIELD_PHI, kk, i) for kk in range(i, nt - 1)}
         needed |= {(FIELD_PSI, l, i) for l in range(i + 1, nt)}
-    return phi, psi, needed <= named
+    return phi[:, :NLANE], psi[:, :NLANE], needed <= named
 
 
 def read_snr_codes(data, layout, nc):
@@ -1227,7 +1270,7 @@ TMAP_ALPHA_LSB = 16
 ALPHA_W = 8
 ALPHA_MASK = (1 << ALPHA_W) - 1
 TMAP_STORED_MASK = (ALPHA_MASK << TMAP_ALPHA_LSB) | (1 << TMAP_OCCUPIED_BIT) | TMAP_GROUP_MASK
-VERSION_VALUE = 0x00010400
+VERSION_VALUE = 0x00010500
 
 
 def tmap_value(occupied, group, alpha=0):
@@ -1261,7 +1304,7 @@ def interpolate(w0, w1, alpha):
 
 
 def tone_weights(words, group, alpha, live, ngroups):
-    """Weights of each tone: (n, 8, 8, 2) from the bank's words, entry groups and alphas.
+    """Weights of each tone: (n, 16, 8, 2) from the bank's words, entry groups and alphas.
 
     The word of group g + 1 is read only where the forced alpha is nonzero, so a bank written with
     fewer groups, or an unwritten word, never reaches the result.
@@ -1288,7 +1331,7 @@ def precode(cfg, words, tone_map, tone_index, lanes, counts=None):
     """Outputs of valid tones of one PPDU configuration.
 
     tone_index: (n,) tone indices; lanes: (n, 8, 2) input I and Q; words: the bank's words;
-    tone_map: the slot's 4,096 entries. Returns (n, 8, 2) antenna I and Q.
+    tone_map: the slot's 4,096 entries. Returns (n, 16, 2) antenna I and Q.
     """
     tone_index = np.asarray(tone_index, dtype=np.int64)
     lanes = np.asarray(lanes, dtype=np.int64)

@@ -160,9 +160,14 @@ class SelJob:
     @property
     def mode_word(self):
         """JOB_MODE as staged, with the select bit."""
-        return (self.ant_mask | (((self.users - 1) & 7) << 8) | (int(self.su) << 12)
+        return ((self.ant_mask & 0xFF) | (((self.users - 1) & 7) << 8) | (int(self.su) << 12)
                 | (int(self.frobenius) << 13) | (int(self.mmse) << 14) | (int(self.limit) << 15)
                 | (self.slot << 16) | (1 << 18) | (self.nfft_code << 20) | (self.ng_code << 24))
+
+    @property
+    def ant_hi_word(self):
+        """JOB_ANT_HI as staged: antennas 8 to 15."""
+        return (self.ant_mask >> 8) & 0xFF
 
     @property
     def sel_word(self):
@@ -271,7 +276,7 @@ def check_selection(job, table, layouts, tsf=0, csi_max_age=0xFFFFFFFF):
     samples = table.samples[:job.s]
     alpha_sign, alpha_exponent, _ = fp.fields(int(table.alpha2) & fp.FP_MASK)
     floor_sign, floor_exponent, _ = fp.fields(int(table.min_metric) & fp.FP_MASK)
-    if (job.su or job.ant_mask == 0 or sum(ncs) > MAX_STREAMS or any(nc > nt for nc in ncs)
+    if (job.su or job.ant_mask == 0 or nt > model.SOUND_ANT_MAX or sum(ncs) > MAX_STREAMS or any(nc > nt for nc in ncs)
             or job.k_limit > nt or any(samples[i] >= samples[i + 1] for i in range(job.s - 1))
             or alpha_sign or alpha_exponent == 0 or alpha_exponent >= fp.BIAS
             or (floor_sign and floor_exponent != 0)):
@@ -521,7 +526,7 @@ def candidate_rows(job, table, layouts, memory):
     nt = job.nt
     samples = list(table.samples[:job.s])
     groups = samples[-1] + 1
-    shape = (job.c, MAX_CANDIDATE_STREAMS, job.s, model.NANT)
+    shape = (job.c, MAX_CANDIDATE_STREAMS, job.s, model.NLANE)
     re = np.zeros(shape, dtype=np.int64)
     im = np.zeros(shape, dtype=np.int64)
     codes = [] if job.snr else None

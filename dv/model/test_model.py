@@ -344,7 +344,7 @@ def test_frobenius_normalisation():
 
 
 def tone_setup(shift=11, ant_mask=0xFF, lanes=None):
-    words = np.zeros((4, 8, 8, 2), dtype=np.int64)
+    words = np.zeros((4, model.NANT, 8, 2), dtype=np.int64)
     tone_map = np.zeros(4096, dtype=np.int64)
     tone_map[:256] = (1 << 11) | (np.arange(256) % 4)
     cfg = model.PpduCfg(False, 0, 0, 0, ant_mask, lanes if lanes is not None else {0: 0, 1: 1}, shift, 4)
@@ -452,17 +452,17 @@ def test_tmap_fields_and_stored_bits():
     assert model.tmap_value(0, 5, 0x80) == 0x00800005
     occupied, group, alpha = model.tmap_fields([0xFFFFFFFF, 0x00010805])
     assert list(occupied) == [True, True] and list(group) == [1023, 5] and list(alpha) == [255, 1]
-    assert model.VERSION_VALUE == 0x00010400
+    assert model.VERSION_VALUE == 0x00010500
 
 
 def random_bank(rng, ngroups, size=None):
-    return rng.integers(-2048, 2048, size=(size or ngroups, 8, 8, 2))
+    return rng.integers(-2048, 2048, size=(size or ngroups, model.NANT, 8, 2))
 
 
 def product_exact(cfg, weight, lanes):
-    """Output of one tone by Python integers from its (8, 8, 2) weight."""
+    """Output of one tone by Python integers from its (16, 8, 2) weight."""
     out = []
-    for p in range(8):
+    for p in range(model.NANT):
         parts = []
         for part in range(2):
             y = 0
@@ -482,7 +482,7 @@ def test_tone_interpolated_against_exact():
     rng = np.random.default_rng(13)
     ngroups = 6
     words = random_bank(rng, ngroups)
-    cfg = model.PpduCfg(False, 0, 0, 0, 0b10111101, {0: 0, 1: 3, 2: 7, 3: 5}, 9, ngroups)
+    cfg = model.PpduCfg(False, 0, 0, 0, 0b1001011010111101, {0: 0, 1: 3, 2: 7, 3: 5}, 9, ngroups)
     tone_map = np.zeros(4096, dtype=np.int64)
     alphas = rng.integers(0, 256, size=256)
     alphas[:8] = [0, 1, 127, 128, 129, 254, 255, 64]
@@ -493,8 +493,8 @@ def test_tone_interpolated_against_exact():
     for tone in range(256):
         g, a = int(groups[tone]), int(alphas[tone])
         upper = words[g + 1] if g + 1 < ngroups else None
-        weight = np.empty((8, 8, 2), dtype=np.int64)
-        for index in np.ndindex(8, 8, 2):
+        weight = np.empty((model.NANT, 8, 2), dtype=np.int64)
+        for index in np.ndindex(model.NANT, 8, 2):
             w0 = int(words[g][index])
             weight[index] = w0 if upper is None else lerp_exact(w0, int(upper[index]), a)
         assert out[tone].tolist() == product_exact(cfg, weight, lanes[tone]), tone
@@ -502,7 +502,7 @@ def test_tone_interpolated_against_exact():
 
 def release_1_0_precode(cfg, words, tone_map, tone_index, lanes):
     """The tone product with the word of the tone's own group, as release 1.0 computed it."""
-    out = np.zeros((len(tone_index), 8, 2), dtype=np.int64)
+    out = np.zeros((len(tone_index), model.NANT, 2), dtype=np.int64)
     for n, t in enumerate(tone_index):
         entry = int(tone_map[t])
         if t >= model.nfft_tones(cfg.nfft_code) or not entry >> 11 & 1 or (entry & 0x3FF) >= cfg.ngroups:
@@ -515,7 +515,7 @@ def test_alpha_zero_is_release_1_0():
     rng = np.random.default_rng(14)
     ngroups = 9
     words = random_bank(rng, ngroups)
-    cfg = model.PpduCfg(False, 0, 0, 0, 0xFF, {s: s for s in range(8)}, 11, ngroups)
+    cfg = model.PpduCfg(False, 0, 0, 0, 0xFFFF, {s: s for s in range(8)}, 11, ngroups)
     tone_map = np.zeros(4096, dtype=np.int64)
     tone_map[:256] = (1 << 11) | rng.integers(0, 12, size=256)
     tone_map[rng.integers(0, 256, size=20)] &= 0x3FF
@@ -533,7 +533,7 @@ def test_alpha_zero_is_release_1_0():
 
 def single_weight(words, group, alpha, ngroups, occupied=1):
     """Weight of one tone through precode: 2^shift on lane s of a shift-0 tone gives column s."""
-    cfg = model.PpduCfg(False, 0, 0, 4, 0xFF, {0: 0}, 0, ngroups)
+    cfg = model.PpduCfg(False, 0, 0, 4, 0xFFFF, {0: 0}, 0, ngroups)
     tone_map = np.zeros(4096, dtype=np.int64)
     tone_map[7] = model.tmap_value(occupied, group, alpha)
     lanes = np.zeros((1, 8, 2), dtype=np.int64)
@@ -589,7 +589,7 @@ def test_map_write_and_read_back_mask():
 def test_lane_map_and_commit():
     table = model.BankTable()
     job = model.Job(1, 0xFF, [model.UserCfg(0, 0, 0, n) for n in (2, 1, 3)], 4)
-    result = model.JobResult(model.JOB_OK, words=np.zeros((4, 8, 8, 2), dtype=np.int64))
+    result = model.JobResult(model.JOB_OK, words=np.zeros((4, model.NANT, 8, 2), dtype=np.int64))
     bank = table.grant()
     table.finish(bank, job, result)
     assert bank == 1 and table.state[1] == model.BANK_READY
@@ -613,7 +613,7 @@ def test_lane_map_and_commit():
 def test_release_and_cancel():
     table = model.BankTable()
     job = model.Job(1, 0x0F, [model.UserCfg(0, 0, 0, 1)], 1)
-    table.finish(table.grant(), job, model.JobResult(model.JOB_OK, words=np.zeros((1, 8, 8, 2), dtype=np.int64)))
+    table.finish(table.grant(), job, model.JobResult(model.JOB_OK, words=np.zeros((1, model.NANT, 8, 2), dtype=np.int64)))
     txv = model.TxVector(1, 0, 0x0F, [0], [1])
     table.present(txv)
     table.release(1)
@@ -747,7 +747,7 @@ def test_layout_and_mode_words():
     assert regs.group_word == 100 | (0x3FF << 16) | (2 << 28)
     assert model.LayoutRegs([0] * 5, 48, 100).group_word == 100
     assert model.layout_group_stored(0xFFFFFFFF) == 0x33FF07FF
-    assert model.layout_cfg_stored(0xFFFFFFFF) == 0x07FF007F
+    assert model.layout_cfg_stored(0xFFFFFFFF) == 0x07FF00FF
     job = model.Job(1, 0x0F, [model.UserCfg(0, 0, 0, 1)] * 2, 1, slot=2, mmse=True)
     assert job.mode_word == 0x0F | (1 << 8) | (1 << 14) | (2 << 16)
     assert model.Job(1, 0x0F, [model.UserCfg(0, 0, 0, 1)] * 2, 1).mode_word & (1 << 14) == 0
@@ -1510,7 +1510,7 @@ def test_unit_vectors_consistent(tmp_path):
 
 def small_table():
     table = model.BankTable()
-    words = np.zeros((2, 8, 8, 2), dtype=np.int64)
+    words = np.zeros((2, model.NANT, 8, 2), dtype=np.int64)
     for tag, slot in ((1, 2), (2, 3)):
         job = model.Job(tag, 0x0F, [model.UserCfg(0, 0, 0, 1)], 2, slot=slot)
         table.finish(table.grant(), job, model.JobResult(model.JOB_OK, words=words))
@@ -1659,3 +1659,218 @@ def test_further_cases_name_what_they_cover(tmp_path):
         assert commands <= {"write", "write_err", "read", "read_err", "doorbell", "doorbell_err", "wait_irq",
                             "expect_job_cycles", "expect_job_cycles_slots", "read_slots", "read_slot_flag", "idle",
                             "signal", "wait", "reset"}, name
+
+
+# SIXTEEN TRANSMIT CHAINS
+
+
+def test_word_placement_over_sixteen_antennas():
+    rng = np.random.default_rng(71)
+    q11 = rng.integers(-2048, 2048, size=(3, 8, 8, 2))
+    mask = 0b1010_0101_1100_0011  # eight antennas, four in each half
+    words = model.to_words(q11, mask)
+    assert words.shape == (3, 16, 8, 2)
+    physical = [0, 1, 6, 7, 8, 10, 13, 15]
+    assert model.active_antennas(mask) == physical
+    for a, p in enumerate(physical):
+        assert (words[:, p] == q11[:, a]).all()
+    assert (words[:, [2, 3, 4, 5, 9, 11, 12, 14]] == 0).all()
+
+    # coefficient of antenna p and column c at bits 24(8p + c), I low and Q high, 768 hex digits
+    text = model.word_hex(words[1])
+    assert len(text) == 768
+    value = int(text, 16)
+    for p in range(16):
+        for c in range(8):
+            coef = (value >> (24 * (8 * p + c))) & 0xFFFFFF
+            assert coef & 0xFFF == int(words[1, p, c, 0]) & 0xFFF, (p, c)
+            assert coef >> 12 == int(words[1, p, c, 1]) & 0xFFF, (p, c)
+    # one coefficient alone: antenna 15, column 7 is the top 24 bits
+    single = np.zeros((16, 8, 2), dtype=np.int64)
+    single[15, 7] = [-1, 1]
+    assert int(model.word_hex(single), 16) == (0x001FFF << (24 * 127))
+
+
+def test_job_on_upper_antennas_is_the_lower_job_placed():
+    rng = np.random.default_rng(72)
+    nt, groups = 4, 5
+    layout = ch.make_layout(nt, 2, (5, 7), header_bits=8)
+    regs = [model.LayoutRegs(layout.entries(), layout.header_bits, layout.group_bits)] * 8
+    memory = model.Memory()
+    users = []
+    for u in range(2):
+        v = ch.random_unitary(rng, groups, nt, 2)
+        phi, psi = ch.decompose(v)
+        phi_code, psi_code = ch.quantise(phi, psi, (5, 7))
+        data = ch.pack_report(rng, layout, phi_code, psi_code)
+        memory.write(0x1000 * (u + 1), data)
+        users.append(model.UserCfg(0x1000 * (u + 1), len(data), 0, 2))
+    low = model.run_job(model.Job(1, 0x000F, users, groups), regs, memory)
+    high = model.run_job(model.Job(2, 0xC300, users, groups), regs, memory)
+    split = model.run_job(model.Job(3, 0x8181, users, groups), regs, memory)
+    assert low.status == high.status == split.status == model.JOB_OK
+    assert (low.detail.q11 == high.detail.q11).all() and (low.detail.q11 == split.detail.q11).all()
+    assert (high.words[:, [8, 9, 14, 15]] == low.words[:, :4]).all()
+    assert (high.words[:, :8] == 0).all() and (high.words[:, 10:14] == 0).all()
+    assert (split.words[:, [0, 7, 8, 15]] == low.words[:, :4]).all()
+    # the tone path drives only the masked antennas, 8 to 15 included
+    cfg = model.PpduCfg(False, 0, 0, 0, 0xC300, {0: 0, 1: 1, 2: 2, 3: 3}, 0, groups)
+    tone_map = np.zeros(4096, dtype=np.int64)
+    tone_map[:256] = (1 << 11) | (np.arange(256) % groups)
+    lanes = np.zeros((4, 8, 2), dtype=np.int64)
+    for s in range(4):
+        lanes[s, s] = [1, 0]
+    out = model.precode(cfg, high.words, tone_map, [0, 1, 2, 3], lanes)
+    assert out.shape == (4, 16, 2)
+    for s in range(4):
+        assert (out[s] == high.words[s % groups, :, s]).all()
+    assert (out[:, :8] == 0).all()
+
+
+def test_limits_by_physical_antenna_above_seven():
+    user = model.UserCfg(0, 1000, 0, 2)
+    layouts = [model.LayoutRegs([0] * 14, 16, 120)] * 8
+    limits = [fp.FP_ONE] * 16
+    limits[12] = 0
+    job = model.Job(1, 0x1F00, [user], 20, limit=True, ant_limit=limits)
+    assert model.check_job(job, layouts) == model.JOB_BAD_MODE
+    job.ant_mask = 0x2F00  # antenna 12 outside the mask
+    assert model.check_job(job, layouts) == model.JOB_OK
+    limits[12] = int(fp.from_float(2.5))
+    job = model.Job(1, 0x1F00, [user], 20, limit=True, ant_limit=limits)
+    assert job.row_limits == [fp.FP_ONE] * 4 + [limits[12]]
+    # eight limits are those of antennas 0 to 7, the others keep 1.0
+    short = model.Job(1, 0x0101, [user], 20, limit=True, ant_limit=[fp.FP_ZERO + 5] * 8)
+    assert short.ant_limit == [5] * 8 + [fp.FP_ONE] * 8 and short.row_limits == [5, fp.FP_ONE]
+
+
+def test_more_than_eight_antennas_refused():
+    layouts = [model.LayoutRegs([0] * 14, 16, 120)] * 8
+    user = model.UserCfg(0, 1000, 0, 1)
+    for mask in (0xFF00, 0x00FF, 0xAAAA, 0x8001):
+        assert model.check_job(model.Job(1, mask, [user], 60), layouts) == model.JOB_OK, hex(mask)
+    for mask in (0x01FF, 0xFF80, 0xFFFF, 0x5557):
+        job = model.Job(1, mask, [user], 60)
+        assert model.check_job(job, layouts) == model.JOB_BAD_MODE, hex(mask)
+        # BAD_MODE comes before BAD_LAYOUT and SHORT_REPORT
+        assert model.check_job(job, [model.LayoutRegs([], 16, 0)] * 8) == model.JOB_BAD_MODE
+        assert model.run_job(job, layouts, model.Memory()).status == model.JOB_BAD_MODE
+    job = model.Job(1, 0x0301, [user], 60)
+    assert job.mode_word & 0xFF == 0x01 and job.ant_hi_word == 0x03
+
+
+def test_descriptor_entry_check_edges():
+    phi, psi, skip = model.FIELD_PHI, model.FIELD_PSI, model.FIELD_SKIP
+    entry = model.entry_word
+    assert model.entry_valid(entry(phi, 9, 14, 7))
+    assert model.entry_valid(entry(phi, 1, 14, 0))
+    assert not model.entry_valid(entry(phi, 9, 15, 7))
+    assert not model.entry_valid(entry(phi, 9, 15, 0))
+    assert model.entry_valid(entry(phi, 4, 7, 7))  # refused by release 1.4, whose rows stopped at 6
+    assert not model.entry_valid(entry(phi, 10, 5, 2))
+    assert not model.entry_valid(entry(phi, 3, 2, 3))
+    assert model.entry_valid(entry(psi, 7, 15, 7))
+    assert model.entry_valid(entry(psi, 7, 15, 0))
+    assert model.entry_valid(entry(psi, 1, 8, 7))
+    assert not model.entry_valid(entry(psi, 8, 15, 1))
+    assert not model.entry_valid(entry(psi, 3, 7, 7))
+    assert not model.entry_valid(entry(psi, 3, 0, 0))
+    assert model.entry_valid(entry(skip, 16)) and model.entry_valid(entry(skip, 1))
+    assert not model.entry_valid(entry(model.FIELD_INVALID, 1))
+    # row bit 3 sits in entry bit 3, and reserved bits 2:0 change nothing
+    assert entry(psi, 7, 15, 7) == (1 << 14) | (6 << 10) | (7 << 7) | (1 << 3) | (7 << 4)
+    assert model.entry_fields(entry(psi, 7, 15, 7) | 0b111) == (psi, 7, 15, 7)
+    for kind, width, row, col in ((phi, 5, 14, 6), (psi, 3, 9, 1), (skip, 16, 0, 0)):
+        assert ch.Field(kind, width, row, col).entry() == entry(kind, width, row, col)
+        assert model.entry_fields(entry(kind, width, row, col)) == (kind, width, row, col)
+    # a release 1.x entry (bit 3 written 0) keeps its row
+    assert model.entry_fields((0 << 14) | (8 << 10) | (5 << 7) | (2 << 4)) == (phi, 9, 5, 2)
+
+
+def test_rows_above_nt_are_read_and_not_used():
+    rng = np.random.default_rng(73)
+    nt, nc, groups = 4, 2, 6
+    layout = ch.make_layout(nt, nc, (5, 7), pad_bits=14)
+    v = ch.random_unitary(rng, groups, nt, nc)
+    phi, psi = ch.decompose(v)
+    phi_code, psi_code = ch.quantise(phi, psi, (5, 7))
+    data = ch.pack_report(rng, layout, phi_code, psi_code)
+    plain = model.LayoutRegs(layout.entries(), 0, layout.group_bits)
+    base = model.unpack_angles(data, plain, groups, nt, nc)
+    # the same bits with the padding named as angles of rows 8, 14 and 15
+    extra = [model.entry_word(model.FIELD_PHI, 5, 14, 0), model.entry_word(model.FIELD_PSI, 5, 15, 1),
+             model.entry_word(model.FIELD_PHI, 4, 8, 3)]
+    named = model.LayoutRegs(layout.entries() + extra, 0, layout.group_bits)
+    wide = model.unpack_angles(data, named, groups, nt, nc)
+    assert base[2] and wide[2]
+    assert (base[0] == wide[0]).all() and (base[1] == wide[1]).all()
+
+
+def test_layouts_of_128_entries_and_the_second_window():
+    import make_case as mc
+    assert mc.descriptor_address(0, 0) == 0x1000
+    assert mc.descriptor_address(0, 31) == 0x107C
+    assert mc.descriptor_address(0, 32) == 0x1400
+    assert mc.descriptor_address(3, 45) == 0x1400 + 128 * 3 + 4 * 13
+    assert mc.descriptor_address(7, 63) == 0x1400 + 128 * 7 + 124
+    with pytest.raises(AssertionError):
+        mc.descriptor_address(0, 64)
+    assert model.LayoutRegs([0] * 128, 0, 128).cfg_word == 128
+    assert model.layout_cfg_stored(0x1FF) == 0xFF
+
+    # 128 fields pass when the period holds them, 129 fail
+    user = model.UserCfg(0, 10000, 0, 8)
+    job = model.Job(1, 0xFF00, [user], 4)
+    assert job.period == 64
+    assert model.check_job(job, [model.LayoutRegs([0] * 128, 0, 128)] * 8) == model.JOB_OK
+    assert model.check_job(job, [model.LayoutRegs([0] * 129, 0, 129)] * 8) == model.JOB_BAD_LAYOUT
+    small = model.Job(1, 0x00FF, [model.UserCfg(0, 10000, 0, 7)], 4)
+    assert model.check_job(small, [model.LayoutRegs([0] * 113, 0, 113)] * 8) == model.JOB_BAD_LAYOUT
+    assert model.check_job(small, [model.LayoutRegs([0] * 112, 0, 112)] * 8) == model.JOB_OK
+
+    # firmware writes entries 64 to 127 through the second window, at the layout's own offset
+    case = mc.Case("layout_windows", 1, "", [])
+    skip = model.entry_word(model.FIELD_SKIP, 1)
+    entries = [skip | (n & 7) for n in range(101)]
+    case.layouts[5] = model.LayoutRegs(entries, 0, 101)
+    case.program_layouts()
+    writes = {int(words[1], 16): int(words[2], 16) for words in (line.split() for line in case.firmware)
+              if words[0] == "write"}
+    assert writes[0x200 + 40] == 101
+    for j in range(51):
+        low = entries[2 * j]
+        high = entries[2 * j + 1] if 2 * j + 1 < len(entries) else 0
+        address = 0x1000 + 640 + 4 * j if j < 32 else 0x1400 + 640 + 4 * (j - 32)
+        assert writes[address] == low | (high << 16), j
+    assert len([a for a in writes if 0x1000 <= a < 0x1800]) == 51
+
+
+def test_staging_of_the_upper_antennas():
+    import make_case as mc
+    case = mc.Case("staging", 1, "", [])
+    user = model.UserCfg(0x1000, 100, 0, 1)
+    plans = [mc.Plan(model.Job(1, 0x00F0, [user], 2), None),
+             mc.Plan(model.Job(2, 0x0F00, [user], 2), None),
+             mc.Plan(model.Job(3, 0x0F01, [user], 2), None),
+             mc.Plan(model.Job(4, 0x0003, [user], 2, limit=True), None)]
+    limits = [fp.FP_ONE] * 16
+    limits[9] = 77
+    limits[14] = 78
+    plans.append(mc.Plan(model.Job(5, 0x0201, [user], 2, limit=True, ant_limit=limits), None))
+    seen = []
+    for plan in plans:
+        start = len(case.firmware)
+        case.stage(plan)
+        seen.append([line for line in case.firmware[start:] if line.startswith("write")])
+    addresses = [[int(line.split()[1], 16) for line in lines] for lines in seen]
+    # the first job writes no JOB_ANT_HI, since the reset value is its own
+    assert 0x240 not in addresses[0]
+    assert "write 240 f" in seen[1] and 0x240 not in addresses[2]
+    assert "write 240 0" in seen[3]
+    # a limited job writes antennas 0 to 7, and of 8 to 15 those in its mask or changed
+    assert [a for a in addresses[3] if 0x120 <= a < 0x140 or 0x260 <= a < 0x280] == [0x120 + 4 * p for p in range(8)]
+    upper = [line for line in seen[4] if 0x260 <= int(line.split()[1], 16) < 0x280]
+    assert upper == ["write 264 4d", "write 278 4e"]
+    assert "write 240 2" in seen[4]
+    case.reset_model()
+    assert case.staged_ant_hi == 0 and case.staged_limits == [fp.FP_ONE] * 16

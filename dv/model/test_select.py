@@ -468,6 +468,16 @@ def test_bad_mode():
     job.k_limit = 4
     assert status() == model.JOB_OK
 
+    # any eight of the 16 antennas, and no more
+    for mask, expect in ((0xFF00, model.JOB_OK), (0x8421, model.JOB_OK), (0xF00F, model.JOB_OK),
+                         (0x01FF, model.JOB_BAD_MODE), (0xFFFF, model.JOB_BAD_MODE),
+                         (0x5557, model.JOB_BAD_MODE)):
+        job.ant_mask = mask
+        assert status() == expect, hex(mask)
+    job.ant_mask = 0x0F00
+    assert job.mode_word & 0xFF == 0 and job.ant_hi_word == 0x0F
+    job.ant_mask = 0x0F
+
     # Nc above Nt, and only for candidates below C
     job, table, layouts = check_setup((1, 3, 1), nt=2, k_limit=2)
     assert status(job, table) == model.JOB_BAD_MODE
