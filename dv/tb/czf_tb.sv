@@ -61,7 +61,7 @@ module czf_tb;
   logic [AXIS_USER_W-1:0] s_axis_tuser;
   logic s_axis_tlast;
   logic m_axis_tvalid;
-  logic [AXIS_DATA_W-1:0] m_axis_tdata;
+  logic [AXIS_OUT_DATA_W-1:0] m_axis_tdata;
   logic [AXIS_USER_W-1:0] m_axis_tuser;
   logic m_axis_tlast;
 

@@ -98,7 +98,7 @@ module czf_tb_apb_fw
     string text;
     string line;
     words_t words;
-    logic [255:0] value[3];
+    hex_t value[3];
     longint count;
     longint value_count;
     command_t command;
@@ -149,8 +149,8 @@ module czf_tb_apb_fw
           end
           "doorbell", "doorbell_err": begin
             command.kind = (words[0] == "doorbell") ? CMD_DOORBELL : CMD_DOORBELL_ERR;
-            value[0] = 256'(REG_DOORBELL);
-            value[1] = 256'd1;
+            value[0] = HEX_W'(REG_DOORBELL);
+            value[1] = HEX_W'(1);
             ok = words.size() == 1;
           end
           "wait_irq", "expect_job_cycles", "idle", "reset": begin
@@ -167,11 +167,11 @@ module czf_tb_apb_fw
             command.kind = CMD_EXPECT_JOB_CYCLES_SLOTS;
             ok = words.size() inside {3, 4} && parse_decimal(words[1], count) &&
                 parse_decimal(words[2], value_count);
-            value[1] = 256'(value_count);
-            value[2] = 256'd1;  // fewest slots skipped
+            value[1] = HEX_W'(value_count);
+            value[2] = HEX_W'(1);  // fewest slots skipped
             if (ok && words.size() == 4) begin
               ok = parse_decimal(words[3], value_count);
-              value[2] = 256'(value_count);
+              value[2] = HEX_W'(value_count);
             end
           end
           "read_slots": begin

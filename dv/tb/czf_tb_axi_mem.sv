@@ -68,7 +68,7 @@ module czf_tb_axi_mem
     string text;
     string line;
     words_t words;
-    logic [255:0] value[2];
+    hex_t value[2];
     longint low;
     longint high;
 

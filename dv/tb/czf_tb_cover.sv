@@ -57,7 +57,9 @@ module czf_tb_cover
 
     // TX vectors
     input logic                txv_valid,
+    input logic                txv_bank,
     input logic [         2:0] txv_nfft,
+    input logic [    NANT-1:0] txv_ant_mask,
     input logic [COUNT8_W-1:0] txv_users,
     input logic                txv_resp_valid,
     input logic                txv_resp_accept,
@@ -79,6 +81,7 @@ module czf_tb_cover
     input logic [NBANK-1:0] named_pending,  // banks named by pending vectors
     input logic [NBANK-1:0] named_flight,  // banks named by checks in flight
     input logic [TONE_SHIFT_W-1:0] tone_shift,
+    input logic [NANT-1:0] ppdu_ant_mask,  // antennas of the current PPDU
 
     // Jobs
     input job_t        job,
@@ -361,7 +364,7 @@ module czf_tb_cover
   covergroup cg_job @(posedge clk);
     streams: coverpoint job.k iff (running && disp_grant) {bins k[] = {[1 : NSTREAM]};}
     users: coverpoint job.users iff (running && disp_grant) {bins count[] = {[1 : NUSER]};}
-    antennas: coverpoint job.nt iff (running && disp_grant) {bins count[] = {[1 : NANT]};}
+    antennas: coverpoint job.nt iff (running && disp_grant) {bins count[] = {[1 : SOUND_ANT_MAX]};}
     single_user: coverpoint job.su iff (running && disp_grant);
     mmse: coverpoint job.mmse iff (running && disp_grant && !job.su);
     frobenius: coverpoint job.frobenius iff (running && disp_grant && !job.su);
@@ -396,7 +399,8 @@ module czf_tb_cover
   cg_queue cg_queue_inst = new();
 
   c_one_stream_eight_antennas :
-  cover property (running && disp_grant && job.k == COUNT8_W'(1) && job.nt == COUNT8_W'(NANT));
+  cover property (running && disp_grant && job.k == COUNT8_W'(1)
+                  && job.nt == ANT_COUNT_W'(SOUND_ANT_MAX));
 
   c_slot_skipped :
   cover property (running && slot_skipped);
@@ -988,6 +992,124 @@ module czf_tb_cover
   c_sel_table_locked :
   cover property (apb_done && apb_locked && sel_table_access && pwrite && pslverr);
 
+  // SIXTEEN CHAINS
+  localparam int HALF = NANT / 2;  // first antenna of the upper half
+  localparam int DESC_WINDOW_BYTES = NLAYOUT * 128;
+
+  logic [TXV_LAT-1:0][NANT-1:0] mask_history;
+  logic [TXV_LAT-1:0] bank_history;
+  logic [NBANK-1:0][NANT-1:0] bank_mask;  // mask of the job that last took each bank
+  logic [NBANK-1:0][2:0] bank_nfft;
+  logic [NANT-1:0] answered_mask;  // mask of the vector answered now
+  logic [NANT-1:0] named_mask;  // mask of the bank it names
+  logic txv_upper_only;  // the two masks differ in the upper half alone
+  logic desc_high;  // an access to the second descriptor window
+  logic job_nt_wide;  // the job in the engine has more antennas than the sounding path
+
+  always_ff @(posedge clk) begin
+    mask_history <= {mask_history[TXV_LAT-2:0], txv_ant_mask};
+    bank_history <= {bank_history[TXV_LAT-2:0], txv_bank};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!running) begin
+      bank_mask <= '0;
+      bank_nfft <= '0;
+    end else if (disp_grant) begin
+      bank_mask[~active_bank] <= job.ant_mask;
+      bank_nfft[~active_bank] <= 3'(job.nfft);
+    end
+  end
+
+  assign answered_mask = mask_history[TXV_LAT-1];
+  assign named_mask = bank_mask[bank_history[TXV_LAT-1]];
+  assign txv_upper_only = answered_mask[HALF-1:0] == named_mask[HALF-1:0]
+      && answered_mask[NANT-1:HALF] != named_mask[NANT-1:HALF]
+      && nfft_history[TXV_LAT-1] == bank_nfft[bank_history[TXV_LAT-1]];
+  assign desc_high = paddr >= DESC_WINDOW_HI_BASE
+      && paddr < DESC_WINDOW_HI_BASE + APB_ADDR_W'(DESC_WINDOW_BYTES);
+  assign job_nt_wide = job.nt > ANT_COUNT_W'(SOUND_ANT_MAX);
+
+  // JOB_ANT_HI and the upper limits as firmware last wrote them, followed from the APB writes
+  logic [HALF-1:0] staged_ant_hi;
+  logic [HALF-1:0] upper_limit_moved;  // written away from its reset value of 1.0
+  logic [APB_ADDR_W-1:0] upper_limit_offset;
+  logic upper_staged;  // both away from their reset values
+
+  assign upper_limit_offset = word_address - REG_JOB_ANT_LIMIT_HI;
+  assign upper_staged = staged_ant_hi != '0 && upper_limit_moved != '0;
+
+  always_ff @(posedge clk) begin
+    if (!running) begin
+      staged_ant_hi     <= '0;
+      upper_limit_moved <= '0;
+    end else if (apb_write_done) begin
+      if (word_address == REG_JOB_ANT_HI) staged_ant_hi <= pwdata[HALF-1:0];
+      if (word_address >= REG_JOB_ANT_LIMIT_HI && upper_limit_offset < APB_ADDR_W'(4 * HALF)) begin
+        upper_limit_moved[upper_limit_offset[4:2]] <= pwdata[FP_W-1:0] != FP_ONE;
+      end
+    end
+  end
+
+  // Layouts of the selection candidates, followed from the SEL_CFG writes. A weight job reads at
+  // most 84 entries of a layout, so only a selection pass reaches the entries past them.
+  localparam int WEIGHT_JOB_FIELDS = 84;
+
+  logic [NCAND-1:0][LAYOUT_W-1:0] cand_layout;
+  logic [APB_ADDR_W-1:0] cand_offset;
+  logic sel_tail_named;  // a candidate of the job names a layout of more than 84 fields
+
+  assign cand_offset = word_address - SEL_CAND_BASE;
+
+  always_ff @(posedge clk) begin
+    if (!running) cand_layout <= '0;
+    else if (apb_write_done && sel_table_access && word_address < SEL_SAMPLE_BASE
+             && cand_offset[3:2] == 2'd3) begin
+      cand_layout[cand_offset[8:4]] <= pwdata[LAYOUT_W-1:0];
+    end
+  end
+
+  always_comb begin
+    sel_tail_named = 1'b0;
+    for (int c = 0; c < NCAND; c++) begin
+      if (c <= int'(sel_job.cands_m1)) begin
+        sel_tail_named |= int'(layout_cfg[cand_layout[c]].num_fields) > WEIGHT_JOB_FIELDS;
+      end
+    end
+  end
+
+  c_bank_upper_half :
+  cover property (running && disp_grant && !job.sel && job.ant_mask[NANT-1:HALF] != '0);
+
+  c_ppdu_spread_mask :
+  cover property (running && tone_valid && tone_weighted && !tone_muted
+                  && ppdu_ant_mask[HALF-1:0] != '0 && ppdu_ant_mask[NANT-1:HALF] != '0);
+
+  c_txv_mode_upper :
+  cover property (running && txv_resp_valid && txv_resp_code == TXV_MODE && txv_upper_only);
+
+  c_desc_high_write :
+  cover property (apb_done && desc_high && pwrite && !pslverr);
+
+  c_desc_high_read :
+  cover property (apb_done && desc_high && !pwrite && !pslverr);
+
+  c_desc_high_locked :
+  cover property (apb_done && desc_high && pwrite && pslverr && apb_locked);
+
+  c_job_nt_refused :
+  cover property (running && result_push && result_status == JOB_BAD_MODE && !job.sel && job_nt_wide);
+
+  c_sel_nt_refused :
+  cover property (running && result_push && result_status == JOB_BAD_MODE && job.sel && job_nt_wide);
+
+  c_sel_layout_tail :
+  cover property (running && sel_start && sel_tail_named);
+
+  // Sampled as rst_n falls, while the staging registers still hold what was written
+  c_reset_upper_staged :
+  cover property ($fell(rst_n) && running && busy && upper_staged);
+
   // RESET
   c_reset_mid_job :
   cover property ($fell(rst_n) && busy && running);
@@ -1061,7 +1183,9 @@ bind czf_top czf_tb_cover u_tb_cover (
     .tone_alpha       (u_seq.u_tone.ctl[u_seq.SEQ_STAGES].alpha),
     .tone_sat         (seqctl.tone_sat),
     .txv_valid        (txv_valid),
+    .txv_bank         (txv_bank),
     .txv_nfft         (txv_nfft),
+    .txv_ant_mask     (txv_ant_mask),
     .txv_users        (txv_users),
     .txv_resp_valid   (txv_resp_valid),
     .txv_resp_accept  (txv_resp_accept),
@@ -1081,6 +1205,7 @@ bind czf_top czf_tb_cover u_tb_cover (
     .named_pending    (u_seq.u_bank.named_pending),
     .named_flight     (u_seq.u_bank.named_flight),
     .tone_shift       (seqctl.tone_shift),
+    .ppdu_ant_mask    (u_seq.u_bank.current.ant_mask),
     .job              (u_jobctl.job),
     .disp_req         (bank.disp_req),
     .disp_grant       (bank.disp_grant),

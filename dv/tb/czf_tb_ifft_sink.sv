@@ -2,22 +2,23 @@ module czf_tb_ifft_sink
   import czf_pkg::*;
   import czf_tb_pkg::*;
 (
-    input logic                     clk,
-    input longint                   cycle,
-    input logic                     in_reset,
-    input logic                     s_axis_tvalid,
-    input logic   [AXIS_DATA_W-1:0] s_axis_tdata,
-    input logic   [AXIS_USER_W-1:0] s_axis_tuser,
-    input logic                     s_axis_tlast,
-    input logic                     m_axis_tvalid,
-    input logic   [AXIS_DATA_W-1:0] m_axis_tdata,
-    input logic   [AXIS_USER_W-1:0] m_axis_tuser,
-    input logic                     m_axis_tlast
+    input logic                         clk,
+    input longint                       cycle,
+    input logic                         in_reset,
+    input logic                         s_axis_tvalid,
+    input logic   [    AXIS_DATA_W-1:0] s_axis_tdata,
+    input logic   [    AXIS_USER_W-1:0] s_axis_tuser,
+    input logic                         s_axis_tlast,
+    input logic                         m_axis_tvalid,
+    input logic   [AXIS_OUT_DATA_W-1:0] m_axis_tdata,
+    input logic   [    AXIS_USER_W-1:0] m_axis_tuser,
+    input logic                         m_axis_tlast
 );
 
   localparam int HISTORY = TONE_LAT + 1;
   localparam longint LATENCY = longint'(TONE_LAT);
 
+  // Eight input lanes, and 16 output antennas of the same 32-bit form.
   typedef struct packed {
     logic [AXIS_DATA_W-1:0] tdata;
     logic [AXIS_USER_W-1:0] tuser;
@@ -25,12 +26,18 @@ module czf_tb_ifft_sink
   } beat_t;
 
   typedef struct packed {
+    logic [AXIS_OUT_DATA_W-1:0] tdata;
+    logic [AXIS_USER_W-1:0]     tuser;
+    logic                       tlast;
+  } out_beat_t;
+
+  typedef struct packed {
     logic  valid;
     int    index;  // tone line number among the tone lines
     beat_t beat;
   } input_t;
 
-  beat_t expect_list[$];
+  out_beat_t expect_list[$];
   input_t history[HISTORY];
   longint last_reset_cycle = -1;
   int tones_in;
@@ -48,7 +55,7 @@ module czf_tb_ifft_sink
     string text;
     string line;
     words_t words;
-    logic [255:0] value[3];
+    hex_t value[3];
 
     foreach (history[i]) history[i] = '0;
     if ($value$plusargs("case=%s", case_dir)) begin
@@ -61,7 +68,7 @@ module czf_tb_ifft_sink
         if (line.len() == 0) continue;
         words = split_words(line);
         if (!(words.size() == 3 && parse_hex(
-                words[0], AXIS_DATA_W, value[0]
+                words[0], AXIS_OUT_DATA_W, value[0]
             ) && parse_hex(
                 words[1], AXIS_USER_W, value[1]
             ) && parse_hex(
@@ -70,17 +77,18 @@ module czf_tb_ifft_sink
           file_error("expect.txt", line_number, line);
           continue;
         end
-        expect_list.push_back('{tdata: value[0][AXIS_DATA_W-1:0],
+        expect_list.push_back('{tdata: value[0][AXIS_OUT_DATA_W-1:0],
                               tuser: value[1][AXIS_USER_W-1:0], tlast: value[2][0]});
       end
       if (fd != 0) $fclose(fd);
     end
   end
 
-  function automatic string lanes(logic [AXIS_DATA_W-1:0] data);
+  // Lanes or antennas from the highest down, 32 bits each.
+  function automatic string lanes(logic [AXIS_OUT_DATA_W-1:0] data, int count);
     string text;
     text = "";
-    for (int lane = NSTREAM - 1; lane >= 0; lane--) begin
+    for (int lane = count - 1; lane >= 0; lane--) begin
       text = {text, $sformatf("%h", data[32*lane+:32])};
       if (lane > 0) text = {text, "_"};
     end
@@ -95,7 +103,7 @@ module czf_tb_ifft_sink
     longint input_cycle;
     input_t entry;
     bit expected_valid;
-    beat_t expected;
+    out_beat_t expected;
     sample_cycle = cycle;
 
     if (in_reset === 1'b1) last_reset_cycle = sample_cycle;
@@ -153,17 +161,17 @@ module czf_tb_ifft_sink
                  entry.beat.tuser,
                  entry.beat.tlast,
                  lanes(
-                     entry.beat.tdata
+                     AXIS_OUT_DATA_W'(entry.beat.tdata), NSTREAM
                  ),
                  expected.tuser,
                  expected.tlast,
                  lanes(
-                     expected.tdata
+                     expected.tdata, NANT
                  ),
                  m_axis_tuser,
                  m_axis_tlast,
                  lanes(
-                     m_axis_tdata
+                     m_axis_tdata, NANT
                  )
                  ));
           end else begin

@@ -101,7 +101,7 @@ module czf_tb_mac
     string text;
     string line;
     words_t words;
-    logic [255:0] value[8];
+    hex_t value[8];
     longint count;
     tone_line_t entry;
 

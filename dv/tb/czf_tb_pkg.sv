@@ -11,6 +11,9 @@ package czf_tb_pkg;
   localparam int APB_READ_WAITS = 1;  // register, unmapped address or locked tone-map slot
   localparam int APB_TABLE_READ_WAITS = 3;  // descriptor entry or unlocked tone-map slot
   localparam int MESSAGE_LIMIT = 40;
+  localparam int HEX_W = AXIS_OUT_DATA_W;  // widest hex field of a case file, an output tone
+
+  typedef logic [HEX_W-1:0] hex_t;
 
   // AXI CONTRACT
   localparam int AXI_BEAT_BYTES = AXI_DATA_W / 8;
@@ -23,7 +26,9 @@ package czf_tb_pkg;
 
   // APB WINDOWS
   function automatic bit in_descriptor_window(logic [APB_ADDR_W-1:0] address);
-    return address >= DESC_WINDOW_BASE && address < DESC_WINDOW_BASE + APB_ADDR_W'(NLAYOUT * 128);
+    return (address >= DESC_WINDOW_BASE && address < DESC_WINDOW_BASE + APB_ADDR_W'(NLAYOUT * 128))
+        || (address >= DESC_WINDOW_HI_BASE
+        && address < DESC_WINDOW_HI_BASE + APB_ADDR_W'(NLAYOUT * 128));
   endfunction
 
   function automatic bit in_tone_map_window(logic [APB_ADDR_W-1:0] address);
@@ -138,7 +143,7 @@ package czf_tb_pkg;
   endfunction
 
   // Hex without prefix, refused when it does not fit in width bits.
-  function automatic bit parse_hex(string word, int width, output logic [255:0] value);
+  function automatic bit parse_hex(string word, int width, output hex_t value);
     byte character;
     logic [3:0] digit;
     value = '0;
@@ -149,10 +154,10 @@ package czf_tb_pkg;
       else if (character >= "a" && character <= "f") digit = 4'(character - "a" + 8'd10);
       else if (character >= "A" && character <= "F") digit = 4'(character - "A" + 8'd10);
       else return 1'b0;
-      if (value[255:252] != 0) return 1'b0;
-      value = {value[251:0], digit};
+      if (value[HEX_W-1-:4] != 0) return 1'b0;
+      value = {value[HEX_W-5:0], digit};
     end
-    if (width < 256 && (value >> width) != 0) return 1'b0;
+    if (width < HEX_W && (value >> width) != 0) return 1'b0;
     return 1'b1;
   endfunction
 

@@ -1,11 +1,11 @@
 module czf_tb_tone_log
   import czf_pkg::*;
 (
-    input logic                   clk,
-    input logic                   m_axis_tvalid,
-    input logic [AXIS_DATA_W-1:0] m_axis_tdata,
-    input logic [AXIS_USER_W-1:0] m_axis_tuser,
-    input logic                   m_axis_tlast
+    input logic                       clk,
+    input logic                       m_axis_tvalid,
+    input logic [AXIS_OUT_DATA_W-1:0] m_axis_tdata,
+    input logic [    AXIS_USER_W-1:0] m_axis_tuser,
+    input logic                       m_axis_tlast
 );
 
   int     fd;
