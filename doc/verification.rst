@@ -177,6 +177,11 @@ stays unhit until one is written.
        ``report_4k_boundary``
      - ``cg_job.groups``
    * - jobs
+     - Skip fields ahead of the first user's first angle leave the job time at the formula, at
+       K = 1, 4 and 8, each beside the same job with the skip fields after its angles
+     - ``job_skips_ahead``
+     - ``cg_job.groups``
+   * - jobs
      - A slot skipped for want of report data shifts the grid by ``P``
      - ``mem_slow_slots``, ``err_abort_slow``
      - ``c_slot_skipped``
@@ -681,6 +686,83 @@ stays unhit until one is written.
        jobs alone
      - ``sel_alternate``, ``sel_locks``, ``sel_banks``
      - ``cg_queue.jobs``
+   * - chains
+     - A job on any eight of the 16 antennas places active row ``a`` at the ``a``-th set bit of its
+       mask, over both halves (antennas 4 to 11) and in the upper half alone (8 to 15, with
+       ``JOB_MODE`` bits 7:0 at zero), and probe, random and subset PPDUs are bit-exact on all 16
+       outputs with the antennas outside the mask at zero
+     - ``wide_mask_spread``, ``wide_mask_upper``, ``wide_job_u8s1_g1024_spread``
+     - ``c_bank_upper_half``, ``c_ppdu_spread_mask``
+   * - chains
+     - The worst job (eight one-stream users, 1,024 groups) on the spread mask 0xAA55 keeps the job
+       time of the formula
+     - ``wide_job_u8s1_g1024_spread``
+     - ``cg_job.groups``
+   * - chains
+     - A TX vector whose mask equals its bank's in bits 7:0 and differs in bits 15:8 is refused
+       ``MODE``, for upper bits cleared, changed and added, and leaves the pending queue and the
+       active bank unchanged
+     - ``wide_txv_mode_upper``
+     - ``c_txv_mode_upper``
+   * - chains
+     - A job of more than 8 antennas is refused ``BAD_MODE`` ``CHECK_LAT`` after the take, and a
+       selection job of more than 8 antennas likewise, in this release only (the rows change when
+       the sounding path takes 16 antennas)
+     - ``wide_bad_mode_nt``, ``wide_sel_bad_mode_nt``
+     - ``c_job_nt_refused``, ``c_sel_nt_refused``
+   * - chains
+     - A bank written by a job on antennas 8 to 15 and rewritten by one on antennas 0 to 7 holds the
+       second job's words alone. The upper rows reach the outputs only through the PPDU's mask, so
+       the case cannot tell a half-word left unwritten from one that is masked
+     - ``wide_bank_rewrite``
+     - ``c_bank_upper_half``
+   * - chains
+     - Interpolation blends all 256 parts of a tone's weight on spread masks
+     - ``wide_interp_spread``
+     - ``c_ppdu_spread_mask``, ``c_interp_even``, ``c_interp_odd``
+   * - limits
+     - Limits are taken by physical antenna 8 to 15: a tight upper antenna limits every group at
+       K = 1 and K = 8 on channels drawn from fixed seeds, so every case seed limits the same rows,
+       non-positive limits of upper antennas outside the mask are accepted, and a zero limit on an
+       upper antenna of the mask is refused ``BAD_MODE``
+     - ``wide_limit_upper``
+     - ``c_limit_group_limited``, ``c_limit_zero_outside_mask``
+   * - registers
+     - A layout of more than 64 entries, with angles in the second descriptor window, fills the
+       field pairs of its period and runs exact at the formula's time; one pair more is refused
+       ``BAD_LAYOUT``. The second window is locked with the layout and read at any time
+     - ``wide_layout_long``
+     - ``c_desc_high_write``, ``c_desc_high_read``, ``c_desc_high_locked``
+   * - registers
+     - The write check on the 4-bit row: φ of row 14 accepted and of row 15 refused, ψ of row 15
+       accepted and with row equal to col refused, the width limits, in both windows and both
+       halves of a word; ``LAYOUT_CFG`` keeps a count of 8 bits; a release 1.x layout reads back
+       unchanged and runs exact
+     - ``wide_desc_entries``
+     - ``c_apb_bad_entry``, ``c_desc_high_write``
+   * - registers
+     - ``VERSION``, ``JOB_ANT_HI`` and the limits of antennas 8 to 15 at their reset values and read
+       back, the addresses beside them unmapped, and the doorbell's copy kept by a running job when
+       they are rewritten
+     - ``wide_registers``
+     - line and branch of czf_regs
+   * - reset
+     - A reset while a limited job runs, with ``JOB_ANT_HI`` and all 16 limits staged away from
+       their reset values, returns ``JOB_MODE`` and ``JOB_ANT_HI`` to 0 and every limit to 1.0. A job
+       on antennas 0 to 5 staged without a ``JOB_ANT_HI`` write is then exact, and so is a limited
+       job on antennas 4 to 11 staged without any limit write, which the reset limits of 1.0 limit
+       through rows of antennas 8 to 11
+     - ``wide_reset_staging``
+     - ``c_reset_upper_staged``, ``c_reset_mid_job``
+   * - registers
+     - The last descriptor entries that a job can read. A weight job reads at most 84 entries of a
+       layout and a selection pass at most 122 (the model notes give the counts). A weight job whose
+       layout ends in 43 angles at entries 41 to 83 is exact, and a selection pass of eight
+       one-stream candidates on two antennas reads a layout of 114 entries with its ψ at entry 113,
+       where the choice drops a repeated candidate only when that ψ is read right. Entries 122 to
+       127 are reached by APB writes and reads alone
+     - ``wide_layout_tail``, ``wide_desc_entries``
+     - ``c_sel_layout_tail``, ``c_desc_high_read``
 
 Interpolation cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

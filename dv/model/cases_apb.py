@@ -5,14 +5,14 @@ from cases_cover import descriptor_words
 from cases_recovery import commit, finish_case, setup, variant
 from cases_tables import layout_write
 from make_case import (
-    APB_READ_CYCLES, APB_SETUP_CYCLES, APB_TABLE_READ_CYCLES, APB_WRITE_CYCLES, DESC_WINDOW_BASE,
+    APB_READ_CYCLES, APB_SETUP_CYCLES, APB_TABLE_READ_CYCLES, APB_WRITE_CYCLES, DESC_WINDOW_BASE, descriptor_address,
     FAULT_APB_DECODE, FAULT_LOCKED_WRITE, FAULT_PPDU_MUTED, ID_VALUE, REG_COUNT_MUTED, REG_CTRL, REG_DOORBELL,
-    REG_FAULT, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_JOB_ANT_LIMIT, REG_JOB_ID, REG_LAYOUT_BASE,
+    REG_FAULT, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_JOB_ANT_HI, REG_JOB_ID, REG_LAYOUT_BASE,
     REG_RESULT_INFO, REG_RESULT_LIMITED, REG_RESULT_POP, REG_STATUS, REG_VERSION, TMAP_WINDOW_BASE, VERSION_VALUE,
-    Case, standard_map)
+    Case, register_limit, standard_map)
 
 # Holes of the register space, and addresses past the descriptor and tone-map windows
-UNMAPPED = (0x038, 0x0FC, 0x1E8, 0x03C, 0x648, 0x1FC, 0x240, 0xFFC, 0x1400, 0xFFFC, 0x20000, 0x3FFFC)
+UNMAPPED = (0x038, 0x0FC, 0x1E8, 0x03C, 0x648, 0x1FC, 0x25C, 0xFFC, 0x1800, 0xFFFC, 0x20000, 0x3FFFC)
 WRITE_ONLY = (REG_CTRL, REG_DOORBELL, REG_RESULT_POP)
 RESULT_REGISTERS = list(range(REG_RESULT_INFO, REG_RESULT_POP, 4)) + list(range(REG_RESULT_LIMITED, 0x1E8, 4))
 STREAM_LEAD = 10  # cycles from the shared cycle to the first muted PPDU start
@@ -122,8 +122,9 @@ def every_register(case, staged):
     case.set_tone_shift(case.table.tone_shift)
     for address, value in staged:
         case.read(address, value)
+    case.read(REG_JOB_ANT_HI, case.staged_ant_hi)
     for p, value in enumerate(case.staged_limits):
-        case.read(REG_JOB_ANT_LIMIT + 4 * p, value)
+        case.read(register_limit(p), value)
     for index, regs in enumerate(case.layouts):
         if regs is not None:
             case.read(REG_LAYOUT_BASE + 8 * index, model.layout_cfg_stored(regs.cfg_word))
@@ -142,7 +143,7 @@ def unmapped_reads(case):
 
 
 def descriptor_reads(case, plan):
-    return [(DESC_WINDOW_BASE + 128 * layout + 4 * j, word)
+    return [(descriptor_address(layout, j), word)
             for layout in sorted({user.layout for user in plan.job.users})
             for j, word in enumerate(descriptor_words(case.layouts[layout]))]
 

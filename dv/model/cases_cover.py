@@ -2,7 +2,7 @@ import czf_channel as ch
 import czf_model as model
 from cases_recovery import commit, finish_case, setup, variant
 from make_case import (
-    APB_SETUP_CYCLES, CTRL_ABORT, CTRL_CANCEL_COMMIT, DESC_WINDOW_BASE, DRAIN, FAULT_BAD_ENTRY, FAULT_PPDU_MUTED,
+    APB_SETUP_CYCLES, CTRL_ABORT, CTRL_CANCEL_COMMIT, DESC_WINDOW_BASE, descriptor_address, DRAIN, FAULT_BAD_ENTRY, FAULT_PPDU_MUTED,
     FAULT_TXV_REFUSED, REG_COUNT_MUTED, REG_COUNT_TXV_REFUSED, REG_CTRL, REG_FAULT, REG_IRQ_ENABLE,
     REG_IRQ_STATUS, REG_RESULT_INFO, REG_STATUS, Case)
 
@@ -337,7 +337,7 @@ def register_case(seed):
     invalid = [
         (3 << 14) | (2 << 10),  # type 3
         (0 << 14) | (9 << 10) | (5 << 7) | (2 << 4),  # phi of 10 bits
-        (0 << 14) | (3 << 10) | (7 << 7) | (2 << 4),  # phi row 7
+        (0 << 14) | (3 << 10) | (7 << 7) | (1 << 3) | (2 << 4),  # phi row 15
         (0 << 14) | (3 << 10) | (2 << 7) | (3 << 4),  # phi col above row
         (1 << 14) | (7 << 10) | (4 << 7) | (1 << 4),  # psi of 8 bits
         (1 << 14) | (3 << 10) | (2 << 7) | (2 << 4),  # psi col equal to row
@@ -432,7 +432,7 @@ def table_read_case(seed):
     for _ in range(4):
         for cfg in running.job.users[:2]:
             for j, word in enumerate(descriptor_words(case.layouts[cfg.layout])):
-                case.read(DESC_WINDOW_BASE + 128 * cfg.layout + 4 * j, word)
+                case.read(descriptor_address(cfg.layout, j), word)
     case.wait_job(running)
     case.signal("running_done", "fw")
     commit(case, running, "running_done", "tones_done")

@@ -4,7 +4,7 @@ from cases_cover import add_job_with_layout
 from cases_recovery import active_ppdu, commit, finish_case, setup
 from make_case import (
     APB_READ_CYCLES, APB_WRITE_CYCLES, CTRL_ABORT, FAULT_DOORBELL_FULL, REG_CTRL, REG_JOB_GROUPS, REG_JOB_ID,
-    REPORT_BASE, REPORT_REGION, RESP_SLVERR, Case, Plan)
+    REPORT_BASE, REPORT_REGION, RESP_SLVERR, Case, Plan, standard_map)
 
 CTRL_RELEASE = (1 << 3, 1 << 4)
 # The czf_wprod architecture note (section Latency) puts the first X row of a group 162 + 4P cycles
@@ -294,8 +294,61 @@ def abort_x_rows_case(seed):
     return case
 
 
+# SKIP FIELDS AHEAD OF THE FIRST ANGLE
+
+
+def skips_layout(nt, nc, before, after=0):
+    """Every angle of (nt, nc) in 802.11 order with skip fields of 1 to 9 bits before and after."""
+    b_psi, b_phi = ch.CODEBOOKS[1]
+    fields = [ch.Field(ch.FIELD_SKIP, 1 + n * 5 % 9) for n in range(before)]
+    for kind, row, col in ch.angle_order(nt, nc):
+        fields.append(ch.Field(kind, b_phi if kind == ch.FIELD_PHI else b_psi, row, col))
+    fields += [ch.Field(ch.FIELD_SKIP, 1 + n * 7 % 9) for n in range(after)]
+    return ch.Layout(fields, 24, sum(f.width for f in fields) + 4)
+
+
+# streams, skip fields before and after the first user's angles, groups
+SKIP_JOBS = [
+    ([1], 2, 0, 12),
+    ([4], 10, 0, 12),
+    ([4], 0, 10, 12),
+    ([4, 4], 40, 0, 20),
+    ([4, 4], 0, 40, 20),
+]
+
+
+def skips_ahead_case(seed):
+    case = Case("job_skips_ahead", seed, "jobs whose first user's layout starts with skip fields ahead of its "
+                "first angle (2 at K = 1, 10 at K = 4 and 40 at K = 8, where the fields fill P), each beside "
+                "the same job with the skip fields after the angles: every job time equals the formula, and "
+                "the weights of the probe PPDUs are exact", [2])
+    plans = []
+    for n, (streams, before, after, groups) in enumerate(SKIP_JOBS):
+        layouts = [skips_layout(8, streams[0], before, after)]
+        layouts += [ch.make_layout(8, nc, ch.CODEBOOKS[0], header_bits=16, pad_bits=3) for nc in streams[1:]]
+        plan = case.add_job(0x21 + n, streams, groups, 256, 16, n % 4, "iid", ant_mask=0xFF, layouts=layouts)
+        assert model.meets_job_time_conditions(plan.job.period, [case.layouts[u.layout] for u in plan.job.users])
+        plans.append(plan)
+    first = case.layouts[plans[-2].job.users[0].layout]
+    pairs = sum(-(-case.layouts[u.layout].num_fields // 2) for u in plans[-2].job.users)
+    assert first.num_fields == 84 and pairs == plans[-2].job.period
+
+    setup(case, plans[:4])
+    for n, plan in enumerate(plans):
+        if n == 4:
+            case.program_tone_map(plan.job.slot, standard_map(case, 256, plan.job.ngroups), 256)
+        case.run_job(plan)
+        case.signal("job%d_done" % n, "fw")
+        commit(case, plan, "job%d_done" % n, "job%d_used" % n)
+        case.wait("job%d_used" % n, "fw")
+    case.counters()
+    case.status(idle=True)
+    return case
+
+
 def cases():
     return {
+        "job_skips_ahead": skips_ahead_case,
         "mem_equal_shares": shares_case,
         "cover_doorbell_at_take": doorbell_take_case,
         "cover_abort_error_sweep": abort_error_case,

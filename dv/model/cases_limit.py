@@ -7,8 +7,8 @@ from cases_ppdu import random_mode
 from cases_recovery import commit, setup, variant
 from cases_reset import reset_values
 from make_case import (
-    APB_SETUP_CYCLES, CTRL_ABORT, ID_VALUE, REG_CTRL, REG_ID, REG_IRQ_ENABLE, REG_JOB_ANT_LIMIT, Case,
-    limit_step, row_bound, row_powers, standard_map, with_alpha)
+    APB_SETUP_CYCLES, CTRL_ABORT, ID_VALUE, REG_CTRL, REG_ID, REG_IRQ_ENABLE, Case,
+    limit_step, register_limit, row_bound, row_powers, standard_map, with_alpha)
 
 ONES = [fp.FP_ONE] * model.NANT
 SIGN = fp.SIGN_BIT
@@ -330,7 +330,7 @@ def checks_case(seed):
     for plan in failing:
         case.failed_check(plan, model.JOB_BAD_MODE)
     for p in range(model.NANT):
-        case.read(REG_JOB_ANT_LIMIT + 4 * p, case.staged_limits[p])
+        case.read(register_limit(p), case.staged_limits[p])
     case.status_fields(queue=0, busy=0, results=0, owed=0)
     run_and_commit(case, clear, "clear")
     run_and_commit(case, outside, "outside")
@@ -523,7 +523,7 @@ def recovery_case(seed):
     case.read(REG_ID, ID_VALUE)
     reset_values(case, tones_running=False)
     for p in range(model.NANT):
-        case.read(REG_JOB_ANT_LIMIT + 4 * p, fp.FP_ONE)
+        case.read(register_limit(p), fp.FP_ONE)
     case.write(REG_IRQ_ENABLE, 1)
     case.program_layouts(registers_only=True)
     case.program_tone_map(following[2].job.slot, standard_map(case, 256, following[2].job.ngroups), 256)

@@ -7,7 +7,7 @@ from cases_ppdu import random_mode
 from cases_recovery import commit, setup, variant
 from cases_reset import reset_values
 from make_case import (
-    APB_WRITE_CYCLES, CTRL_ABORT, DESC_WINDOW_BASE, FAULT_SLOT_DELAY, ID_VALUE, REG_COUNT_SLOT_DELAY, REG_CTRL,
+    APB_WRITE_CYCLES, CTRL_ABORT, DESC_WINDOW_BASE, descriptor_address, FAULT_SLOT_DELAY, ID_VALUE, REG_COUNT_SLOT_DELAY, REG_CTRL,
     REG_FAULT, REG_ID, REG_IRQ_ENABLE, REG_LAYOUT_BASE, REG_RESULT_INFO, REG_RESULT_SLOT_DELAY, REG_USER_BASE,
     REPORT_BASE, REPORT_REGION, RESP_SLVERR, Case, Plan, check_limit_step, standard_map)
 
@@ -204,7 +204,7 @@ def program_layout(case, index, regs):
         case.write(base + 4, regs.group_word)
         entries = regs.entries + [0] * (len(regs.entries) % 2)
         for j in range(len(entries) // 2):
-            case.write(DESC_WINDOW_BASE + 128 * index + 4 * j, entries[2 * j] | (entries[2 * j + 1] << 16))
+            case.write(descriptor_address(index, j), entries[2 * j] | (entries[2 * j + 1] << 16))
     return step
 
 

@@ -116,7 +116,8 @@ def random_mode(rng, su=False):
     """Antenna mask, streams of each user, and the job options."""
     nt = int(rng.choice([1, 2, 3, 4, 4, 5, 6, 7, 8, 8, 8]))
     mask = 0
-    for antenna in rng.permutation(8)[:nt]:
+    # any nt of the 16 chains
+    for antenna in rng.permutation(model.NANT)[:nt]:
         mask |= 1 << int(antenna)
     if su:
         ncs = [int(rng.integers(1, min(4, nt) + 1))]

@@ -1,6 +1,6 @@
 import czf_model as model
 from make_case import (
-    APB_READ_CYCLES, APB_SETUP_CYCLES, CTRL_ABORT, CTRL_FLUSH, DESC_WINDOW_BASE, DRAIN, FAULT_DOORBELL_FULL, REG_CTRL,
+    APB_READ_CYCLES, APB_SETUP_CYCLES, CTRL_ABORT, CTRL_FLUSH, DESC_WINDOW_BASE, descriptor_address, DRAIN, FAULT_DOORBELL_FULL, REG_CTRL,
     REG_IRQ_STATUS, REG_JOB_ID, REG_LAYOUT_BASE, REG_RESULT_INFO, RESP_DECERR, RESP_SLVERR, Case, Plan,
     standard_map)
 
@@ -200,7 +200,7 @@ def bad_layout_case(seed):
                 padded = regs.entries + [0] * (len(regs.entries) % 2)
                 for j in range(len(padded) // 2):
                     word = padded[2 * j] | (padded[2 * j + 1] << 16)
-                    case.write(DESC_WINDOW_BASE + 128 * index + 4 * j, word)
+                    case.write(descriptor_address(index, j), word)
             return step
 
         # four-bit skip fields until the users' fields need one slot more than the period has

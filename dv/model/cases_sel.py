@@ -11,7 +11,7 @@ from cases_recovery import commit, setup
 from cases_reset import reset_values
 from cases_tables import layout_write
 from make_case import (
-    APB_WRITE_CYCLES, CTRL_ABORT, DESC_WINDOW_BASE, FAULT_AXI_ERROR, FAULT_JOB_ERROR, FAULT_LOCKED_WRITE,
+    APB_WRITE_CYCLES, CTRL_ABORT, DESC_WINDOW_BASE, descriptor_address, FAULT_AXI_ERROR, FAULT_JOB_ERROR, FAULT_LOCKED_WRITE,
     FAULT_SLOT_DELAY, ID_VALUE, REG_COUNT_SLOT_DELAY, REG_CTRL, REG_FAULT, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS,
     REG_JOB_GROUPS, REG_JOB_ID, REG_JOB_MODE, REG_LAYOUT_BASE, REG_RESULT_CYCLES_DISPATCH,
     REG_RESULT_CYCLES_DOORBELL, REG_RESULT_INFO, REG_RESULT_LIMITED, REG_RESULT_POP, REG_RESULT_SLOT_DELAY,
@@ -315,7 +315,7 @@ def mask_of(nt, rng=None):
     if rng is None:
         return (1 << nt) - 1
     mask = 0
-    for antenna in rng.permutation(8)[:nt]:
+    for antenna in rng.permutation(model.NANT)[:nt]:
         mask |= 1 << int(antenna)
     return mask
 
@@ -377,6 +377,7 @@ def read_table(case, count, samples=NSAMPLE):
 def stage_sel(case, job):
     case.fw("# stage selection job %02x" % job.tag)
     case.write(REG_JOB_MODE, job.mode_word)
+    case.stage_ant_hi(job)
     case.write(REG_JOB_ID, job.tag)
     case.write(REG_JOB_SEL, job.sel_word)
     if job.ngroups:
@@ -872,21 +873,21 @@ def layout_regs(header_bits, group_bits, entries, snr_pos=0, snr_mode=ch.SNR_NON
 
 
 def put_layout(case, index, regs):
-    """Write layout `index` of the block, its first 64 entries at most."""
+    """Write layout `index` of the block, its first 128 entries at most."""
     case.fw("# layout %d" % index)
     base = REG_LAYOUT_BASE + 8 * index
     case.write(base, regs.cfg_word)
     case.write(base + 4, regs.group_word)
     entries = regs.entries + [0] * (len(regs.entries) % 2)
     for j in range(min(len(entries), model.MAX_FIELDS) // 2):
-        case.write(DESC_WINDOW_BASE + 128 * index + 4 * j, entries[2 * j] | (entries[2 * j + 1] << 16))
+        case.write(descriptor_address(index, j), entries[2 * j] | (entries[2 * j + 1] << 16))
 
 
 def checks_case(seed):
     case = Case("sel_checks", seed, "cg_result.status: every BAD_MODE cause of a selection job (SU, a zero mask, "
                 "N above 32, a candidate with more streams than Nt, K_LIMIT above Nt, sample groups equal and "
                 "decreasing, SEL_ALPHA2 negative, zero, of zero exponent, 1.0 and 2.0, SEL_MIN_METRIC negative), "
-                "every BAD_LAYOUT cause (no field, no group bits, fields wider than the group, more than 64 "
+                "every BAD_LAYOUT cause (no field, no group bits, fields wider than the group, more than 128 "
                 "fields, more than 1,024 header or group bits, the fields of a pass beyond its period, SNR "
                 "weighting with SNR mode 0 or 3, codes past the header and no header), SHORT_REPORT judged on the "
                 "groups up to the last sample, STALE, and the priority of the four; each refused %d + C cycles "

@@ -4,7 +4,7 @@ import czf_model as model
 from cases_cover import descriptor_words
 from cases_recovery import commit, finish_case, setup
 from make_case import (
-    DESC_WINDOW_BASE, DRAIN, FAULT_APB_DECODE, FAULT_BAD_ENTRY, FAULT_LOCKED_WRITE, REG_CTRL, REG_FAULT,
+    DESC_WINDOW_BASE, descriptor_address, DRAIN, FAULT_APB_DECODE, FAULT_BAD_ENTRY, FAULT_LOCKED_WRITE, REG_CTRL, REG_FAULT,
     REG_LAYOUT_BASE, REG_USER_BASE, RESERVED_BITS, Case, standard_map)
 
 CTRL_RELEASE = (1 << 3, 1 << 4)
@@ -261,7 +261,7 @@ def unused_user_case(seed):
         base = REG_LAYOUT_BASE + 8 * unused
         regs = model.LayoutRegs(entries, header_bits, group_bits)
         words = [(base, fields | (header_bits << 16)), (base + 4, regs.group_word)]
-        words += [(DESC_WINDOW_BASE + 128 * unused + 4 * j, word) for j, word in enumerate(descriptor_words(regs))]
+        words += [(descriptor_address(unused, j), word) for j, word in enumerate(descriptor_words(regs))]
         for address, value in words:
             case.write(address, value)
         for address, value in words:

@@ -56,7 +56,11 @@ REG_RESULT_SLOT_DELAY = 0x1D0
 REG_RESULT_POP = 0x1D4
 REG_RESULT_LIMITED = 0x1D8
 REG_LAYOUT_BASE = 0x200
+REG_JOB_ANT_HI = 0x240
+REG_JOB_ANT_LIMIT_HI = 0x260
 DESC_WINDOW_BASE = 0x1000
+DESC_WINDOW_HI_BASE = 0x1400
+DESC_WINDOW_WORDS = 32  # words of entry pairs in each window of a layout
 TMAP_WINDOW_BASE = 0x10000
 
 ID_VALUE = 0x435A4642
@@ -94,10 +98,25 @@ class Plan:
 
 
 def hex_lanes(values):
-    """(n, 8, 2) I/Q to 64 hex digits a row, lane 0 in the low bits."""
-    raw = (np.asarray(values, dtype=np.int64) & 0xFFFF).astype("<u2").reshape(len(values), 16)
+    """(n, lanes, 2) I/Q to 8 hex digits a lane, lane 0 in the low bits: 64 digits for the eight input
+    lanes, 128 for the 16 output antennas."""
+    values = np.asarray(values, dtype=np.int64)
+    raw = (values & 0xFFFF).astype("<u2").reshape(len(values), -1)
     data = raw.view(np.uint8)
     return [row[::-1].tobytes().hex() for row in data]
+
+
+def register_limit(p):
+    """Address of JOB_ANT_LIMIT of physical antenna p."""
+    return REG_JOB_ANT_LIMIT + 4 * p if p < 8 else REG_JOB_ANT_LIMIT_HI + 4 * (p - 8)
+
+
+def descriptor_address(layout, j):
+    """Address of the word that holds entries 2j and 2j + 1 of a layout, j of 0 to 63."""
+    assert 0 <= j < 2 * DESC_WINDOW_WORDS
+    if j < DESC_WINDOW_WORDS:
+        return DESC_WINDOW_BASE + 128 * layout + 4 * j
+    return DESC_WINDOW_HI_BASE + 128 * layout + 4 * (j - DESC_WINDOW_WORDS)
 
 
 # LIMIT STEP
@@ -111,10 +130,10 @@ Q11_ONE = 2.0 ** 11
 def limit_step(job, detail):
     """m, r, the limited groups and the rows whose step values fell below the float range.
 
-    r is (groups, 8) by active antenna, +0 past Nt.
+    r is (groups, 8) by active row, +0 past Nt.
     """
     groups = detail.scale.shape[0]
-    active = np.arange(model.NANT) < job.nt
+    active = np.arange(model.NLANE) < job.nt
     used = np.arange(model.NSTREAM) < job.k
     re, im = detail.w
     rr, _ = fp.mul(re, re)
@@ -124,7 +143,7 @@ def limit_step(job, detail):
     terms, _ = fp.mul(power, q[:, None, :])
     terms = np.where(used, terms, 0)
     rows, _ = fp.sum8(terms)
-    limits = np.zeros(model.NANT, dtype=np.int64)
+    limits = np.zeros(model.NLANE, dtype=np.int64)
     for a, p in enumerate(model.active_antennas(job.ant_mask)):
         limits[a] = job.ant_limit[p]
     reciprocal, _ = fp.recip(np.where(active, limits, fp.FP_ONE))
@@ -210,6 +229,7 @@ class Case:
         self.reset_windows = []
         self.muted_from = None  # first tone cycle muted by a reset in the current PPDU
         self.staged_limits = [fp.FP_ONE] * model.NANT  # JOB_ANT_LIMIT as firmware last wrote them
+        self.staged_ant_hi = 0  # JOB_ANT_HI as firmware last wrote it
 
     # FIRMWARE THREAD
 
@@ -250,7 +270,7 @@ class Case:
                 continue
             entries = regs.entries + [0] * (len(regs.entries) % 2)
             for j in range(len(entries) // 2):
-                self.write(DESC_WINDOW_BASE + 128 * index + 4 * j, entries[2 * j] | (entries[2 * j + 1] << 16))
+                self.write(descriptor_address(index, j), entries[2 * j] | (entries[2 * j + 1] << 16))
 
     def program_tone_map(self, slot, entries, nfft):
         self.fw("# tone map slot %d" % slot)
@@ -318,28 +338,32 @@ class Case:
 
     def add_job(self, tag, ncs, ngroups, nfft, ng, slot, channel="iid", lam=0.0, frobenius=False,
                 gain=1.0, threshold=2.0 ** -20, ant_mask=0xFF, su=False, addresses=None, identical=None,
-                record=True, mmse=False, snr_codes=None, layouts=None, limit=False, ant_limit=None):
+                record=True, mmse=False, snr_codes=None, layouts=None, limit=False, ant_limit=None,
+                channel_rng=None):
         """Channel, reports in memory and the model's result for one job.
 
-        limit sets the job's limit bit, and ant_limit gives the eight JOB_ANT_LIMIT encodings by
-        physical antenna (1.0 each when left out). The words of a limited job are also held to the
+        ant_mask takes any 16-bit mask. limit sets the job's limit bit, and ant_limit gives the
+        JOB_ANT_LIMIT encodings by physical antenna, 16 of them or 8 for antennas 0 to 7 (1.0 each
+        when left out). The words of a limited job are also held to the
         bounds of section Power limits.
 
         mmse sets the job's MMSE bit, and lam is then its scale. layouts: a ch.Layout for each user in
         place of the default ones. snr_codes: for each user, None or the codes written into its header
         at its layout's SNR position (one code, or a list of one a stream). An MMSE job given neither
-        takes the default layouts with SNR fields and codes drawn over 0 to 40 dB.
+        takes the default layouts with SNR fields and codes drawn over 0 to 40 dB. channel_rng: the
+        generator of the channel, in place of the case's, for a case that means one fixed channel.
         """
         nt = bin(ant_mask).count("1")
         users = []
         vs = []
+        draw = self.rng if channel_rng is None else channel_rng
         for u, nc in enumerate(ncs):
             if channel == "iid":
-                v = ch.steering(ch.rayleigh(self.rng, ngroups, nc, nt), nc)
+                v = ch.steering(ch.rayleigh(draw, ngroups, nc, nt), nc)
             elif channel == "correlated":
-                v = ch.steering(ch.correlated(self.rng, ngroups, nc, nt), nc)
+                v = ch.steering(ch.correlated(draw, ngroups, nc, nt), nc)
             else:
-                v = ch.random_unitary(self.rng, ngroups, nt, nc)
+                v = ch.random_unitary(draw, ngroups, nt, nc)
             vs.append(v)
         if identical is not None:
             for group, first, second in ([identical] if isinstance(identical, tuple) else identical):
@@ -406,10 +430,13 @@ class Case:
         b_psi = next((f.width for f in layout.fields if f.kind == ch.FIELD_PSI), 7)
         return b_psi, b_phi
 
-    def stage(self, plan):
+    def stage(self, plan, limits=True):
+        """Staging registers and user words of the plan's job. limits=False writes no JOB_ANT_LIMIT, so
+        the job takes the limits that the block holds, which must be the job's own."""
         job = plan.job
         self.fw("# stage job %d" % job.tag)
         self.write(REG_JOB_MODE, job.mode_word | (int(job.limit) << MODE_LIMIT_BIT))
+        self.stage_ant_hi(job)
         self.write(REG_JOB_GROUPS, job.ngroups)
         self.write(REG_JOB_LAMBDA, job.lam)
         self.write(REG_JOB_THRESHOLD, job.threshold)
@@ -421,13 +448,25 @@ class Case:
             self.write(base + 4, user.address >> 32)
             self.write(base + 8, user.length)
             self.write(base + 12, user.layout | ((user.nc - 1) << 4))
-        self.stage_limits(job)
+        if limits:
+            self.stage_limits(job)
+        else:
+            assert self.staged_limits == list(job.ant_limit), "the held limits are not the job's"
+
+    def stage_ant_hi(self, job):
+        """JOB_ANT_HI when the job's antennas 8 to 15 differ from what was last written, so that
+        firmware of jobs on antennas 0 to 7 stays that of release 1.4."""
+        if job.ant_hi_word != self.staged_ant_hi:
+            self.write(REG_JOB_ANT_HI, job.ant_hi_word)
+            self.staged_ant_hi = job.ant_hi_word
 
     def stage_limits(self, job):
-        """JOB_ANT_LIMIT of every antenna for a limited job, else only those that differ from the staged ones."""
+        """JOB_ANT_LIMIT of antennas 0 to 7 and of the masked antennas 8 to 15 for a limited job, and
+        any other only when it differs from the staged one."""
         for p, value in enumerate(job.ant_limit):
-            if job.limit or value != self.staged_limits[p]:
-                self.write(REG_JOB_ANT_LIMIT + 4 * p, value)
+            named = p < 8 or (job.ant_mask >> p) & 1
+            if (job.limit and named) or value != self.staged_limits[p]:
+                self.write(register_limit(p), value)
                 self.staged_limits[p] = value
 
     def grant(self, plan):
@@ -677,7 +716,7 @@ class Case:
             self.table.pending.append(txv)
         else:
             self.table.refused_count += 1
-        self.tones[line] = "txv %x %x %02x %x %06x %06x %x %x" % (
+        self.tones[line] = "txv %x %x %04x %x %06x %06x %x %x" % (
             txv.bank, txv.nfft_code, txv.ant_mask, count, txv.user_field(), txv.nss_field(),
             int(code == model.TXV_OK), code)
 
@@ -685,7 +724,7 @@ class Case:
         """A vector that a reset takes away: the testbench expects no response, whatever the code."""
         response, line, txv, expect_code, count = vector
         code = model.TXV_EMPTY if expect_code is None else expect_code
-        self.tones[line] = "txv %x %x %02x %x %06x %06x %x %x" % (
+        self.tones[line] = "txv %x %x %04x %x %06x %06x %x %x" % (
             txv.bank, txv.nfft_code, txv.ant_mask, count, txv.user_field(), txv.nss_field(),
             int(code == model.TXV_OK), code)
 
@@ -714,6 +753,7 @@ class Case:
     def reset_model(self):
         self.table.reset()
         self.staged_limits = [fp.FP_ONE] * model.NANT
+        self.staged_ant_hi = 0
         self.counts = model.ToneCounts()
         self.faults = 0
 
@@ -771,7 +811,7 @@ class Case:
             out = model.precode(live, words, tone_map, index, lanes, self.counts)
             inputs = hex_lanes(lanes)
             outputs = hex_lanes(out)
-            muted = hex_lanes(np.zeros((1, 8, 2), dtype=np.int64))[0]
+            muted = hex_lanes(np.zeros((1, model.NANT, 2), dtype=np.int64))[0]
             count = len(index)
             for n in range(count):
                 first = number == 0 and n == 0
@@ -1339,6 +1379,7 @@ def registry():
     import cases_sel
     import cases_reset
     import cases_tables
+    import cases_wide
     cases.update(cases_ppdu.cases())
     cases.update(cases_recovery.cases())
     cases.update(cases_tables.cases())
@@ -1351,6 +1392,7 @@ def registry():
     cases.update(cases_mmse.cases())
     cases.update(cases_limit.cases())
     cases.update(cases_sel.cases())
+    cases.update(cases_wide.cases())
     return cases
 
 
