@@ -1,7 +1,7 @@
 Known issues
 ============
 
-This is the list of release 1.4.0. Every item is a missed target, a check that is not run, a
+This is the list of release 1.5.0. Every item is a missed target, a check that is not run, a
 failing test or a weakness found by review. Each has its reason and its best figure where there is
 one. None of them is a data corruption, a hang or a missing feature.
 
@@ -11,6 +11,43 @@ one. None of them is a data corruption, a hang or a missing feature.
 
    * - item
      - reason and status
+   * - Jobs of more than 8 antennas are refused
+     - The block drives 16 transmit chains, but the sounding path carries eight lanes, so a job uses
+       at most 8 of the chains, any 8 of them. czf_jobctl refuses a weight job whose mask has more
+       than 8 antennas, and a selection job on more than 8, with ``BAD_MODE``
+       (``wide_bad_mode_nt``, ``wide_sel_bad_mode_nt``). The tone path, the weight memory, the
+       registers and the TX-vector checks work on all 16. Jobs of 9 to 16 antennas wait for the
+       sounding path at 16 antennas.
+   * - Review findings 41 and 42 wait for the sounding path
+     - Finding 41: the descriptor row has 4 bits and the write check takes φ rows up to 14 and ψ
+       rows up to 15 (``wide_desc_entries``), but the row tag of czf_angle_if and the angle store
+       of czf_givens keep 3 bits, and czf_unpack drops bit 3 of the row. An entry with a row of 8 or
+       above names an angle outside every job that can run, so it can change only its own user's
+       angles, which the specification leaves undefined, and never another user's or the job time.
+       The 16-antenna job with φ(14,3) and ψ(15,3) has not run. Finding 42: the power ring of
+       czf_wprod_limit keeps 128 entries, enough at up to 8 antennas but not for a limited job at
+       16 antennas and K of 6 or more. Both rows of the design review stay open until the sounding
+       path takes 16 antennas.
+   * - No 16-antenna accuracy sets
+     - ``make accuracy`` and ``make accuracy-rtl`` run their sets on 8 antennas. The 16-antenna sets
+       of the plan need jobs of 16 antennas, so no leakage figure is given for them. The jobs of
+       ``make accuracy-rtl`` use antennas 0 to 7 (mask 0xFF), so the upper half of the tone path and
+       spread masks are checked by the directed ``wide_`` cases only. ``ACCURACY_RTL_JOBS`` sets
+       how many of its runs go at once but not the jobs of its Verilator build, which follow
+       ``JOBS``.
+   * - Upper rows of a rewritten bank seen only through the mask
+     - ``wide_bank_rewrite`` writes a bank with a job on antennas 8 to 15 and then with a job on 0
+       to 7, and reads it. At the ports the upper antennas of the second job are masked, so a
+       half-word that the second job failed to write would not show in its tones. The bound
+       checker of czf_wmem asserts the two half-word writes of every group, and that is what holds
+       this case.
+   * - Descriptor entries 122 to 127 are reached by no job
+     - A weight job of up to 8 antennas reads at most 84 entries of a layout (``wide_layout_tail``
+       reads entry 83), and a selection pass at most 122 (the same case reads entry 113). Entries
+       beyond those are tested by APB writes, reads and locks only.
+   * - Saturation count at 16 antennas
+     - The count of saturated parts of a word is 8 bits wide. A job of up to 8 antennas has at most
+       128 parts a word, so it cannot overflow now, but a word of 16 antennas has 256.
    * - Accuracy at the reset gain
      - ``make accuracy`` meets -40 dB at the 99th percentile with ``JOB_GAIN`` = 1.25 (-42.1 dB
        i.i.d. with 70 saturated parts, -40.6 dB correlated with 25), but misses it at the reset
@@ -28,14 +65,17 @@ one. None of them is a data corruption, a hang or a missing feature.
        tie that the lowest index wins, where float64 picks by reconstruction noise. This is the rule
        as specified (interface specification, section Selection jobs, step 1), not a fault.
    * - Size of czf_sel
-     - czf_sel synthesizes to 208,621 cells inside the block (``make synth``), about 73% of
+     - czf_sel synthesizes to 208,565 cells inside the block (``make synth``), about 72% of
        czf_wprod, where the plan expected a third. Most of it is the row pipeline of czf_sel_dot and
        czf_sel_update, which holds the 16 q rows and a 19-row delay in flops beside its complex
        multipliers, and the row store takes eight macros because czf_ram_1r1w keeps two copies.
        czf_sel is past the layout limit of 150,000 cells and is laid out by its seven parts.
-   * - czf_jobctl takes the whole selection table
-     - czf_jobctl reads the selection table as a 2,290-bit input, one candidate a cycle, so the unit
-       has 5,286 ports and is laid out at 13% utilization, sized for its pins.
+   * - Pins of czf_jobctl, czf_unpack and czf_winterp_half
+     - czf_jobctl reads the selection table through a registered port of czf_regs, one candidate a
+       cycle. It still takes the job word in and gives it out, 3,494 pins with the 16-bit mask and
+       the sixteen limits, more than the 3,104 places on the edge of a die at 40%, so it is laid out
+       at 30% utilization. czf_unpack, with 2,662 pins for 2,648 places, is laid out at 30% as
+       well. czf_winterp_half fits at 40% with 4,617 pins for 4,664 places, a margin of 47.
    * - Selection cases rest on drawn channels and on the read order
      - The tie, floor, drop and stop cases of the selection draw channels until one meets the
        case's condition, up to 40 times, and the generator fails when none does, so another case
@@ -51,19 +91,19 @@ one. None of them is a data corruption, a hang or a missing feature.
        m004 changes which of the rotor's product overflow flags reach its output, and none of them
        can be raised by a V built from rotations and unit phases, and m018 changes a reset value that
        only enables a read whose data nothing takes. Neither is killed by a test or proved equivalent.
-   * - Two-core CI not measured since the runs were shared
-     - ``.ci/run`` on revision aee7f1f took 87.5 minutes on two cores, against a limit of 90, and
-       31.9 minutes on eight. Since then every top-level case runs once, in the build with
-       coverage counters, where it ran twice (plain in ``make test-top`` and counted in ``make
-       coverage``), and the mutant rows start longest first by ``dv/mutants/times.tsv``. On this
-       revision's parent e225fce, which has the shared runs but not yet the row times, ``.ci/run``
-       took 16.6 minutes on eight cores with other work running on the machine, 171,140 passed and
-       0 failed. It has not been run on two cores since the change. On 15ba230, before it, two
-       pinned cores of the same machine took 54.1 minutes, so the machine of these figures is
-       faster than that of aee7f1f, and the 87.5 minutes remain the only two-core figure near the
-       limit. The counters make each top-level run about 2.3 times as slow as the plain build
-       (294 processor-seconds for all 128 cases plain, 670 counted), so ``make test`` itself is
-       slower than before and the saving is the plain run that no longer happens.
+   * - CI time on two cores
+     - ``.ci/run`` on a fresh clone of revision e040f0a with an empty ``HOME`` took 53.3 minutes on
+       two pinned cores of the development machine, against the limit of 90, and 16.9 minutes on all
+       eight. Release 1.4.0 took 87.5 minutes on two cores of an earlier machine; on this machine
+       revision 15ba230 of release 1.4.0 took 54.1 minutes and 1514b14 took 60.0, with one core idle
+       for about 26 minutes while a mutant build waited on the job server instead of the runner's
+       own free slot. The wider tone path makes each top-level run slower, and the counted build
+       runs about 2.3 times as slow as the plain one, so the margin on a slower two-core machine
+       is smaller than these figures suggest.
+   * - Mutant m061 is caught by a checker only
+     - m061 swaps an add in the field-bit sum of czf_regs_tables. Its test ``err_bad_layout``
+       fails through a bound checker of czf_regs, not at the ports: no case writes a layout of more
+       than 16 fields whose widths exceed its group bits by one.
    * - Coverage reuses the runs of test
      - ``make coverage`` takes the data of the top-level runs from ``build/cases`` when its
        ``results.txt`` is newer than the testbench and the cases, and ``make ci`` orders coverage
@@ -82,33 +122,39 @@ one. None of them is a data corruption, a hang or a missing feature.
        ``r(a)`` each on its own.
    * - Ideal-clock slack of the float multiplier
      - In the synthesized block (``make synth``) the second stage of czf_fmul shows negative slack
-       with ideal clocks and no buffering: -146 ps in czf_givens, -119 ps in czf_gram, -161 ps in
-       czf_wprod (in czf_wprod_resid), -139 ps in czf_gj and -157 ps in czf_sel (in
-       czf_sel_update). None
-       of the first four multipliers changed in release 1.4.0, and the figures move from one
-       synthesis to the next (-93, -147, -287 and -104 ps in release 1.3.0). Every one of them meets both corners after layout (``make pnr-UNIT``), so the figure
-       is the pessimism of the ideal model on wide nets. No timing exception is set.
+       with ideal clocks and no buffering: -75 ps in czf_givens, -154 ps in czf_gram, -217 ps in
+       czf_wprod (in czf_wprod_fix) and -65 ps in czf_sel (in czf_sel_dot), while the worst such
+       path of czf_gj now ends at a RAM enable with +182 ps. None of these multipliers changed in
+       release 1.5.0, and the figures move from one synthesis to the next (-146, -119, -161, -139
+       and -157 ps in release 1.4.0). Every one of them meets both corners after layout (``make
+       pnr-UNIT``), so the figure is the pessimism of the ideal model on wide nets. No timing
+       exception is set.
    * - Whole-block margin rests on the synthesis aim
-     - ``make synth`` meets 3,125 ps by 75 ps by its estimate of the layout. Synthesis sizes the
+     - ``make synth`` meets 3,125 ps by 61 ps by its estimate of the layout. Synthesis sizes the
        gates for 98.5% of the period (tool notes, section Synthesis and layout). With the RTL of
        release 1.2.0 and the whole period as the aim, the estimate was +3 ps, and the same path,
        from the column register of czf_seq into the products of czf_tone, came out between +3 and
        +32 ps from run to run, because synthesis trades spare time on that path for area. A copy
        of the column register for each antenna of czf_tone was tried and gave +4 ps, so it was not
-       kept. The layouts of units whose RTL did not change were synthesized before the aim was
+       kept. Release 1.5.0 keeps one copy for each antenna half of czf_tone, so that a column bit
+       drives the products of eight antennas as before, and the worst path is still this one. The layouts of units whose RTL did not change were synthesized before the aim was
        set.
    * - Layout of czf_wmem
-     - The weight memory is laid out as ``czf_wmem_layout`` with 64-word banks, 24 macros of the 48
-       at full depth (one row of six in each parity half of each bank), so its address and data
-       bits drive half the macros that they drive at full depth and the row select after the
-       macros is not timed. The full czf_wmem has not
-       been laid out. czf_wprod is laid out by its eleven parts, and czf_wprod itself holds only their
-       instances.
+     - The weight memory is laid out as ``czf_wmem_layout`` with 64-word banks, 48 macros of the 96
+       at full depth (one row of six in each of the eight arrays, by bank, group parity and antenna
+       half), so its address and data bits drive half the macros that they drive at full depth and
+       the row select after the macros is not timed. The full czf_wmem has not been laid out. The
+       copy routes only with a macro halo of 10 um and at 30% utilization (``syn/README.rst``), and
+       about 50,500 of its 91,648 cells are hold buffers on the macro data pins. czf_wprod is laid
+       out by its eleven parts, and czf_wprod itself holds only their instances. czf_tone and
+       czf_winterp are laid out by one of their two equal antenna halves, and the marker delay line
+       and saturation OR of czf_tone are in no layout.
    * - Netlist runs
      - The netlist of ``make synth`` runs one top-level case (``interp_ng1`` by default) from a
        random and from an unknown start, and the reset check. For release 1.3.0 the netlist also
        ran ``limit_alternate_banks`` from both starts, for release 1.4.0 it ran ``sel_banks`` and
-       ``sel_alternate``, and earlier netlists ran ``mmse_alternate_banks``,
+       ``sel_alternate``, for release 1.5.0 it ran ``wide_interp_spread`` (masks 0x3C3C and 0xC003),
+       and earlier netlists ran ``mmse_alternate_banks``,
        ``apb_read_timing``, ``interp_unwritten_next`` and ``job_u2s4_g1``. No other case has run
        on a netlist, and no routed netlist has run a test. The two copies of the descriptor table keep their copy
        tables across reset by design, so a netlist started from unknown values reads unknown

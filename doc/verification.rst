@@ -1278,9 +1278,9 @@ Code is never excluded only because no test reaches it.
 Results
 -------
 
-The figures below come from ``make coverage`` with seed 1 over the 128 top-level cases and the five
-unit testbenches, in the eight-core ``.ci/run`` of revision aee7f1f of release 1.4.0. The data of
-133 runs was merged.
+The figures below come from ``make coverage`` with seed 1 over the 143 top-level cases and the five
+unit testbenches, in the two-core ``.ci/run`` of revision e040f0a of release 1.5.0. The data of
+148 runs was merged.
 
 .. list-table::
    :header-rows: 1
@@ -1290,13 +1290,13 @@ unit testbenches, in the eight-core ``.ci/run`` of revision aee7f1f of release 1
      - result
      - limit
    * - line coverage of the RTL
-     - 100% (2,146 of 2,146 points)
+     - 100% (2,157 of 2,157 points)
      - 90%
    * - branch coverage of the RTL
-     - 99.5% (1,197 of 1,203 points)
+     - 99.5% (1,213 of 1,219 points)
      - 90%
    * - cover points of this plan
-     - 155 of 155 hit, none open
+     - 165 of 165 hit, none open
      - all
 
 The six missed branch points are the ``if`` arms of ``response_code`` in czf_seq_txv, each of
@@ -1315,7 +1315,7 @@ whose notes in ``dv/mutants`` give the details). Each row of ``dv/mutants/mutant
 the fault and the test that must fail. The runner applies the row to a copy of the RTL, builds the
 test from that copy and runs it, and never changes the RTL itself.
 
-The table holds 51 rows, 26 in control logic and 25 in the datapath. The lines are drawn by
+The table holds 52 rows, 27 in control logic and 25 in the datapath. The lines are drawn by
 ``draw.py`` with a seeded shuffle, and each fault comes from a fixed list of operators. Draws only
 append rows, the table is committed before its new rows run, and a row leaves the table only when
 it no longer builds or its line is gone.
@@ -1351,6 +1351,17 @@ tests. m052 and m053 survived theirs (``sel_checks`` runs no sounding job into t
 ``sel_checks``, chosen after that survival, where both are killed. The table therefore counts 45
 killed rows, four proved equivalent (m009, m038, m039 and m048), two waived and none open.
 In the eight-core ``.ci/run`` of revision aee7f1f every row ran with that result.
+
+The sixteen-chain change rewrote the lines of m041, m042 and m043 (czf_tone's product moved into
+czf_tone_half, and czf_wmem's read selects were split by antenna half), so those rows left the
+table. The four rows m060 to m063 were drawn from the lines that the change touched, two from
+each class: m060 (czf_regs_jobs) is killed by ``wide_registers``, m061 (czf_regs_tables) by
+``err_bad_layout``, m062 (czf_tone_half) by ``wide_mask_spread``, and m063, which changes the reset
+value of czf_wprod_ctl's write bank, is proved equivalent on its copy, because the bank is read
+only with a valid write. In the two-core ``.ci/run`` of revision e040f0a the table ran 45 killed,
+five proved equivalent (m009, m038, m039, m048 and m063), two waived and none open. m061 is
+caught by a bound checker of czf_regs, and no case has a layout of more than 16 fields that
+exceeds its group bits by one, which would make the refusal visible at the ports.
 
 Continuous integration
 ----------------------
