@@ -389,6 +389,24 @@ def overflow_ratio_case(seed):
 # INTERPOLATED TONES
 
 
+def run_interpolated(case, plans, maps):
+    """Firmware of the interpolation cases: every map programmed first, then each job run and its
+    bank committed for a probe PPDU and a random one, all on 256 tones."""
+    case.preamble()
+    case.program_layouts()
+    for plan, entries in zip(plans, maps):
+        case.program_tone_map(plan.job.slot, entries, 256)
+    for n, plan in enumerate(plans):
+        case.run_job(plan)
+        case.signal("job%d_done" % n, "fw")
+        commit(case, plan, "job%d_done" % n, "probe%d" % n)
+        case.wait("probe%d" % n, "fw")
+        case.signal("random%d" % n, "fw")
+        commit(case, plan, "random%d" % n, "job%d_used" % n, case.random_symbols(256, 2))
+        case.wait("job%d_used" % n, "fw")
+    finish(case)
+
+
 def interp_case(seed):
     case = Case("limit_interp", seed, "c_limit_interp: limited jobs on banks read through maps with random and "
                 "positional alpha: every interpolated weight of the map meets the looser bound of interpolated "
@@ -404,19 +422,7 @@ def interp_case(seed):
         plans.append(plan)
         maps.append(entries)
 
-    case.preamble()
-    case.program_layouts()
-    for plan, entries in zip(plans, maps):
-        case.program_tone_map(plan.job.slot, entries, 256)
-    for n, plan in enumerate(plans):
-        case.run_job(plan)
-        case.signal("job%d_done" % n, "fw")
-        commit(case, plan, "job%d_done" % n, "probe%d" % n)
-        case.wait("probe%d" % n, "fw")
-        case.signal("random%d" % n, "fw")
-        commit(case, plan, "random%d" % n, "job%d_used" % n, case.random_symbols(256, 2))
-        case.wait("job%d_used" % n, "fw")
-    finish(case)
+    run_interpolated(case, plans, maps)
     return case
 
 

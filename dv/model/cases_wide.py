@@ -9,7 +9,8 @@ import czf_select as sel
 import make_case as mc
 from cases_cover import descriptor_words
 from cases_limit import (
-    encode, giving_rows, limited, row_power, same_words, share_limits, spread, tight_limits, write_cycle)
+    encode, giving_rows, limited, row_power, run_interpolated, same_words, share_limits, spread, tight_limits,
+    write_cycle)
 from cases_mmse import finish, run_and_commit
 from cases_recovery import check_case, commit, setup, variant
 from cases_reset import reset_values
@@ -288,19 +289,7 @@ def interp_case(seed):
         plans.append(plan)
         maps.append(entries)
 
-    case.preamble()
-    case.program_layouts()
-    for plan, entries in zip(plans, maps):
-        case.program_tone_map(plan.job.slot, entries, 256)
-    for n, plan in enumerate(plans):
-        case.run_job(plan)
-        case.signal("job%d_done" % n, "fw")
-        commit(case, plan, "job%d_done" % n, "probe%d" % n)
-        case.wait("probe%d" % n, "fw")
-        case.signal("random%d" % n, "fw")
-        commit(case, plan, "random%d" % n, "job%d_used" % n, case.random_symbols(256, 2))
-        case.wait("job%d_used" % n, "fw")
-    finish(case)
+    run_interpolated(case, plans, maps)
     check_staging(case, {p.job.tag: p.job for p in plans})
     return case
 
