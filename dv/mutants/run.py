@@ -248,6 +248,22 @@ def build(directory, bench, jobs, timeout, verilator, reuse_from=None):
     return "built", seconds
 
 
+# DISK
+# A top-level build leaves about 270 MB beside its binary, most of it precompiled headers, and
+# 55 copies of it filled the disk of a CI machine. Only the binary and Verilator's runtime objects
+# (which mutant builds copy from the unmutated one) are kept once a build is done.
+def prune(directory, bench, keep_runtime=False):
+    binary = directory / BENCHES[bench]
+    for path in binary.parent.iterdir():
+        if path == binary or (keep_runtime and path.name.startswith("verilated")
+                              and path.suffix in (".o", ".d")):
+            continue
+        if path.is_dir():
+            shutil.rmtree(path, ignore_errors=True)
+        else:
+            path.unlink(missing_ok=True)
+
+
 # TESTS
 def parse_test(test):
     kind, _, name = test.partition(":")
@@ -480,6 +496,7 @@ def prove(row, recorded, directory, table, timeout):
         return False, f"proof TIMEOUT after {seconds:.0f} s (runner limit), see {log_path}"
     result = results[-1] if results else "no result line"
     if status == 0 and result == "PASS":
+        shutil.rmtree(directory / "equiv", ignore_errors=True)
         return True, f"proof PASS in {seconds:.0f} s: {recorded}"
     return False, f"proof {result} (exit {status}) in {seconds:.0f} s, see {log_path}"
 
@@ -588,7 +605,9 @@ def main():
                                     mutant_verilator(bench)),
             benches)))
     for bench, (state, _) in built.items():
-        if state != "built":
+        if state == "built":
+            prune(base, bench, keep_runtime=True)
+        else:
             for test in tests:
                 if parse_test(test)[0] == bench:
                     problems.setdefault(test, f"unmutated {bench} build: {state}")
@@ -625,6 +644,7 @@ def main():
                                      mutant_verilator(bench), reuse_from=base)
         if state != "built":
             return row, state, moved + f"see {directory / f'build_{bench}.log'}", build_seconds
+        prune(directory, bench)
         outcome, detail, seconds = run_test(directory / BENCHES[bench], row["test"], base,
                                             args.seed, args.max_cycles, directory / "test.log",
                                             args.test_timeout)
@@ -643,7 +663,11 @@ def main():
 
     def timed(row):
         start = time.monotonic()
-        result = mutant(row)
+        try:
+            result = mutant(row)
+        finally:
+            # The copy keeps its sources and logs; its build and a passed proof's work go.
+            shutil.rmtree(out / row["id"] / "build", ignore_errors=True)
         return result, time.monotonic() - start
 
     results = []
