@@ -1,8 +1,8 @@
 Interface specification
 =======================
 
-Cleat-ZFBF precodes one tone per cycle for up to sixteen transmit chains. A job uses up to eight
-of them, any eight, until the sounding path takes sixteen. A sounding job turns the
+Cleat-ZFBF precodes one tone per cycle for up to sixteen transmit chains. A job uses 1 to 16 of
+them, with at most 8 streams over at most 8 users. A sounding job turns the
 users' compressed beamforming reports into one weight word per feedback group and writes it into
 the shadow weight bank. The tone path multiplies each tone by the weights of its group, taken from
 the bank that its PPDU committed, and delivers it exactly ``L`` cycles later. This document
@@ -227,7 +227,7 @@ seen at the tone or TX-vector ports one cycle after the event.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010500 (release 1.5.0: major in 31:16, minor in 15:8, patch in 7:0)
+     - 0x00020000 (release 2.0.0: major in 31:16, minor in 15:8, patch in 7:0)
    * - 0x008
      - ``CTRL``
      - WO
@@ -608,7 +608,7 @@ Firmware writes the staging registers and the doorbell. The job enters the four-
 The job at the head is taken when the engine is idle, no result is waiting for a free FIFO entry,
 and no read beat is owed. It is then checked, in this order of priority:
 
-1. ``BAD_MODE``: the antenna mask is zero, Nt is above 8, a user has more streams than Nt, the
+1. ``BAD_MODE``: the antenna mask is zero, a user has more streams than Nt, the
    total K is above 8 or above Nt, Ngroups is 0 or above 1,024, a code is out of range, or SU is set with more than
    one user. A job with the limit bit set is also refused when the limit of an antenna in its mask
    is not a positive float, that is when its sign is set or its exponent is 0. Limits of antennas
@@ -636,8 +636,10 @@ given when the shadow bank is ``EMPTY`` or ``USED``, no pending TX vector and no
 in flight names it, and no commit has swapped the banks in the last ``L`` cycles.
 
 From the grant the job runs on a fixed schedule. Group ``g`` is started ``T0 + (g + d) * P``
-cycles after the grant, where ``P = 8K`` and ``d`` is the number of group slots skipped so far. A
-slot is skipped when some user's report does not yet hold every bit of the group, which only
+cycles after the grant, where ``P = F K`` and ``d`` is the number of group slots skipped so far.
+The frame ``F`` is 8 for a job of up to eight antennas and 16 for one of 9 to 16, so ``P`` is 8 to
+64 at ``F = 8`` and 16 to 128 at ``F = 16``. ``T0`` also depends on the frame (section Job time).
+A slot is skipped when some user's report does not yet hold every bit of the group, which only
 happens when the memory is slower than its contract. A skipped slot shifts the whole grid by
 exactly ``P``, so every unit keeps its fixed timing.
 
@@ -712,42 +714,59 @@ grantable, and for which no slot is skipped::
 
    T_job = T_GRANT + T0 + (Ngroups - 1) * P + T_PIPE + T_DONE
 
-with ``P = 8K`` and the constants below. ``T_job`` does not depend on Nt, the number of users, the
-SU flag, the MMSE bit, λ, the limit bit or the limits. A skipped slot adds ``P``.
+with ``P = F K`` and the constants below, which depend only on the frame. ``T_job`` depends on Nt
+only through the frame, and not on the number of users, the SU flag, the MMSE bit, λ, the limit
+bit or the limits. A skipped slot adds ``P``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 60
+   :widths: 16 16 16 52
 
    * - constant
-     - value
+     - ``F = 8``
+     - ``F = 16``
      - span
    * - ``T_GRANT``
+     - 7
      - 7
      - doorbell access cycle to grant
    * - ``T0``
      - 640
+     - 896
      - grant to the start of group 0
    * - ``T_PIPE``
      - ``353 + 10P``
+     - ``452 + 8P``
      - start of the last group to the write of its word
    * - ``T_DONE``
+     - 3
      - 3
      - last word write to the first cycle of ``irq``
 
 At 8 antennas, eight users with one stream each and 1,024 groups, the job must finish within
-72,000 cycles.
+72,000 cycles. At 16 antennas the same users take ``7 + 896 + 1,023 * 128 + 1,476 + 3 = 133,326``
+cycles, for which the requirements set no target.
 
-The formula holds for every AXI read latency within the contract below, provided the layouts
-satisfy ``sum over u of GROUP_BITS(u) <= 24 * P`` and ``HEADER_BITS + 3 * GROUP_BITS <= 2,048``
-for each user, so that every user's first three groups need at most two bursts. Layouts of the
-802.11 compressed beamforming report meet both.
+The formula holds for every AXI read latency within the contract below, provided the layouts of
+the job's users satisfy
+
+* ``sum over u of GROUP_BITS(u) <= 24 * P``, so that the report-buffer shares fit (section AXI
+  reads), and
+* at ``F = 8``, ``HEADER_BITS(u) + 3 * GROUP_BITS(u) <= 2,048`` for each user, so that every
+  user's first three groups need at most two bursts.
+
+At ``F = 16`` the longer ``T0`` leaves one more memory round trip before the slot of group 1, in
+which every user's third burst arrives. Three bursts hold the header and the first three groups of
+any layout, so no condition on the first groups applies there. Layouts of the 802.11 compressed
+beamforming report meet these conditions at up to 16 antennas: at 8 antennas a user has at most
+352 bits a group, and at 16 antennas at most 896 bits with four streams and about 250 bits a
+stream in every case, against ``24 * P`` of 192 and 384 bits a stream.
 
 A job with layouts outside these conditions runs like any other. It ends ``OK`` and writes the
 weights of every group exactly as section Weights defines them, but group slots may be skipped at
-any point of the job, also with every read inside the memory contract. Each skipped slot is counted in ``RESULT_SLOT_DELAY`` and
-``COUNT_SLOT_DELAY`` and adds exactly ``P``, so both cycle counts of such a job are those of the
-formula plus ``P * RESULT_SLOT_DELAY``.
+any point of the job, also with every read inside the memory contract. Each skipped slot is
+counted in ``RESULT_SLOT_DELAY`` and ``COUNT_SLOT_DELAY`` and adds exactly ``P``, so both cycle
+counts of such a job are those of the formula plus ``P * RESULT_SLOT_DELAY``.
 
 AXI reads
 ~~~~~~~~~
@@ -761,13 +780,15 @@ for all its beats is reserved, so ``RREADY`` is high whenever a read is outstand
 
 The report buffer holds 512 beats, and every user of a job has a share of it for the whole job.
 The share of user ``u`` is ``32 + 2 * ceil(Q * GROUP_BITS(u) / 256)`` beats, with
-``Q = ceil((600 + P) / P)`` (76 at ``P = 8`` down to 11 at ``P = 64``). When the shares of the
-job's users add up to more than 512 beats, every user gets an equal share instead: 512, 256, 128
-or 64 beats for 1, 2, 3 to 4 and 5 to 8 users. This happens only outside the job-time conditions,
-for example with one single-stream user and ``GROUP_BITS`` of 809 or more, or with eight
-single-stream users whose ``GROUP_BITS`` are all 373 or more. The smaller shares hold fewer groups
-ahead of their slots, so such a job skips slots whenever the memory does not keep up, as described
-in Job time.
+``Q = ceil((600 + P) / P)`` and ``P = F K``, so ``Q`` is 76 at ``P = 8``, 11 at ``P = 64`` and 6
+at ``P = 128``. When the shares of the job's users add up to more than 512 beats, every user gets
+an equal share instead: 512, 256, 128 or 64 beats for 1, 2, 3 to 4 and 5 to 8 users. This happens
+only outside the job-time conditions. At ``F = 8`` it happens, for example, with one
+single-stream user and ``GROUP_BITS`` of 809 or more, or with eight single-stream users whose
+``GROUP_BITS`` are all 373 or more. At ``F = 16`` one user never reaches it, and eight
+single-stream users reach it when their ``GROUP_BITS`` are all 683 or more. The smaller shares
+hold fewer groups ahead of their slots, so such a job skips slots whenever the memory does not keep
+up, as described in Job time.
 
 The memory must meet this contract: ``ARREADY`` is high within 4 cycles of ``ARVALID``, beats of
 one ID return in order, and the last beat of every burst arrives within 256 cycles of its address
@@ -865,7 +886,7 @@ Checks
 
 A selection job is checked in the same order of priority as a sounding job:
 
-1. ``BAD_MODE``: SU is set, the antenna mask is zero, Nt is above 8, ``N > 32``, some candidate
+1. ``BAD_MODE``: SU is set, the antenna mask is zero, ``N > 32``, some candidate
    ``c < C`` has ``Nc(c) > Nt``, ``K_LIMIT > Nt``, the sample groups are not strictly increasing
    (``SEL_SAMPLE(i) >= SEL_SAMPLE(i + 1)`` for some ``i < S - 1``), ``SEL_ALPHA2`` is not a
    positive float below 1.0 (its sign is set, its exponent is 0, or its exponent is 127 or more),
@@ -902,7 +923,8 @@ a sounding job of its own:
    * - users
      - the pass's candidates in order, with their address, length, layout and streams
    * - ``K``, ``P``
-     - the pass's streams, which may exceed Nt, and ``P = 8K``
+     - the pass's streams, which may exceed Nt, and ``P = F K`` with the frame of the selection
+       job's Nt
    * - antenna mask, TSF, tag
      - those of the selection job
    * - Ngroups
@@ -913,11 +935,12 @@ a sounding job of its own:
      - clear
 
 A pass runs the group-slot schedule of section Flow from its own start in place of the grant:
-group ``g`` is started ``T0 + (g + d) * P`` cycles after the pass starts, with ``d`` the slots
-skipped so far in the pass, after the header step and under the same skip rule. It reads each
-report up to the last byte that groups 0 to ``s_last`` need, so its reads end with its last sample
-group. The rows of group ``s_last`` are stored by ``SEL_STORE = 104 + 2P`` cycles after the start
-of its slot, and the next pass, or the metric pass (section Time), starts then. No weight is
+group ``g`` is started ``T0 + (g + d) * P`` cycles after the pass starts, with ``T0`` of the
+job's frame and ``d`` the slots skipped so far in the pass, after the header step and under the
+same skip rule. It reads each report up to the last byte that groups 0 to ``s_last`` need, so its
+reads end with its last sample group. The rows of group ``s_last`` are stored by ``SEL_STORE``
+cycles after the start of its slot, ``104 + 2P`` at ``F = 8`` and ``153 + 2P`` at ``F = 16``,
+and the next pass, or the metric pass (section Time), starts then. No weight is
 computed or written in a pass.
 
 In every pass, the column of stream ``j`` of candidate ``c`` in sample group ``SEL_SAMPLE(s)`` is
@@ -929,9 +952,10 @@ code that section SNR codes gives it, read in its pass's header step.
 Rule
 ~~~~
 
-All arithmetic is that of section Float format. ``n(x)`` of a row ``x`` is the 8-term sum over
-``a`` of ``add(mul(re, re), mul(im, im))`` of ``x[a]``. ``T16(t_0, ..., t_15)`` is
-``add(T8(t_0, ..., t_7), T8(t_8, ..., t_15))``, with ``T8`` the 8-term tree and absent terms +0.
+All arithmetic is that of section Float format. ``n(x)`` of a row ``x`` is the sum over the
+antennas ``a`` of ``add(mul(re, re), mul(im, im))`` of ``x[a]``, on the tree of the job's frame.
+``T16(t_0, ..., t_15)`` is ``add(T8(t_0, ..., t_7), T8(t_8, ..., t_15))``, with ``T8`` the 8-term
+tree and absent terms +0.
 Comparisons are of values, and an encoding with exponent 0 is zero.
 
 .. list-table::
@@ -971,7 +995,7 @@ The selection starts with no candidate chosen or dropped. Each iteration runs th
       ``n < 2^-20`` (exponent below 107), ``q(s)`` is +0 in every entry. Otherwise ``y =
       rsqrt(n)`` and ``q(s)[a]`` is ``x[a]`` with each part multiplied by ``y``.
    b. *Pass.* Every row ``x = g(c, i, s)`` of an active candidate, and every row of ``c*`` with
-      ``i > j``, becomes ``x'`` with ``d = T8 over a of (x[a] · conj(q(s)[a]))`` and
+      ``i > j``, becomes ``x'`` with ``d`` the sum over ``a`` of ``x[a] · conj(q(s)[a])`` and
       ``x'[a] = x[a] - d · q(s)[a]``, both products complex multiplies and the difference taken
       part by part as ``add(x, neg(p))``.
 
@@ -1015,35 +1039,45 @@ takes these cycles:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 22 30 48
 
    * - step
-     - cycles
+     - ``F = 8``
+     - ``F = 16``
    * - pass with period ``P``
      - ``T0 + (s_last + d) * P + SEL_STORE``, with ``d`` its skipped slots
+     - the same, with the ``T0``, ``P`` and ``SEL_STORE`` of ``F = 16``
    * - metric pass
      - ``S * N + 64``
+     - ``2 * S * N + 72``
    * - argmax
+     - ``C + 8``
      - ``C + 8``
    * - normalization
      - ``S + 64``
+     - ``2 * S + 64``
    * - projection pass
      - ``S * R + 64``, with ``R`` the streams of the active candidates plus ``Nc(c*) - 1 - j``
+     - ``2 * S * R + 72``
 
-The drop test of an iteration is part of its last projection pass. The job stops at the end of
-an argmax, and its result is pushed in the next cycle, or held until the result FIFO has room.
-For a selection job whose doorbell finds the queue empty, the engine idle and no result held::
+At ``F = 16`` a row is two beats of eight antennas, so the steps that read rows take two cycles a
+row, and the sums of both beats add eight cycles to the metric and projection passes. The drop
+test of an iteration is part of its last projection pass. The job stops at the end of an argmax, and its result is pushed in the next cycle,
+or held until the result FIFO has room. For a selection job whose doorbell finds the queue empty,
+the engine idle and no result held::
 
-   T_sel = 1 + (8 + C) + sum over passes of (T0 + (s_last + d) * P + 104 + 2P) + (S * N + 64)
+   T_sel = 1 + (8 + C) + sum over passes of (T0 + (s_last + d) * P + SEL_STORE) + T_METRIC
            + A * (C + 8) + sum over the chosen streams j of projected candidates of
-           ((S + 64) + (S * R_j + 64)) + 2
+           (T_NORM + T_PROJ(R_j)) + 2
 
-is the number of cycles from the doorbell's access cycle to the first cycle of ``irq``, where
-``A`` is the number of argmax steps and the last sum runs over the streams of each chosen
-candidate whose iteration did not stop after its argmax. ``RESULT_CYCLES_DOORBELL`` equals
-``T_sel`` and ``RESULT_CYCLES_DISPATCH`` equals ``T_sel - 9 - C``. With 32 single-stream
-candidates, ``s_last`` of 1,023, 16 samples and ``U_LIMIT = K_LIMIT = 8``, the four passes take
-about 265,000 cycles and the iterations at most about 6,000.
+is the number of cycles from the doorbell's access cycle to the first cycle of ``irq``, with the
+step times of the table for the job's frame (``T_METRIC``, ``T_NORM`` and ``T_PROJ(R)`` for the
+metric pass, the normalization and the projection pass), where ``A`` is the number of argmax steps
+and the last sum runs over the streams of each chosen candidate whose iteration did not stop after
+its argmax. ``RESULT_CYCLES_DOORBELL`` equals ``T_sel`` and ``RESULT_CYCLES_DISPATCH`` equals
+``T_sel - 9 - C``. With 32 single-stream candidates, ``s_last`` of 1,023, 16 samples and
+``U_LIMIT = K_LIMIT = 8``, the four passes take about 265,000 cycles at ``F = 8`` and about
+530,000 at ``F = 16``, and the iterations at most about 6,000 and 12,000.
 
 Under the memory contract, and with the layout conditions of section Job time met by each pass, no
 slot is skipped. Otherwise each skipped slot adds the ``P`` of its own pass.
@@ -1080,8 +1114,14 @@ Values are 25-bit floats: sign (24), exponent with bias 127 (23:16) and fraction
 * Complex multiply: ``re = add(mul(xr, yr), neg(mul(xi, yi)))`` and
   ``im = add(mul(xr, yi), mul(xi, yr))``. A conjugate negates the imaginary part of the operand
   before the multiply. Complex times real multiplies each part.
-* Every sum of up to eight terms uses the tree ``((t0 + t1) + (t2 + t3)) + ((t4 + t5) + (t6 +
+* Every sum of up to eight terms uses the tree ``T8 = ((t0 + t1) + (t2 + t3)) + ((t4 + t5) + (t6 +
   t7))`` with absent terms +0, on real and imaginary parts separately.
+* A sum over the antennas of a job is ``T8`` over active antennas 0 to 7 when the job's frame is
+  ``F = 8``, and ``T16 = add(T8(t0, ..., t7), T8(t8, ..., t15))`` over active antennas 0 to 15
+  when ``F = 16`` (section Flow), with absent terms +0. This holds for the entries of ``G``, the
+  products ``T`` of the residual, the column powers ``n_c`` and the selection's ``n(x)`` and
+  ``d``. Sums over streams or columns (``W``, the correction ``W E``, the Frobenius sum and the
+  row powers of the limit step) have at most eight terms and keep ``T8``.
 * The reciprocal and the reciprocal square root follow the algorithms in :doc:`arith`. The
   reciprocal of zero, and the reciprocal square root of zero or a negative value, give ``FP_MAX``
   with the overflow flag.
@@ -1164,10 +1204,10 @@ order and streams within a user in order, and row ``k`` of ``H`` is the conjugat
 4. Unless ``X = I``: ``T[k][c]`` is the dot product over ``a`` of ``H[k][a] · W[a][c]``,
    ``E[k][c] = δ(k,c) - (T[k][c] + X[k][c] · λ_k)``, and
    ``W[a][c] = W[a][c] + (dot product over k of W[a][k] · E[k][c])``.
-5. ``n_c`` is the 8-term sum over ``a`` of ``add(mul(re, re), mul(im, im))`` of ``W[a][c]``. For
+5. ``n_c`` is the sum over ``a`` of ``add(mul(re, re), mul(im, im))`` of ``W[a][c]``. For
    per-stream normalization ``s_c = mul(rsqrt(n_c), gain)``. For Frobenius normalization
-   ``s_c = mul(rsqrt(F), gain)`` for every column, where ``F`` is the 8-term sum of ``n_c`` over
-   ``c < K``.
+   ``s_c = mul(rsqrt(n_F), gain)`` for every column, where ``n_F`` is the 8-term sum of ``n_c``
+   over ``c < K``.
 6. The limit step (section Power limits) turns each ``s_c`` into ``s'_c``. It returns ``s_c``
    unchanged when the limit bit is clear.
 7. Each part of ``W[a][c] · s'_c`` is converted to Q1.11: multiplied by 2^11, rounded to the nearest

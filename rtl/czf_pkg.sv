@@ -4,13 +4,14 @@ package czf_pkg;
   // SIZES
   localparam int NANT = 16;  // physical transmit chains
   localparam int NLANE = 8;  // lanes of the sounding datapath, one beat of a vector over antennas
+  localparam int NBEAT = NANT / NLANE;  // beats of a vector over antennas at F = 16
   localparam int NSTREAM = 8;  // spatial streams
   localparam int NUSER = 8;
   localparam int MAX_NC = 4;  // streams per user
   localparam int ANT_W = 4;  // physical antenna
   localparam int LANE_W = 3;  // compact antenna within a beat
   localparam int ANT_COUNT_W = 5;  // holds 0..16
-  localparam int SOUND_ANT_MAX = 8;  // antennas a job may use until the sounding path takes 16
+  localparam int SOUND_ANT_MAX = 16;  // antennas a job may use
   localparam int STREAM_W = 3;
   localparam int USER_W = 3;
   localparam int COUNT8_W = 4;  // holds 0..8
@@ -28,7 +29,7 @@ package czf_pkg;
   localparam int NBANK = 2;
   localparam int JOBQ_DEPTH = 4;
   localparam int RESQ_DEPTH = 4;
-  localparam int PERIOD_W = 7;  // P = 8K, at most 64
+  localparam int PERIOD_W = 8;  // P = F K, at most 128
   localparam int NCAND = 32;  // candidates of a selection job
   localparam int CAND_W = 5;
   localparam int CAND_COUNT_W = 6;  // holds 0..32
@@ -165,7 +166,8 @@ package czf_pkg;
   } txv_code_e;
 
   localparam int TXV_LAT = 4;  // txv_valid to txv_resp_valid
-  localparam int T0 = 640;  // dispatch grant to the start of group 0
+  localparam int T0 = 640;  // dispatch grant to the start of group 0, F = 8
+  localparam int T0_WIDE = 896;  // the same at F = 16
   localparam int LIMIT_LAT = 48;  // limit step, scales of czf_wprod_norm to those of czf_wprod_out
   localparam int TXV_QUEUE_DEPTH = 2;
 
@@ -260,6 +262,7 @@ package czf_pkg;
   // The selection and limit fields lead, so the bit positions of the older fields stay where they
   // were.
   typedef struct packed {
+    logic                               wide;          // F = 16, Nt of 9 to 16
     logic                               sel;           // selection job, or a pass of one
     sel_job_t                           sel_job;
     logic                               limit;         // per-antenna power limits
@@ -270,7 +273,7 @@ package czf_pkg;
     logic [ANT_COUNT_W-1:0]             nt;            // popcount of ant_mask
     logic [COUNT8_W-1:0]                users;         // 1..8
     logic [COUNT8_W-1:0]                k;             // total streams
-    logic [PERIOD_W-1:0]                period;        // 8K
+    logic [PERIOD_W-1:0]                period;        // P = F K
     logic [NUSER-1:0][2:0]              nc;            // 1..4 a user
     logic [NUSER-1:0][STREAM_W-1:0]     first_stream;  // stream of each user's first column
     logic [NUSER-1:0][LAYOUT_W-1:0]     layout;
@@ -391,7 +394,7 @@ package czf_pkg;
   localparam logic [APB_ADDR_W-1:0] TMAP_WINDOW_BASE = 18'h10000;  // 16 KiB a slot
 
   localparam logic [31:0] ID_VALUE = 32'h435a_4642;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0500;
+  localparam logic [31:0] VERSION_VALUE = 32'h0002_0000;
 
   // CTRL bits, each a pulse on write
   localparam int CTRL_ABORT = 0;

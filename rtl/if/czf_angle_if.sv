@@ -5,7 +5,7 @@ interface czf_angle_if;
   logic                                  valid;
   logic [        1:0]                    angle_valid;
   logic [        1:0]                    is_psi;
-  logic [        1:0][       LANE_W-1:0] row;  // l for psi, k for phi, from 0
+  logic [        1:0][   DESC_ROW_W-1:0] row;  // l for psi, k for phi, from 0
   logic [        1:0][       LANE_W-1:0] col;  // i, from 0
   logic [        1:0][ANGLE_INDEX_W-1:0] index;  // angle in units of 2*pi/1024
   logic [ USER_W-1:0]                    user;

@@ -2,7 +2,7 @@
 interface czf_ginv_if;
   import czf_pkg::*;
 
-  // A group's first row leaves GINV_LAT_CYCLES + GINV_LAT_PERIODS * P cycles after its last G entry.
+  // A group's first row leaves GINV_LAT_CYCLES + GINV_LAT_PERIODS * 8K cycles after its last G entry.
   localparam int GINV_LAT_CYCLES = 32;
   localparam int GINV_LAT_PERIODS = 4;
 

@@ -1,4 +1,4 @@
-// Columns of each user's V, one a beat, from czf_givens to czf_gram.
+// Columns of each user's V, eight antennas a beat, from czf_givens to czf_gram and czf_sel.
 interface czf_vcol_if;
   import czf_pkg::*;
 
@@ -8,9 +8,10 @@ interface czf_vcol_if;
   logic                grp_last;  // job's last group
   logic [  USER_W-1:0] user;
   logic [STREAM_W-1:0] stream;  // row of H, users in order
-  logic                first;  // stream 0 of this group
-  logic                last;  // stream K-1 of this group
-  cfp_t [   NLANE-1:0] data;  // active antennas 0..Nt-1, zero above
+  logic                beat;  // compact rows 8 to 15, F = 16 only
+  logic                first;  // beat 0 of stream 0 of this group
+  logic                last;  // last beat of stream K-1 of this group
+  cfp_t [   NLANE-1:0] data;  // active antennas of the beat in mask order, zero from Nt
 
   modport givens(
       output valid,
@@ -19,6 +20,7 @@ interface czf_vcol_if;
       output grp_last,
       output user,
       output stream,
+      output beat,
       output first,
       output last,
       output data
@@ -31,6 +33,7 @@ interface czf_vcol_if;
       input grp_last,
       input user,
       input stream,
+      input beat,
       input first,
       input last,
       input data
@@ -43,6 +46,7 @@ interface czf_vcol_if;
       input grp_last,
       input user,
       input stream,
+      input beat,
       input first,
       input last,
       input data
