@@ -1,4 +1,4 @@
-// Rebuilds each user's V from its Givens angles, one column every eight cycles.
+// Rebuilds each user's V from its Givens angles, one column a frame of 8 or 16 cycles.
 module czf_givens
   import czf_pkg::*;
   import czf_givens_pkg::*;
@@ -10,36 +10,45 @@ module czf_givens
           czf_vcol_if.givens   vcol
 );
 
-  localparam int PHASE_W = 3;
-  localparam int HISTORY = STEPS - 1;  // columns launched in earlier frames that still have ops
+  localparam int PHASE_W = STEP_W;
+  localparam int AGE_W = $clog2(HISTORY);
 
-  // The launch schedule puts op n of a column at 8j + 7n, which needs this spacing.
-  if (STEP_SPACING != STEPS - 1) begin : g_spacing_error
-    $error("czf_givens: op spacing must be one less than the frame");
+  localparam int NARROW_SPAN = schedule_span(FRAME_NARROW);
+  localparam int WIDE_SPAN = schedule_span(FRAME_WIDE);
+
+  // Phase p serves op 7p mod F only while 7 is its own inverse modulo both frames.
+  if ((STEP_SPACING * STEP_SPACING) % FRAME_NARROW != 1 ||
+      (STEP_SPACING * STEP_SPACING) % FRAME_WIDE != 1) begin : g_spacing_error
+    $error("czf_givens: op spacing must be its own inverse modulo both frames");
+  end
+
+  if (NARROW_SPAN > HISTORY || WIDE_SPAN > HISTORY) begin : g_history_error
+    $error("czf_givens: a column's ops outlast the launch history");
   end
 
   // JOB SHAPE
-  // czf_jobctl refuses a job of more than NLANE antennas, so the count fits a lane count.
-  logic [COUNT8_W-1:0] job_nt;
-  logic [  USER_W-1:0] last_user;
-  logic [ STAGE_W-1:0] user_stages[NUSER];
+  logic                   wide;
+  logic [ANT_COUNT_W-1:0] job_nt;
+  logic [     USER_W-1:0] last_user;
+  logic [    STAGE_W-1:0] user_stages[NUSER];
 
-  assign job_nt = COUNT8_W'(cfg.job.nt);
+  assign wide = cfg.job.wide;
+  assign job_nt = cfg.job.nt;
   assign last_user = USER_W'(cfg.job.users - COUNT8_W'(1));
 
   for (genvar u = 0; u < NUSER; u++) begin : g_user_stages
-    logic [COUNT8_W-1:0] nc;
-    logic [COUNT8_W-1:0] nt_less_one;
+    logic [ANT_COUNT_W-1:0] nc;
+    logic [ANT_COUNT_W-1:0] nt_less_one;
 
-    assign nc = COUNT8_W'(cfg.job.nc[u]);
-    assign nt_less_one = job_nt - COUNT8_W'(1);
+    assign nc = ANT_COUNT_W'(cfg.job.nc[u]);
+    assign nt_less_one = job_nt - ANT_COUNT_W'(1);
     assign user_stages[u] = STAGE_W'(nc < nt_less_one ? nc : nt_less_one);
   end
 
   // ANGLE STORE
-  // One user's angles collect here by (type, row, col), then move to the stage banks as one
-  // write when the user's last beat has been seen. Entries the descriptor never names keep
-  // whatever the previous user left, which the specification allows.
+  // One user's angles collect here by (type, row, col), then move to the stage banks when the
+  // user's last beat has been seen. Entries the descriptor never names keep whatever the previous
+  // user left, which the specification allows.
   logic user_done;
   logic group_done;
 
@@ -47,43 +56,76 @@ module czf_givens
   assign group_done = user_done && angle.user == last_user;
 
   for (genvar s = 0; s < STAGES; s++) begin : g_store
-    localparam int ANGLES = bank_angles(s);
-    logic [2*ANGLES*ANGLE_INDEX_W-1:0] word;
+    logic [NBEAT-1:0][BANK_WIDTH-1:0] word;
 
-    always_ff @(posedge clk) begin
-      if (angle.valid) begin
-        for (int lane = 0; lane < 2; lane++) begin
-          for (int j = 0; j < ANGLES; j++) begin
-            if (angle.angle_valid[lane] && angle.col[lane] == LANE_W'(s)) begin
-              if (!angle.is_psi[lane] && angle.row[lane] == LANE_W'(s + j)) begin
-                word[j*ANGLE_INDEX_W+:ANGLE_INDEX_W] <= angle.index[lane];
-              end
-              if (angle.is_psi[lane] && angle.row[lane] == LANE_W'(s + 1 + j)) begin
-                word[(ANGLES+j)*ANGLE_INDEX_W+:ANGLE_INDEX_W] <= angle.index[lane];
+    for (genvar h = 0; h < NBEAT; h++) begin : g_half
+      for (genvar j = 0; j < BANK_SLOTS; j++) begin : g_slot
+        localparam int ROW = NLANE * h + j % NLANE;
+        localparam bit PSI = j >= NLANE;
+        logic [ANGLE_INDEX_W-1:0] value;
+
+        if (slot_used(s, h, j)) begin : g_used
+          always_ff @(posedge clk) begin
+            if (angle.valid) begin
+              for (int lane = 0; lane < 2; lane++) begin
+                if (angle.angle_valid[lane] && angle.col[lane] == LANE_W'(s) &&
+                    angle.is_psi[lane] == PSI && angle.row[lane] == DESC_ROW_W'(ROW)) begin
+                  value <= angle.index[lane];
+                end
               end
             end
           end
+        end else begin : g_unused
+          assign value = '0;
         end
+
+        assign word[h][j*ANGLE_INDEX_W+:ANGLE_INDEX_W] = value;
       end
     end
   end
 
-  logic                   bank_we;
-  logic [ANGLE_SET_W-1:0] bank_waddr;
+  // BANK WRITES
+  // Rows 0..7 are written in the cycle after the user's last beat, as one word. At F = 16 rows
+  // 8..15 follow from a copy in the next cycle, because the next user may already be changing
+  // the store. A user that ends one cycle after the previous one has a single beat, too few for
+  // its angles at F = 16, so its rows 0..7 give way to the previous user's rows 8..15.
+  logic                   low_write;
+  logic                   high_write;
+  logic [ANGLE_SET_W-1:0] low_set;
+  logic [ANGLE_SET_W-1:0] high_set;
   logic [ANGLE_SET_W-1:0] next_set;
+  logic                   bank_we;
+  logic [BANK_ADDR_W-1:0] bank_waddr;
+  logic [ BANK_WIDTH-1:0] bank_wdata [STAGES];
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.start || cfg.flush) begin
-      bank_we  <= 1'b0;
-      next_set <= '0;
+      low_write  <= 1'b0;
+      high_write <= 1'b0;
+      next_set   <= '0;
     end else begin
-      bank_we <= user_done;
+      low_write  <= user_done;
+      high_write <= low_write && wide;
       if (user_done) next_set <= next_set + ANGLE_SET_W'(1);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (user_done) bank_waddr <= next_set;
+    if (user_done) low_set <= next_set;
+    if (low_write) high_set <= low_set;
+  end
+
+  assign bank_we    = low_write || high_write;
+  assign bank_waddr = high_write ? {high_set, 1'b1} : {low_set, 1'b0};
+
+  for (genvar s = 0; s < STAGES; s++) begin : g_bank_data
+    logic [BANK_WIDTH-1:0] high_copy;
+
+    always_ff @(posedge clk) begin
+      if (low_write) high_copy <= g_store[s].word[1];
+    end
+
+    assign bank_wdata[s] = high_write ? high_copy : g_store[s].word[0];
   end
 
   // GROUP WINDOW
@@ -140,9 +182,11 @@ module czf_givens
   end
 
   // LAUNCH
-  // Column k of the group leaves in frame k, and a frame is eight cycles.
+  // Column k of the group leaves in frame k. Windows end a whole number of periods apart, so the
+  // phase is already 0 when a window end clears it.
   logic                   launching;
   logic [    PHASE_W-1:0] phase;
+  logic                   frame_end;
   logic [   STREAM_W-1:0] launch_stream;
   logic [     USER_W-1:0] launch_user;
   logic [   COLUMN_W-1:0] launch_column;
@@ -156,6 +200,7 @@ module czf_givens
   logic                   column_last;
   logic [   COUNT8_W-1:0] user_nc;
 
+  assign frame_end = phase == (wide ? PHASE_W'(FRAME_WIDE - 1) : PHASE_W'(FRAME_NARROW - 1));
   assign launch_now = launching && phase == '0;
   assign stream_last = COUNT8_W'(launch_stream) == cfg.job.k - COUNT8_W'(1);
   assign user_nc = COUNT8_W'(cfg.job.nc[launch_user]);
@@ -176,7 +221,7 @@ module czf_givens
       launch_user   <= '0;
       launch_column <= '0;
     end else begin
-      phase <= phase + PHASE_W'(1);
+      phase <= frame_end ? '0 : phase + PHASE_W'(1);
       if (launch_now) begin
         launch_count  <= launch_count + LAUNCH_W'(1);
         launch_stream <= launch_stream + STREAM_W'(1);
@@ -204,6 +249,7 @@ module czf_givens
 
   always_comb begin
     launch_token.valid     = launch_now;
+    launch_token.wide      = wide;
     launch_token.step      = '0;
     launch_token.nt        = job_nt;
     launch_token.stages    = user_stages[launch_user];
@@ -225,13 +271,30 @@ module czf_givens
   end
 
   // OP SCHEDULE
-  // At phase p > 0 the stages serve op 8 - p of the column launched 7 - p frames ago, and at
-  // phase 0 op 0 of the column launching now, so each phase serves one column and none collide.
+  // history[d] is the column launched d frames ago, counting the one launched at this frame's
+  // phase 0 as d = 0 from phase 1 on. Each phase serves one op of one column, so none collide.
+  logic [FRAME_WIDE-1:0][STEP_W-1:0] narrow_step;
+  logic [FRAME_WIDE-1:0][STEP_W-1:0] wide_step;
+  logic [FRAME_WIDE-1:0][ AGE_W-1:0] narrow_age;
+  logic [FRAME_WIDE-1:0][ AGE_W-1:0] wide_age;
+
+  for (genvar p = 0; p < FRAME_WIDE; p++) begin : g_schedule
+    assign narrow_step[p] = STEP_W'(schedule_step(FRAME_NARROW, p % FRAME_NARROW));
+    assign narrow_age[p]  = AGE_W'(schedule_age(FRAME_NARROW, p % FRAME_NARROW));
+    assign wide_step[p]   = STEP_W'(schedule_step(FRAME_WIDE, p));
+    assign wide_age[p]    = AGE_W'(schedule_age(FRAME_WIDE, p));
+  end
+
   logic      [HISTORY-1:0] history_valid;
   op_token_t               history       [HISTORY];  // valid and step unused
+  logic      [ STEP_W-1:0] phase_step;
+  logic      [  AGE_W-1:0] phase_age;
   op_token_t               scheduled;
   op_token_t               top_token;
   logic                    top_valid;
+
+  assign phase_step = wide ? wide_step[phase] : narrow_step[phase];
+  assign phase_age  = wide ? wide_age[phase] : narrow_age[phase];
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.flush) history_valid <= '0;
@@ -248,10 +311,10 @@ module czf_givens
   always_comb begin
     scheduled = launch_token;
     for (int d = 0; d < HISTORY; d++) begin
-      if (phase == PHASE_W'(HISTORY - d)) begin
+      if (phase != '0 && phase_age == AGE_W'(d)) begin
         scheduled       = history[d];
         scheduled.valid = history_valid[d];
-        scheduled.step  = STEP_W'(d + 1);
+        scheduled.step  = phase_step;
       end
     end
   end
@@ -266,7 +329,7 @@ module czf_givens
   end
 
   // ARRAY
-  // Rows flow from stage 3 down to stage 0. Rows 4..7 of the starting identity are zero.
+  // Rows flow from stage 3 down to stage 0. Rows 4..15 of the starting identity are zero.
   op_token_t              stage_token    [STAGES+1];
   cfp_t                   stage_row      [STAGES+1];
   logic      [STAGES-1:0] stage_overflow;
@@ -287,7 +350,7 @@ module czf_givens
         .flush     (cfg.flush),
         .bank_we   (bank_we),
         .bank_waddr(bank_waddr),
-        .bank_wdata(g_store[s].word),
+        .bank_wdata(bank_wdata[s]),
         .token_in  (stage_token[s+1]),
         .token_out (stage_token[s]),
         .row_in    (stage_row[s+1]),

@@ -4,17 +4,16 @@ module czf_givens_pe
   import czf_fp_pkg::*;
   import czf_givens_pkg::*;
 #(
-    parameter  int STAGE = 0,
-    localparam int WIDTH = bank_width(STAGE)
+    parameter int STAGE = 0
 ) (
     input logic clk,
     input logic rst_n,
     input logic flush,
 
-    // Angle bank writes, one user's angles of this column a write
+    // Angle bank writes, one half of a user's angles of this column a write
     input logic                   bank_we,
-    input logic [ANGLE_SET_W-1:0] bank_waddr,
-    input logic [      WIDTH-1:0] bank_wdata,
+    input logic [BANK_ADDR_W-1:0] bank_waddr,
+    input logic [ BANK_WIDTH-1:0] bank_wdata,
 
     input  op_token_t token_in,   // LOOKAHEAD cycles ahead of the op
     output op_token_t token_out,  // the same op, LOOKAHEAD cycles ahead of the next stage
@@ -23,64 +22,72 @@ module czf_givens_pe
     output logic      overflow
 );
 
-  localparam int ANGLES = bank_angles(STAGE);
-  localparam int SELECT_W = $clog2(ANGLES + 1);
-  localparam int SUM_W = COUNT8_W + 1;
+  localparam int SUM_W = ANT_COUNT_W + 1;
   localparam int ACTIVE_DEPTH = LOOKAHEAD + STAGE_LAT;
   localparam int PSI_DONE = LOOKAHEAD - 1 + ROTOR_LAT;  // active_pipe tap of the psi results
   localparam int PHI_DONE = LOOKAHEAD - 1 + STAGE_LAT;  // active_pipe tap of the phi results
 
   // DECODE
   // A column runs ops n = 0..Nt-1-STAGE here: rotations with incoming rows, then its own row.
-  logic [ SUM_W-1:0] step_end;
-  logic              rotate;
-  logic              own;
-  logic              active;
-  logic              use_angles;
-  logic [LANE_W-1:0] row_l;
-  logic              psi_present;
-  logic              phi_present;
+  logic [SUM_W-1:0] step_end;
+  logic             rotate;
+  logic             own;
+  logic             active;
+  logic             use_angles;
+  logic [ROW_W-1:0] row_l;
+  logic             psi_present;
+  logic             phi_present;
 
   assign step_end = SUM_W'(token_in.step) + SUM_W'(STAGE + 1);
   assign rotate = token_in.valid && step_end < SUM_W'(token_in.nt);
   assign own = token_in.valid && step_end == SUM_W'(token_in.nt);
   assign active = rotate || own;
   assign use_angles = STAGE_W'(STAGE) < token_in.stages;
-  assign row_l = LANE_W'(token_in.nt - COUNT8_W'(1) - COUNT8_W'(token_in.step));
+  assign row_l = ROW_W'(token_in.nt - ANT_COUNT_W'(1) - ANT_COUNT_W'(token_in.step));
   assign psi_present = rotate && use_angles;
   assign phi_present = use_angles && ((rotate && token_in.step != '0) || own);
 
+  // The entry of row l in its half is decoded here, a cycle ahead of the bank data, so that
+  // only an AND-OR tree follows the read.
+  logic [NLANE-1:0] phi_pick;
+  logic [NLANE-1:0] psi_pick;
+
+  always_comb begin
+    for (int j = 0; j < NLANE; j++) begin
+      phi_pick[j] = phi_present && row_l[LANE_W-1:0] == LANE_W'(j);
+      psi_pick[j] = psi_present && row_l[LANE_W-1:0] == LANE_W'(j);
+    end
+  end
+
   // ANGLE BANK
-  logic [WIDTH-1:0] bank_rdata;
+  logic [BANK_WIDTH-1:0] bank_rdata;
 
   czf_ram_1r1w #(
-      .DEPTH(ANGLE_SETS),
-      .WIDTH(WIDTH)
+      .DEPTH(BANK_DEPTH),
+      .WIDTH(BANK_WIDTH)
   ) u_bank (
       .clk  (clk),
       .rst_n(rst_n),
       .re   (active && use_angles),
-      .raddr(token_in.angle_set),
+      .raddr({token_in.angle_set, row_l[ROW_W-1]}),
       .rdata(bank_rdata),
       .we   (bank_we),
       .waddr(bank_waddr),
       .wdata(bank_wdata)
   );
 
-  logic [LANE_W-1:0] read_row;
-  logic              read_psi;
-  logic              read_phi;
-  logic              read_first;
-  logic              read_own;
-  logic              read_one;
+  logic [NLANE-1:0] read_phi_pick;
+  logic [NLANE-1:0] read_psi_pick;
+  logic             read_first;
+  logic             read_own;
+  logic             read_one;
 
   always_ff @(posedge clk) begin
-    read_row   <= row_l;
-    read_psi   <= psi_present;
-    read_phi   <= phi_present;
-    read_first <= token_in.step == '0;
-    read_own   <= own;
-    read_one   <= token_in.column == COLUMN_W'(STAGE);
+    read_phi_pick <= phi_pick;
+    read_psi_pick <= psi_pick;
+    read_first    <= token_in.step == '0;
+    read_own      <= own;
+    read_one      <= token_in.column == COLUMN_W'(STAGE);
   end
 
   // ANGLE SELECT
@@ -89,26 +96,24 @@ module czf_givens_pe
   // then exactly the held row whatever comes in, so no multiplexer sits before the multipliers.
   localparam logic [ANGLE_INDEX_W-1:0] QUARTER_TURN = ANGLE_INDEX_W'(2 ** (ANGLE_INDEX_W - 2));
 
-  logic [     SELECT_W-1:0] phi_select;
-  logic [     SELECT_W-1:0] psi_select;
+  logic [ANGLE_INDEX_W-1:0] phi_pick_index;
+  logic [ANGLE_INDEX_W-1:0] psi_pick_index;
   logic [ANGLE_INDEX_W-1:0] psi_index;
   logic [ANGLE_INDEX_W-1:0] phi_index;
 
-  assign phi_select = SELECT_W'(read_row) - SELECT_W'(STAGE);
-  assign psi_select = phi_select - SELECT_W'(1);
+  always_comb begin
+    phi_pick_index = '0;
+    psi_pick_index = '0;
+    for (int j = 0; j < NLANE; j++) begin
+      phi_pick_index |= {ANGLE_INDEX_W{read_phi_pick[j]}} & bank_rdata[j*ANGLE_INDEX_W+:ANGLE_INDEX_W];
+      psi_pick_index |= {ANGLE_INDEX_W{read_psi_pick[j]}} &
+          bank_rdata[(NLANE+j)*ANGLE_INDEX_W+:ANGLE_INDEX_W];
+    end
+  end
 
   always_ff @(posedge clk) begin
-    psi_index <= '0;
-    phi_index <= '0;
-    for (int j = 0; j < ANGLES; j++) begin
-      if (read_phi && phi_select == SELECT_W'(j)) begin
-        phi_index <= bank_rdata[j*ANGLE_INDEX_W+:ANGLE_INDEX_W];
-      end
-      if (read_psi && psi_select == SELECT_W'(j)) begin
-        psi_index <= bank_rdata[(ANGLES+j)*ANGLE_INDEX_W+:ANGLE_INDEX_W];
-      end
-    end
-    if (read_own) psi_index <= QUARTER_TURN;
+    phi_index <= phi_pick_index;
+    psi_index <= read_own ? QUARTER_TURN : psi_pick_index;
   end
 
   logic select_first;

@@ -97,7 +97,7 @@ module czf_unpack_field
   logic        [  GROUP_W-1:0] j_grp;
   logic                        j_grp_first;
   logic                        j_grp_last;
-  // The reserved bits and the row's bit 3 of the entries are not used.
+  // The reserved bits of the entries are not used.
   /* verilator lint_off UNUSEDSIGNAL */
   desc_entry_t                 j_entry0;
   desc_entry_t                 j_entry1;
@@ -123,9 +123,6 @@ module czf_unpack_field
   end
 
   // STAGE J: FIELDS AND ANGLE INDICES
-  // The angle row is a lane of the sounding path, so the entry's row bit 3 is dropped. An entry with
-  // a row of 8 or above lies outside every job that can run, whose Nt is at most 8, and the weights
-  // of its user are undefined.
   logic [WIDTH_W-1:0] width0;
   logic [WIDTH_W-1:0] width1;
   logic [ CODE_W-1:0] code0;
@@ -151,7 +148,7 @@ module czf_unpack_field
   always_ff @(posedge clk) begin
     angle.angle_valid <= send;
     angle.is_psi      <= {j_entry1.kind == FIELD_PSI, j_entry0.kind == FIELD_PSI};
-    angle.row         <= {j_entry1.row_low, j_entry0.row_low};
+    angle.row         <= {j_entry1.row_high, j_entry1.row_low, j_entry0.row_high, j_entry0.row_low};
     angle.col         <= {j_entry1.col, j_entry0.col};
     angle.index[0]    <= angle_index(j_entry0.kind == FIELD_PSI, width0, code0);
     angle.index[1]    <= angle_index(j_entry1.kind == FIELD_PSI, width1, code1);

@@ -23,6 +23,8 @@ module czf_unpack_check
     input logic        [         1:0]                    angle_valid,
     input logic        [         1:0]                    is_psi,
     input logic        [         1:0][ANGLE_INDEX_W-1:0] index,
+    input logic        [         1:0][   DESC_ROW_W-1:0] row,
+    input logic        [         1:0][       LANE_W-1:0] col,
     input logic        [  USER_W-1:0]                    beat_user,
     input logic                                          desc_rd_en,
     input logic        [LAYOUT_W-1:0]                    desc_rd_layout,
@@ -114,6 +116,16 @@ module czf_unpack_check
 
     a_psi_range :
     assert property (@(posedge clk) disable iff (!judge) beat_valid && angle_valid[s] && is_psi[s] |-> index[s][ANGLE_INDEX_W-1-:2] == '0);
+
+    // The table refuses other rows on write, and the row's bit 3 comes with the angle. A psi row
+    // of 15 is the largest that four bits hold.
+    a_phi_row :
+    assert property (@(posedge clk) disable iff (!judge) beat_valid && angle_valid[s] && !is_psi[s] |->
+        row[s] <= DESC_ROW_W'(PHI_MAX_ROW) && DESC_ROW_W'(col[s]) <= row[s]);
+
+    a_psi_row :
+    assert property (@(posedge clk) disable iff (!judge) beat_valid && angle_valid[s] && is_psi[s] |->
+        DESC_ROW_W'(col[s]) < row[s]);
   end
 
   // DESCRIPTOR READS
@@ -287,6 +299,8 @@ bind czf_unpack czf_unpack_check #(
     .angle_valid    (angle.angle_valid),
     .is_psi         (angle.is_psi),
     .index          (angle.index),
+    .row            (angle.row),
+    .col            (angle.col),
     .beat_user      (angle.user),
     .desc_rd_en     (desc.rd_en),
     .desc_rd_layout (desc.rd_layout),

@@ -3,9 +3,12 @@ module czf_givens_tb;
   import czf_pkg::*;
 
   // Latency of the architecture notes: stream k of a group leaves P + 98 + 8k cycles after the
-  // group's first angle beat.
-  localparam int FIRST_COLUMN_LAT = 98;
-  localparam int COLUMN_SPACING = 8;
+  // group's first angle beat at F = 8. At F = 16 stream 0 waits for op 15 of stage 0, eight ops
+  // of 7 cycles later than op 7, and beat 1 follows beat 0.
+  localparam int NARROW_FRAME = 8;
+  localparam int WIDE_FRAME = 16;
+  localparam int NARROW_COLUMN_LAT = 98;
+  localparam int WIDE_COLUMN_LAT = NARROW_COLUMN_LAT + 7 * (WIDE_FRAME - NARROW_FRAME);
   localparam int MAX_GROUPS_A_JOB = 12;
   localparam int DRAIN_CYCLES = 400;
 
@@ -20,9 +23,11 @@ module czf_givens_tb;
   class case_c;
     int                nt;
     int                nc;
+    bit                paired;  // sent two angles a beat, so the leading two share one
+    bit                partial;  // angles left out, so V is undefined and not compared
     angle_t            angles[   $];
-    bit     [FP_W-1:0] v_re  [NLANE] [MAX_NC];
-    bit     [FP_W-1:0] v_im  [NLANE] [MAX_NC];
+    bit     [FP_W-1:0] v_re  [NANT]  [MAX_NC];
+    bit     [FP_W-1:0] v_im  [NANT]  [MAX_NC];
   endclass
 
   case_c cases[$];
@@ -48,7 +53,7 @@ module czf_givens_tb;
       if (fields < 1) continue;
       if (word == "case") begin
         current = new();
-        void'($sscanf(line, "case %d %d", current.nt, current.nc));
+        void'($sscanf(line, "case %d %d %d", current.nt, current.nc, current.paired));
       end else if (word == "angle") begin
         void'($sscanf(
             line,
@@ -106,7 +111,9 @@ module czf_givens_tb;
   } job_plan_t;
 
   typedef struct {
-    int due;         // edge count at which the monitor must see the column
+    int due;         // edge count at which the monitor must see the beat
+    int beat;
+    bit wide;
     int grp;
     bit grp_first;
     bit grp_last;
@@ -202,6 +209,38 @@ module czf_givens_tb;
     return plan;
   endfunction
 
+  // Users of one stream at 16 antennas, the middle one with only its first two angles, so its
+  // one beat follows the previous user's last beat and its rows 0..7 give way to the previous
+  // user's rows 8..15. The users around it must still get exact columns.
+  function automatic job_plan_t plan_partial(input int groups);
+    job_plan_t plan;
+    int        shape_cases[$];
+    case_c     short_case;
+    plan = '{default: 0};
+    foreach (cases[i]) if (cases[i].nt == NANT && cases[i].nc == 1) shape_cases.push_back(i);
+    if (shape_cases.size() < 3) return plan;
+    short_case = new();
+    short_case.nt = NANT;
+    short_case.nc = 1;
+    short_case.partial = 1'b1;
+    for (int a = 0; a < 2; a++) short_case.angles.push_back(cases[shape_cases[0]].angles[a]);
+    cases.push_back(short_case);
+    plan.nt = NANT;
+    plan.users = 3;
+    plan.k = 3;
+    plan.groups = groups;
+    for (int u = 0; u < plan.users; u++) begin
+      plan.nc[u] = 1;
+      plan.first_stream[u] = u;
+    end
+    for (int g = 0; g < groups; g++) begin
+      plan.group_case[g][0] = shape_cases[(2*g+1)%shape_cases.size()];
+      plan.group_case[g][1] = cases.size() - 1;
+      plan.group_case[g][2] = shape_cases[(2*g+2)%shape_cases.size()];
+    end
+    return plan;
+  endfunction
+
   // BEATS
   typedef struct {
     bit       valid;
@@ -223,15 +262,21 @@ module czf_givens_tb;
     bit idle;
   } slot_t;
 
-  function automatic void draw_pattern(input job_plan_t plan, output slot_t pattern[$]);
+  function automatic int frame_of(input int nt);
+    return nt > NLANE ? WIDE_FRAME : NARROW_FRAME;
+  endfunction
+
+  // A dense pattern sends two angles in every beat with no idle cycle.
+  function automatic void draw_pattern(input job_plan_t plan, input bit dense,
+                                       output slot_t pattern[$]);
     int period;
     int budget;
     int angles;
     int taken;
     slot_t slot;
-    period = 8 * plan.k;
+    period = frame_of(plan.nt) * plan.k;
     pattern.delete();
-    for (int attempt = 0; attempt < 2; attempt++) begin
+    for (int attempt = dense ? 1 : 0; attempt < 2; attempt++) begin
       pattern.delete();
       for (int u = 0; u < plan.users; u++) begin
         angles = cases[plan.group_case[0][u]].angles.size();
@@ -270,7 +315,7 @@ module czf_givens_tb;
     angle.user_last   <= 1'b0;
   endtask
 
-  task automatic run_job(input job_plan_t plan, input int flush_group);
+  task automatic run_job(input job_plan_t plan, input int flush_group, input bit dense = 1'b0);
     slot_t                            pattern     [    $];
     int                               period;
     int                               next_angle  [NUSER];
@@ -282,14 +327,19 @@ module czf_givens_tb;
     job_t                             job;
     logic    [1:0]                    lanes_valid;
     logic    [1:0]                    lanes_psi;
-    logic    [1:0][        LANE_W-1:0] lanes_row;
+    logic    [1:0][    DESC_ROW_W-1:0] lanes_row;
     logic    [1:0][        LANE_W-1:0] lanes_col;
     logic    [1:0][ANGLE_INDEX_W-1:0] lanes_index;
+    int                               frame;
+    int                               column_lat;
 
-    period = 8 * plan.k;
-    draw_pattern(plan, pattern);
+    frame = frame_of(plan.nt);
+    column_lat = frame == WIDE_FRAME ? WIDE_COLUMN_LAT : NARROW_COLUMN_LAT;
+    period = frame * plan.k;
+    draw_pattern(plan, dense, pattern);
 
     job = '0;
+    job.wide = frame == WIDE_FRAME;
     job.nt = ANT_COUNT_W'(plan.nt);
     job.users = COUNT8_W'(plan.users);
     job.k = COUNT8_W'(plan.k);
@@ -328,7 +378,7 @@ module czf_givens_tb;
           next_angle[pattern[p].user]++;
           lanes_valid[lane] = 1'b1;
           lanes_psi[lane]   = a.is_psi;
-          lanes_row[lane]   = LANE_W'(a.row);
+          lanes_row[lane]   = DESC_ROW_W'(a.row);
           lanes_col[lane]   = LANE_W'(a.col);
           lanes_index[lane] = ANGLE_INDEX_W'(a.index);
         end
@@ -346,17 +396,20 @@ module czf_givens_tb;
         if (pattern[p].user_last && pattern[p].user == plan.users - 1 && g != flush_group) begin
           for (int u = 0; u < plan.users; u++) begin
             for (int c = 0; c < plan.nc[u]; c++) begin
-              entry.stream = plan.first_stream[u] + c;
-              entry.due = first_edge + 1 + period + FIRST_COLUMN_LAT
-                  + COLUMN_SPACING * entry.stream;
-              entry.grp = g;
-              entry.grp_first = g == 0;
-              entry.grp_last = g == plan.groups - 1;
-              entry.user = u;
-              entry.column = c;
-              entry.nt = plan.nt;
-              entry.case_index = plan.group_case[g][u];
-              expected.push_back(entry);
+              for (int b = 0; b < frame / NLANE; b++) begin
+                entry.stream = plan.first_stream[u] + c;
+                entry.beat = b;
+                entry.wide = frame == WIDE_FRAME;
+                entry.due = first_edge + 1 + period + column_lat + frame * entry.stream + b;
+                entry.grp = g;
+                entry.grp_first = g == 0;
+                entry.grp_last = g == plan.groups - 1;
+                entry.user = u;
+                entry.column = c;
+                entry.nt = plan.nt;
+                entry.case_index = plan.group_case[g][u];
+                expected.push_back(entry);
+              end
             end
           end
         end
@@ -396,32 +449,36 @@ module czf_givens_tb;
       bit      ok;
       ok = 1'b1;
       if (expected.size() == 0) begin
-        $display("ERROR: column of group %0d stream %0d not expected", vcol.grp, vcol.stream);
+        $display("ERROR: beat %0d of group %0d stream %0d not expected", vcol.beat, vcol.grp,
+                 vcol.stream);
         failed++;
       end else begin
         e = expected.pop_front();
         if (edges != e.due) begin
-          $display("ERROR: group %0d stream %0d at edge %0d, expected %0d", e.grp, e.stream, edges,
-                   e.due);
+          $display("ERROR: group %0d stream %0d beat %0d at edge %0d, expected %0d", e.grp,
+                   e.stream, e.beat, edges, e.due);
           ok = 1'b0;
         end
         if (vcol.grp != GROUP_W'(e.grp) || vcol.grp_first != e.grp_first
             || vcol.grp_last != e.grp_last || vcol.user != USER_W'(e.user)
-            || vcol.stream != STREAM_W'(e.stream) || vcol.first != (e.stream == 0)
-            || vcol.last != (e.stream == 32'(cfg.job.k) - 1)) begin
-          $display("ERROR: group %0d stream %0d: wrong tags", e.grp, e.stream);
+            || vcol.stream != STREAM_W'(e.stream) || vcol.beat != 1'(e.beat)
+            || vcol.first != (e.stream == 0 && e.beat == 0)
+            || vcol.last != (e.stream == 32'(cfg.job.k) - 1 && (e.beat == 1 || !e.wide))) begin
+          $display("ERROR: group %0d stream %0d beat %0d: wrong tags", e.grp, e.stream, e.beat);
           ok = 1'b0;
         end
-        for (int r = 0; r < NLANE; r++) begin
+        for (int lane = 0; lane < NLANE && !cases[e.case_index].partial; lane++) begin
+          int            r;
           bit [FP_W-1:0] want_re;
           bit [FP_W-1:0] want_im;
+          r = NLANE * e.beat + lane;
           want_re = r < e.nt ? cases[e.case_index].v_re[r][e.column] : '0;
           want_im = r < e.nt ? cases[e.case_index].v_im[r][e.column] : '0;
-          if (vcol.data[r].re !== want_re || vcol.data[r].im !== want_im) begin
+          if (vcol.data[lane].re !== want_re || vcol.data[lane].im !== want_im) begin
             $display(
                 "ERROR: group %0d stream %0d (Nt %0d Nc %0d) row %0d: %07h %07h, want %07h %07h",
-                e.grp, e.stream, e.nt, cases[e.case_index].nc, r, vcol.data[r].re, vcol.data[r].im,
-                want_re, want_im);
+                e.grp, e.stream, e.nt, cases[e.case_index].nc, r, vcol.data[lane].re,
+                vcol.data[lane].im, want_re, want_im);
             ok = 1'b0;
           end
         end
@@ -479,6 +536,52 @@ module czf_givens_tb;
         jobs++;
       end
     end
+
+    // F = 16: a flush with a group in the array, then the densest modes at 16 antennas, eight
+    // users of one stream, two of four, one of four and one of one.
+    for (int i = 0; i < cases.size(); i++) if (cases[i].nt == NANT) pool.push_back(i);
+    plan = plan_job(NANT, pool);
+    if (plan.groups > 3) run_job(plan, 2);
+    pool.delete();
+
+    plan = plan_uniform(NANT, 1, 8, MAX_GROUPS_A_JOB);
+    if (plan.users != 0) run_job(plan, MAX_GROUPS_A_JOB + 1);
+    plan = plan_uniform(NANT, 4, 2, MAX_GROUPS_A_JOB);
+    if (plan.users != 0) run_job(plan, MAX_GROUPS_A_JOB + 1);
+    plan = plan_uniform(NANT, 4, 1, MAX_GROUPS_A_JOB);
+    if (plan.users != 0) run_job(plan, MAX_GROUPS_A_JOB + 1);
+    plan = plan_uniform(NANT, 1, 1, MAX_GROUPS_A_JOB);
+    if (plan.users != 0) run_job(plan, MAX_GROUPS_A_JOB + 1);
+    jobs += 4;
+
+    plan = plan_partial(4);
+    if (plan.users != 0) run_job(plan, MAX_GROUPS_A_JOB + 1, 1'b1);
+    jobs++;
+
+    // Paired cases alone, two angles a beat, so phi(14, 3) and psi(15, 3) arrive together.
+    foreach (cases[i]) begin
+      if (cases[i].paired) begin
+        pool.push_back(i);
+        plan = plan_job(cases[i].nt, pool);
+        run_job(plan, MAX_GROUPS_A_JOB + 1, 1'b1);
+        pool.delete();
+        jobs++;
+      end
+    end
+
+    for (int nt = NLANE + 1; nt <= NANT; nt++) begin
+      for (int i = 0; i < cases.size(); i++) if (cases[i].nt == nt) pool.push_back(i);
+      while (pool.size() > 0) begin
+        plan = plan_job(nt, pool);
+        run_job(plan, MAX_GROUPS_A_JOB + 1);
+        jobs++;
+      end
+    end
+
+    // Back to F = 8 after the wide jobs.
+    plan = plan_uniform(NLANE, 1, 8, MAX_GROUPS_A_JOB);
+    if (plan.users != 0) run_job(plan, MAX_GROUPS_A_JOB + 1);
+    jobs++;
 
     if (expected.size() != 0) begin
       $display("ERROR: %0d columns never came out", expected.size());
