@@ -284,7 +284,6 @@ module czf_gj
       .rst_n            (rst_n),
       .clear            (clear),
       .k                (k),
-      .period           (period),
       .su               (su),
       .lane_used        (lane_used),
       .arrive           (arrive),

@@ -11,7 +11,6 @@ module czf_gj_drain
     input  logic                             rst_n,
     input  logic                             clear,
     input  logic          [    COUNT8_W-1:0] k,
-    input  logic          [    PERIOD_W-1:0] period,
     input  logic                             su,
     input  logic          [     NSTREAM-1:0] lane_used,
     // Group arrival
@@ -50,9 +49,10 @@ module czf_gj_drain
   end
 
   // Arrival is seen one cycle after the last entry, and the read starts READ_LAT cycles before
-  // the first row leaves.
+  // the first row leaves. The K pivot steps take the same cycles at both frames, so the release
+  // waits GINV_LAT_PERIODS periods of F = 8, 8K cycles each, also when P is 16K.
   assign release_delay = TIME_W'(ginv.GINV_LAT_CYCLES - 1 - READ_LAT)
-      + TIME_W'(period) * TIME_W'(ginv.GINV_LAT_PERIODS);
+      + TIME_W'(k) * TIME_W'(NLANE * ginv.GINV_LAT_PERIODS);
 
   // GROUP QUEUE
   typedef struct packed {

@@ -14,16 +14,20 @@ module czf_gram
           czf_wwrite_if.mon  wwrite
 );
 
-  // H skew buffer: a slot of eight rows for each of the last 16 groups
+  // H skew buffer: a slot of eight streams of NBEAT rows for each of the last 16 groups
   localparam int HBUF_GROUP_W = 4;
-  localparam int HBUF_DEPTH = (2 ** HBUF_GROUP_W) * NSTREAM;
+  localparam int HBUF_DEPTH = (2 ** HBUF_GROUP_W) * NSTREAM * NBEAT;
   localparam int HROW_W = $bits(cfp_t) * NLANE;
 
   // Output delay ring, which puts the last entry of every group at a fixed time
-  localparam int RING_W = 6;
+  localparam int RING_W = 7;
   localparam int RING_DEPTH = 2 ** RING_W;
   localparam int MAX_ENTRIES = NSTREAM * (NSTREAM + 1) / 2;
   localparam int RING_SPAN = MAX_ENTRIES + 1;  // read distance of the last entry at K = 8 is 1
+
+  // Entry pipeline: the dot product and the lambda add, with the beat sum between at F = 16
+  localparam int SUM_LAT = DOT8_LAT + FADD_LAT;
+  localparam int WIDE_SUM_LAT = DOT8_LAT + 2 * FADD_LAT;
 
   typedef logic [NLANE-1:0][$bits(cfp_t)-1:0] hrow_t;
 
@@ -56,19 +60,23 @@ module czf_gram
   endfunction
 
   // H ROWS
-  // Row k of H is the conjugate of stream k's column, with antennas at and above Nt zeroed. The
-  // passes of a selection job send their columns and SNR codes to czf_sel only, so no G entry, no
-  // lambda and no weight follows from them.
+  // Row k of H is the conjugate of stream k's column, with antennas at and above Nt zeroed. At
+  // F = 16 a row is two beats, compact antennas 0 to 7 and 8 to 15. The passes of a selection job
+  // send their columns and SNR codes to czf_sel only, so no G entry, no lambda and no weight
+  // follows from them.
   logic                 sel_pass;
+  logic                 wide;
   logic                 row_valid;
   logic                 row_last;
   logic  [STREAM_W-1:0] row_stream;
+  logic                 row_beat;
   logic  [ GROUP_W-1:0] row_grp;
   logic                 row_grp_first;
   logic                 row_grp_last;
   hrow_t                row_data;
 
   assign sel_pass = cfg.job.sel;
+  assign wide     = cfg.job.wide;
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.flush) row_valid <= 1'b0;
@@ -78,11 +86,12 @@ module czf_gram
   always_ff @(posedge clk) begin
     row_last      <= vcol.last;
     row_stream    <= vcol.stream;
+    row_beat      <= vcol.beat;
     row_grp       <= vcol.grp;
     row_grp_first <= vcol.grp_first;
     row_grp_last  <= vcol.grp_last;
     for (int a = 0; a < NLANE; a++) begin
-      if (ANT_COUNT_W'(a) < cfg.job.nt) begin
+      if (ANT_COUNT_W'({vcol.beat, LANE_W'(a)}) < cfg.job.nt) begin
         row_data[a] <= {fp_neg(vcol.data[a].im), vcol.data[a].re};
       end else begin
         row_data[a] <= '0;
@@ -111,10 +120,10 @@ module czf_gram
       .clk  (clk),
       .rst_n(rst_n),
       .re   (hrow.rd_en),
-      .raddr({read_grp[HBUF_GROUP_W-1:0], hrow.rd_row}),
+      .raddr({read_grp[HBUF_GROUP_W-1:0], hrow.rd_row, hrow.rd_beat}),
       .rdata(hbuf_rdata),
       .we   (row_valid),
-      .waddr({row_grp[HBUF_GROUP_W-1:0], row_stream}),
+      .waddr({row_grp[HBUF_GROUP_W-1:0], row_stream, row_beat}),
       .wdata(row_data)
   );
 
@@ -122,25 +131,33 @@ module czf_gram
     hrow.rd_data <= hbuf_rdata;
   end
 
-  // The current group's rows again, for the dot products. A column arrives at most every eight
-  // cycles, so a row is overwritten by the next group only after its last read here.
+  // The current group's rows again, for the dot products, in one array a beat so that each stays
+  // small enough for flops. A column arrives at most every F cycles, so a row is overwritten by
+  // the next group only after its last read here.
   logic                 read_en;
   logic  [STREAM_W-1:0] read_row;
+  logic                 read_beat;
+  logic                 rdata_beat;
+  hrow_t                beat_rdata  [NBEAT];
   hrow_t                local_rdata;
 
-  czf_ram_1r1w #(
-      .DEPTH(NSTREAM),
-      .WIDTH(HROW_W)
-  ) u_rows (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .re   (read_en),
-      .raddr(read_row),
-      .rdata(local_rdata),
-      .we   (row_valid),
-      .waddr(row_stream),
-      .wdata(row_data)
-  );
+  for (genvar b = 0; b < NBEAT; b++) begin : g_rows
+    czf_ram_1r1w #(
+        .DEPTH(NSTREAM),
+        .WIDTH(HROW_W)
+    ) u_rows (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .re   (read_en && read_beat == 1'(b)),
+        .raddr(read_row),
+        .rdata(beat_rdata[b]),
+        .we   (row_valid && row_beat == 1'(b)),
+        .waddr(row_stream),
+        .wdata(row_data)
+    );
+  end
+
+  assign local_rdata = beat_rdata[rdata_beat];
 
   // ROW LAMBDA
   logic lambda_overflow;
@@ -165,11 +182,13 @@ module czf_gram
   );
 
   // ENTRY SEQUENCE
-  // Entries leave in row-major order of the upper triangle, one a cycle, once the group's last
-  // row is in.
+  // Entries leave in row-major order of the upper triangle once the group's last row is in. An
+  // entry takes one cycle at F = 8, and two at F = 16, beat 0 of row c first.
   logic                computing;
   logic [STREAM_W-1:0] entry_row;
   logic [STREAM_W-1:0] entry_col;
+  logic                entry_beat;
+  logic                entry_done;  // last beat of the entry
   logic [STREAM_W-1:0] last_stream;
   logic                row_end;
   logic                group_end;
@@ -180,24 +199,32 @@ module czf_gram
   assign last_stream = STREAM_W'(cfg.job.k - COUNT8_W'(1));
   assign row_end     = entry_col == last_stream;
   assign group_end   = row_end && entry_row == last_stream;
+  assign entry_done  = !wide || entry_beat;
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.flush) begin
-      computing <= 1'b0;
-      entry_row <= '0;
-      entry_col <= '0;
+      computing  <= 1'b0;
+      entry_row  <= '0;
+      entry_col  <= '0;
+      entry_beat <= 1'b0;
     end else if (row_valid && row_last) begin
-      computing <= 1'b1;
-      entry_row <= '0;
-      entry_col <= '0;
+      computing  <= 1'b1;
+      entry_row  <= '0;
+      entry_col  <= '0;
+      entry_beat <= 1'b0;
     end else if (computing) begin
-      if (group_end) begin
-        computing <= 1'b0;
+      if (!entry_done) begin
+        entry_beat <= 1'b1;
+      end else if (group_end) begin
+        computing  <= 1'b0;
+        entry_beat <= 1'b0;
       end else if (row_end) begin
-        entry_row <= entry_row + STREAM_W'(1);
-        entry_col <= entry_row + STREAM_W'(1);
+        entry_row  <= entry_row + STREAM_W'(1);
+        entry_col  <= entry_row + STREAM_W'(1);
+        entry_beat <= 1'b0;
       end else begin
-        entry_col <= entry_col + STREAM_W'(1);
+        entry_col  <= entry_col + STREAM_W'(1);
+        entry_beat <= 1'b0;
       end
     end
   end
@@ -210,11 +237,13 @@ module czf_gram
     end
   end
 
-  assign read_en  = computing;
-  assign read_row = entry_col;
+  assign read_en   = computing;
+  assign read_row  = entry_col;
+  assign read_beat = entry_beat;
 
   entry_tag_t read_tag;
   logic       read_valid;
+  logic       read_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.flush) read_valid <= 1'b0;
@@ -222,6 +251,8 @@ module czf_gram
   end
 
   always_ff @(posedge clk) begin
+    read_done          <= entry_done;
+    rdata_beat         <= entry_beat;
     read_tag.grp       <= group_grp;
     read_tag.grp_first <= group_grp_first;
     read_tag.grp_last  <= group_grp_last;
@@ -231,21 +262,22 @@ module czf_gram
   end
 
   // OPERANDS
-  // Row r is kept in a register from its diagonal entry on, since its slot may be rewritten.
-  // Row c is conjugated before its register rather than inside czf_cdot8, which keeps the
-  // negation off the multiplier inputs and gives the same bits.
+  // Row r is kept in a register, one for each beat, from its diagonal entry on, since its slot
+  // may be rewritten. Row c is conjugated before its register rather than inside czf_cdot8, which
+  // keeps the negation off the multiplier inputs and gives the same bits.
   logic       diagonal;
-  hrow_t      pivot_row;
+  hrow_t      pivot_row  [NBEAT];
   hrow_t      left_row;
   cfp_t       left       [NLANE];
   cfp_t       right      [NLANE];
   cfp_t       column     [NLANE];
   logic       dot_valid;
+  logic       dot_last;
   entry_tag_t dot_tag;
   fp_t        dot_addend;
 
   assign diagonal = read_tag.row == read_tag.col;
-  assign left_row = diagonal ? local_rdata : pivot_row;
+  assign left_row = diagonal ? local_rdata : pivot_row[rdata_beat];
 
   always_comb begin
     for (int a = 0; a < NLANE; a++) begin
@@ -255,12 +287,17 @@ module czf_gram
   end
 
   always_ff @(posedge clk) begin
-    if (read_valid && diagonal) pivot_row <= local_rdata;
+    if (read_valid && diagonal) pivot_row[rdata_beat] <= local_rdata;
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || cfg.flush) dot_valid <= 1'b0;
-    else dot_valid <= read_valid;
+    if (!rst_n || cfg.flush) begin
+      dot_valid <= 1'b0;
+      dot_last  <= 1'b0;
+    end else begin
+      dot_valid <= read_valid;
+      dot_last  <= read_valid && read_done;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -272,12 +309,23 @@ module czf_gram
     dot_addend <= diagonal ? lambda.lambda[read_tag.row] : FP_ZERO;
   end
 
-  // DOT PRODUCT AND LAMBDA
-  // Off the diagonal the adder adds +0, which returns the dot product unchanged.
+  // DOT PRODUCT, BEAT SUM AND LAMBDA
+  // At F = 16 the trees of beats 0 and 1 leave czf_cdot8 on consecutive cycles and one complex
+  // add joins them before the lambda add. Off the diagonal the lambda adder adds +0, which returns
+  // the sum unchanged.
   cfp_t       dot;
   logic       dot_overflow;
   fp_t        late_addend;
   entry_tag_t late_tag;
+  cfp_t       beat_held;
+  cfp_t       beat_sum;
+  logic       beat_overflow;
+  fp_t        beat_addend;
+  entry_tag_t beat_tag;
+  fp_t        sum_re;
+  fp_t        sum_addend;
+  fp_t        sum_im;
+  entry_tag_t sum_tag;
   fp_t        late_im;
   cfp_t       entry;
   entry_tag_t entry_tag;
@@ -301,10 +349,37 @@ module czf_gram
       .q  ({late_addend, late_tag})
   );
 
+  always_ff @(posedge clk) begin
+    beat_held <= dot;
+  end
+
+  czf_cadd u_beats (
+      .clk     (clk),
+      .a       (beat_held),
+      .b       (dot),
+      .subtract(1'b0),
+      .y       (beat_sum),
+      .overflow(beat_overflow)
+  );
+
+  czf_arith_delay #(
+      .WIDTH($bits(fp_t) + $bits(entry_tag_t)),
+      .DEPTH(FADD_LAT)
+  ) u_beat_side (
+      .clk(clk),
+      .d  ({late_addend, late_tag}),
+      .q  ({beat_addend, beat_tag})
+  );
+
+  assign sum_re     = wide ? beat_sum.re : dot.re;
+  assign sum_im     = wide ? beat_sum.im : dot.im;
+  assign sum_addend = wide ? beat_addend : late_addend;
+  assign sum_tag    = wide ? beat_tag : late_tag;
+
   czf_fadd u_lambda (
       .clk     (clk),
-      .a       (dot.re),
-      .b       (late_addend),
+      .a       (sum_re),
+      .b       (sum_addend),
       .y       (entry.re),
       .overflow(sum_overflow)
   );
@@ -314,27 +389,38 @@ module czf_gram
       .DEPTH(FADD_LAT)
   ) u_sum_side (
       .clk(clk),
-      .d  ({dot.im, late_tag}),
+      .d  ({sum_im, sum_tag}),
       .q  ({late_im, entry_tag})
   );
 
   assign entry.im = late_im;
 
-  logic [DOT8_LAT+FADD_LAT-1:0] valid_pipe;
-  logic                         dot_done;
-  logic                         entry_valid;
+  // Every beat's tree counts for the overflow, and only an entry's last beat makes an entry.
+  logic [    DOT8_LAT-1:0] dot_pipe;
+  logic [WIDE_SUM_LAT-1:0] entry_pipe;
+  logic                    dot_done;
+  logic                    beat_done;
+  logic                    entry_valid;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || cfg.flush) valid_pipe <= '0;
-    else valid_pipe <= {valid_pipe[DOT8_LAT+FADD_LAT-2:0], dot_valid};
+    if (!rst_n || cfg.flush) begin
+      dot_pipe   <= '0;
+      entry_pipe <= '0;
+    end else begin
+      dot_pipe   <= {dot_pipe[DOT8_LAT-2:0], dot_valid};
+      entry_pipe <= {entry_pipe[WIDE_SUM_LAT-2:0], dot_last};
+    end
   end
 
-  assign dot_done    = valid_pipe[DOT8_LAT-1];
-  assign entry_valid = valid_pipe[DOT8_LAT+FADD_LAT-1];
+  assign dot_done    = dot_pipe[DOT8_LAT-1];
+  assign beat_done   = wide && entry_pipe[SUM_LAT-1];
+  assign entry_valid = wide ? entry_pipe[WIDE_SUM_LAT-1] : entry_pipe[SUM_LAT-1];
 
   // OUTPUT DELAY RING
   // The ring is written every cycle and read a fixed distance behind, so each entry is delayed
   // by RING_SPAN - K(K+1)/2 cycles and the group's last entry always leaves at the same time.
+  // At F = 16 the entries come two cycles apart and the distance is 2(RING_SPAN - K(K+1)/2) - 1,
+  // which again puts the last entry at one time for every K.
   // Entries left in the ring by a reset or a flush are held back until all have been rewritten.
   logic        [RING_W-1:0] ring_write;
   logic        [RING_W-1:0] ring_read;
@@ -362,6 +448,7 @@ module czf_gram
 
   always_ff @(posedge clk) begin
     if (!rst_n) ring_distance <= ring_delay('0);
+    else if (wide) ring_distance <= (ring_delay(cfg.job.k) << 1) - RING_W'(1);
     else ring_distance <= ring_delay(cfg.job.k);
   end
 
@@ -401,8 +488,8 @@ module czf_gram
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.start) begin
       cfg.gram_overflow <= 1'b0;
-    end else if ((((dot_done && dot_overflow) || (entry_valid && sum_overflow)) && !cfg.job.su) ||
-                 lambda_overflow) begin
+    end else if ((((dot_done && dot_overflow) || (beat_done && beat_overflow) ||
+                   (entry_valid && sum_overflow)) && !cfg.job.su) || lambda_overflow) begin
       cfg.gram_overflow <= 1'b1;
     end
   end

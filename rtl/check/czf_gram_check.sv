@@ -9,6 +9,7 @@ module czf_gram_check
     input logic                start,
     input logic                flush,
     input logic [COUNT8_W-1:0] k,
+    input logic                wide,      // F = 16
     input logic                overflow,
     input logic                sel,       // a pass of a selection job
 
@@ -16,6 +17,7 @@ module czf_gram_check
     input logic                vcol_valid,
     input logic [ GROUP_W-1:0] vcol_grp,
     input logic [STREAM_W-1:0] vcol_stream,
+    input logic                vcol_beat,
     input logic                vcol_last,
 
     // G entries out
@@ -29,6 +31,7 @@ module czf_gram_check
     input logic                hrow_rd_en,
     input logic [ GROUP_W-1:0] hrow_rd_grp,
     input logic [STREAM_W-1:0] hrow_rd_row,
+    input logic                hrow_rd_beat,
 
     // Header step items
     input logic                snr_valid,
@@ -48,12 +51,19 @@ module czf_gram_check
     input logic                row_valid,
     input logic                start_group,
     input logic                computing,
+    input logic                entry_read,
+    input logic                entry_read_beat,
+    input logic                entry_read_done,
+    input logic [STREAM_W-1:0] entry_read_row,
+    input logic [STREAM_W-1:0] entry_read_col,
     input logic                diagonal_read,
     input logic [STREAM_W-1:0] diagonal_row
 );
 
-  localparam int COLUMN_GAP = 8;  // fewest cycles between two columns
+  localparam int COLUMN_GAP = 8;  // fewest cycles between two columns at F = 8
+  localparam int WIDE_COLUMN_GAP = 16;  // between the beats 0 of two columns at F = 16
   localparam int LAST_ENTRY_LAT = 59;  // last column of a group to its last G entry
+  localparam int WIDE_LAST_ENTRY_LAT = 98;  // the same at F = 16
   localparam int HBUF_GROUP_W = 4;
   localparam int SLOTS = 2 ** HBUF_GROUP_W;
   localparam int GAP_W = 8;
@@ -75,23 +85,29 @@ module czf_gram_check
   );
 
   // COLUMNS IN
-  logic [GAP_W-1:0] since_column;
+  // At F = 16 a column is beat 0 and then beat 1 of the same stream in the next cycle, and the
+  // gap is counted between beats 0.
+  logic [   GAP_W-1:0] since_column;
   logic [STREAM_W-1:0] expected_stream;
+  logic                column_end;
+
+  assign column_end = vcol_beat == wide;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || start || flush) begin
-      since_column    <= '1;
-      expected_stream <= '0;
-    end else if (vcol_valid) begin
-      since_column    <= GAP_W'(1);
+    if (!rst_n || start || flush) since_column <= '1;
+    else if (vcol_valid && !vcol_beat) since_column <= GAP_W'(1);
+    else if (since_column != '1) since_column <= since_column + GAP_W'(1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || flush) expected_stream <= '0;
+    else if (vcol_valid && column_end)
       expected_stream <= vcol_last ? '0 : vcol_stream + STREAM_W'(1);
-    end else if (since_column != '1) begin
-      since_column <= since_column + GAP_W'(1);
-    end
   end
 
   a_column_gap :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) vcol_valid |-> since_column >= GAP_W'(COLUMN_GAP))
+  assert property (@(posedge clk) disable iff (!judge || start || flush) vcol_valid && !vcol_beat |->
+      since_column >= GAP_W'(wide ? WIDE_COLUMN_GAP : COLUMN_GAP))
   else $error("czf_gram: column %0d cycles after the previous one", since_column);
 
   a_column_order :
@@ -99,15 +115,83 @@ module czf_gram_check
   else $error("czf_gram: stream %0d arrived, expected %0d", vcol_stream, expected_stream);
 
   a_column_last :
-  assert property (@(posedge clk) disable iff (!judge) vcol_valid |-> vcol_last == (COUNT8_W'(vcol_stream) == k - COUNT8_W'(1)))
-  else $error("czf_gram: last flag on stream %0d of %0d", vcol_stream, k);
+  assert property (@(posedge clk) disable iff (!judge) vcol_valid |-> vcol_last == (COUNT8_W'(vcol_stream) == k - COUNT8_W'(1) && column_end))
+  else $error("czf_gram: last flag on stream %0d beat %0d of %0d", vcol_stream, vcol_beat, k);
+
+  a_column_beat_narrow :
+  assert property (@(posedge clk) disable iff (!judge) vcol_valid && !wide |-> !vcol_beat)
+  else $error("czf_gram: beat 1 of stream %0d at F = 8", vcol_stream);
+
+  // Beat 0 of a column in the previous cycle
+  logic                beat_0_seen;
+  logic [STREAM_W-1:0] beat_0_stream;
+  logic [ GROUP_W-1:0] beat_0_grp;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || flush) beat_0_seen <= 1'b0;
+    else beat_0_seen <= vcol_valid && wide && !vcol_beat;
+  end
+
+  always_ff @(posedge clk) begin
+    beat_0_stream <= vcol_stream;
+    beat_0_grp    <= vcol_grp;
+  end
+
+  a_column_beat_pair :
+  assert property (@(posedge clk) disable iff (!judge || start || flush) beat_0_seen |->
+      vcol_valid && vcol_beat && vcol_stream == beat_0_stream && vcol_grp == beat_0_grp)
+  else $error("czf_gram: beat 0 of stream %0d without its beat 1 in the next cycle", beat_0_stream);
+
+  a_column_beat_follows :
+  assert property (@(posedge clk) disable iff (!judge || start || flush) vcol_valid && vcol_beat |-> beat_0_seen)
+  else $error("czf_gram: beat 1 of stream %0d without its beat 0", vcol_stream);
 
   a_one_group_at_a_time :
   assert property (@(posedge clk) disable iff (!judge || flush) start_group |-> !computing)
   else $error("czf_gram: a group's rows are complete while the previous group is computing");
 
+  // ENTRY READS
+  // An entry reads row c once at F = 8, and beats 0 and 1 of it in two cycles at F = 16.
+  a_entry_read_narrow :
+  assert property (@(posedge clk) disable iff (!judge || flush) entry_read && !wide |-> !entry_read_beat && entry_read_done)
+  else $error("czf_gram: entry (%0d, %0d) read in beats at F = 8", entry_read_row, entry_read_col);
+
+  a_entry_read_pair :
+  assert property (@(posedge clk) disable iff (!judge || flush) entry_read && wide |->
+      entry_read_done == entry_read_beat)
+  else
+    $error(
+        "czf_gram: beat %0d of entry (%0d, %0d) ends the entry %0b",
+        entry_read_beat,
+        entry_read_row,
+        entry_read_col,
+        entry_read_done
+    );
+
+  logic                read_beat_0_seen;
+  logic [STREAM_W-1:0] read_beat_0_row;
+  logic [STREAM_W-1:0] read_beat_0_col;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) read_beat_0_seen <= 1'b0;
+    else read_beat_0_seen <= entry_read && wide && !entry_read_beat;
+  end
+
+  always_ff @(posedge clk) begin
+    read_beat_0_row <= entry_read_row;
+    read_beat_0_col <= entry_read_col;
+  end
+
+  a_entry_read_beat_1 :
+  assert property (@(posedge clk) disable iff (!judge || flush) read_beat_0_seen |-> entry_read &&
+      entry_read_beat && entry_read_row == read_beat_0_row && entry_read_col == read_beat_0_col)
+  else
+    $error(
+        "czf_gram: beat 0 of entry (%0d, %0d) without its beat 1", read_beat_0_row, read_beat_0_col
+    );
+
   // G ENTRIES
-  // Entries of a group leave on consecutive cycles in row-major order of the upper triangle.
+  // Entries of a group leave in row-major order of the upper triangle.
   logic [STREAM_W-1:0] next_row;
   logic [STREAM_W-1:0] next_col;
   logic [ GROUP_W-1:0] entry_grp;
@@ -145,27 +229,43 @@ module czf_gram_check
       (COUNT8_W'(gmat_row) == k - COUNT8_W'(1) && COUNT8_W'(gmat_col) == k - COUNT8_W'(1)))
   else $error("czf_gram: last flag on entry (%0d, %0d) at K %0d", gmat_row, gmat_col, k);
 
+  // Entries of a group leave every cycle at F = 8 and every other cycle at F = 16. A flush cuts a
+  // group short, so an entry in the flush cycle starts no check.
   a_entries_back_to_back :
-  assert property (@(posedge clk) disable iff (!judge || flush) gmat_valid && !gmat_last |=> gmat_valid && gmat_grp == entry_grp)
+  assert property (@(posedge clk) disable iff (!judge || flush) gmat_valid && !gmat_last && !wide && !flush |=> gmat_valid && gmat_grp == entry_grp)
   else $error("czf_gram: gap or group change inside group %0d", entry_grp);
 
+  a_entries_every_other :
+  assert property (@(posedge clk) disable iff (!judge || flush) gmat_valid && !gmat_last && wide && !flush |=>
+      !gmat_valid ##1 (gmat_valid && gmat_grp == entry_grp))
+  else $error("czf_gram: entries of group %0d not two cycles apart at F = 16", entry_grp);
+
   a_last_entry_latency :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) vcol_valid && vcol_last && !sel |-> ##LAST_ENTRY_LAT(gmat_valid && gmat_last))
+  assert property (@(posedge clk) disable iff (!judge || start || flush) vcol_valid && vcol_last && !sel && !wide |-> ##LAST_ENTRY_LAT(gmat_valid && gmat_last))
   else $error("czf_gram: last entry not %0d cycles after the last column", LAST_ENTRY_LAT);
 
-  logic [LAST_ENTRY_LAT-1:0] last_column_history;
+  a_last_entry_latency_wide :
+  assert property (@(posedge clk) disable iff (!judge || start || flush) vcol_valid && vcol_last && !sel && wide |-> ##WIDE_LAST_ENTRY_LAT(gmat_valid && gmat_last))
+  else $error("czf_gram: last entry not %0d cycles after the last column", WIDE_LAST_ENTRY_LAT);
+
+  logic [WIDE_LAST_ENTRY_LAT-1:0] last_column_history;
 
   always_ff @(posedge clk) begin
     if (!rst_n) last_column_history <= '0;
     else
       last_column_history <= {
-        last_column_history[LAST_ENTRY_LAT-2:0], vcol_valid && vcol_last && !sel
+        last_column_history[WIDE_LAST_ENTRY_LAT-2:0], vcol_valid && vcol_last && !sel
       };
   end
 
   a_last_entry_cause :
-  assert property (@(posedge clk) disable iff (!judge) gmat_valid && gmat_last |-> last_column_history[LAST_ENTRY_LAT-1])
-  else $error("czf_gram: last entry without a last column %0d cycles earlier", LAST_ENTRY_LAT);
+  assert property (@(posedge clk) disable iff (!judge) gmat_valid && gmat_last |->
+      last_column_history[wide ? WIDE_LAST_ENTRY_LAT - 1 : LAST_ENTRY_LAT - 1])
+  else
+    $error(
+        "czf_gram: last entry without a last column %0d cycles earlier",
+        wide ? WIDE_LAST_ENTRY_LAT : LAST_ENTRY_LAT
+    );
 
   // SELECTION PASSES
   // Columns and SNR items of a selection pass go to czf_sel only.
@@ -209,6 +309,10 @@ module czf_gram_check
   a_hrow_row :
   assert property (@(posedge clk) disable iff (!judge) hrow_rd_en |-> COUNT8_W'(hrow_rd_row) < k)
   else $error("czf_gram: H row %0d read at K %0d", hrow_rd_row, k);
+
+  a_hrow_beat :
+  assert property (@(posedge clk) disable iff (!judge) hrow_rd_en && !wide |-> !hrow_rd_beat)
+  else $error("czf_gram: beat 1 of H row %0d read at F = 8", hrow_rd_row);
 
   // HEADER STEP ITEMS
   // Each user's item covers the rows that follow the previous one, and the last ends at row K-1.
@@ -342,11 +446,13 @@ bind czf_gram czf_gram_check u_check (
     .start            (cfg.start),
     .flush            (cfg.flush),
     .k                (cfg.job.k),
+    .wide             (cfg.job.wide),
     .overflow         (cfg.gram_overflow),
     .sel              (cfg.job.sel),
     .vcol_valid       (vcol.valid),
     .vcol_grp         (vcol.grp),
     .vcol_stream      (vcol.stream),
+    .vcol_beat        (vcol.beat),
     .vcol_last        (vcol.last),
     .gmat_valid       (gmat.valid),
     .gmat_grp         (gmat.grp),
@@ -356,6 +462,7 @@ bind czf_gram czf_gram_check u_check (
     .hrow_rd_en       (hrow.rd_en),
     .hrow_rd_grp      (hrow.rd_grp),
     .hrow_rd_row      (hrow.rd_row),
+    .hrow_rd_beat     (hrow.rd_beat),
     .snr_valid        (snr.valid),
     .snr_row          (snr.row),
     .snr_count        (snr.count),
@@ -369,6 +476,11 @@ bind czf_gram czf_gram_check u_check (
     .row_valid        (row_valid),
     .start_group      (row_valid && row_last),
     .computing        (computing),
+    .entry_read       (read_valid),
+    .entry_read_beat  (rdata_beat),
+    .entry_read_done  (read_done),
+    .entry_read_row   (read_tag.row),
+    .entry_read_col   (read_tag.col),
     .diagonal_read    (read_valid && diagonal),
     .diagonal_row     (read_tag.row)
 );

@@ -3,7 +3,8 @@ module czf_gj_tb;
   import czf_pkg::*;
 
   localparam int MAX_JOB_GROUPS = 48;
-  localparam int TIMEOUT_CYCLES = 4_000_000;
+  localparam int TIMEOUT_CYCLES = 12_000_000;
+  localparam int FRAMES[2] = '{8, 16};
 
   // CLOCK AND RESET
   logic            clk;
@@ -308,10 +309,11 @@ module czf_gj_tb;
   end
 
   // JOBS
-  task automatic start_job(input case_t c);
+  task automatic start_job(input case_t c, input int frame);
     cfg.job           <= '0;
     cfg.job.k         <= COUNT8_W'(c.k);
-    cfg.job.period    <= PERIOD_W'(8 * c.k);
+    cfg.job.wide      <= frame == 16;
+    cfg.job.period    <= PERIOD_W'(frame * c.k);
     cfg.job.su        <= c.su;
     cfg.job.threshold <= c.threshold;
     cfg.start         <= 1'b1;
@@ -322,17 +324,18 @@ module czf_gj_tb;
 
   // Groups go out one a slot at the full rate, with an empty slot now and then as when the memory
   // is slow. An aborted run is flushed after a random number of groups.
-  task automatic run_job(input int indices[$], input bit abort);
+  task automatic run_job(input int indices[$], input bit abort, input int frame);
     case_t c;
     int    period;
     int    entries;
     int    stop_after;
     int    lead;
     c = cases[indices[0]];
-    period = 8 * c.k;
+    period = frame * c.k;
     entries = c.k * (c.k + 1) / 2;
-    job_latency = ginv.GINV_LAT_CYCLES + ginv.GINV_LAT_PERIODS * period;
-    start_job(c);
+    // The latency in cycles is that of F = 8 at both frames.
+    job_latency = ginv.GINV_LAT_CYCLES + ginv.GINV_LAT_PERIODS * 8 * c.k;
+    start_job(c, frame);
     stop_after = abort ? $urandom_range(1, indices.size()) : indices.size();
     for (int n = 0; n < stop_after; n++) begin
       if (n > 0 && $urandom_range(0, 9) == 0) idle_beats(period);
@@ -380,7 +383,8 @@ module czf_gj_tb;
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
 
-    // Cases that share K, SU and the threshold run in one job at the full group rate.
+    // Cases that share K, SU and the threshold run in one job at the full group rate, once at
+    // each frame.
     foreach (cases[n]) begin
       key = $sformatf("%0d_%0d_%07h", cases[n].k, cases[n].su, cases[n].threshold);
       buckets[key].push_back(n);
@@ -395,8 +399,10 @@ module czf_gj_tb;
         )) begin
           if (pending.size() > 0) job.push_back(pending.pop_front());
         end
-        if ($urandom_range(0, 5) == 0) run_job(job, 1'b1);
-        run_job(job, 1'b0);
+        foreach (FRAMES[f]) begin
+          if ($urandom_range(0, 5) == 0) run_job(job, 1'b1, FRAMES[f]);
+          run_job(job, 1'b0, FRAMES[f]);
+        end
       end
     end
 
