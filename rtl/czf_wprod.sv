@@ -11,15 +11,15 @@ module czf_wprod
           czf_wwrite_if.wprod wwrite
 );
 
-  localparam int STORE_DEPTH = 32;
+  localparam int STORE_DEPTH = 64;
   localparam int STORE_ADDR_W = $clog2(STORE_DEPTH);
   localparam int COLUMN_SLOTS = 4;  // groups in the X and H column stores
   localparam int COLUMN_ADDR = $clog2(COLUMN_SLOTS) + STREAM_W;
-  localparam int W_ROW_SLOTS = 8;  // groups in the W row store
-  localparam int W_ROW_ADDR = $clog2(W_ROW_SLOTS) + LANE_W;
+  localparam int W_ROWS = 64;  // W row ring
+  localparam int W_ROW_ADDR = $clog2(W_ROWS);
   localparam int DELAY_DEPTH = 256;
   localparam int RECORDS = 32;
-  localparam int POWER_DEPTH = 128;  // limit step, powers by entry
+  localparam int POWER_DEPTH = 256;  // limit step, powers by entry
   localparam int SCALE_DEPTH = 16;  // limit step, s and q by entry
 
   // Events of a group, in cycles after its row 0 is in the stores, as A + B * P.
@@ -30,15 +30,22 @@ module czf_wprod
   localparam int WORD_WRITE = 112 + LIMIT_LAT;  // + 4P
   localparam int SCALE_DELAY = 44 + LIMIT_LAT;  // + P, corrected weight to its scaling
 
+  // At F = 16 the norms take one more add, and the limit step eight more rows.
+  localparam int WIDE_LAG = FADD_LAT + NANT - NLANE;
+  localparam int NORM_TAKE_WIDE = NORM_TAKE + FADD_LAT;
+  localparam int WORD_WRITE_WIDE = WORD_WRITE + WIDE_LAG;
+  localparam int SCALE_DELAY_WIDE = SCALE_DELAY + WIDE_LAG;
+
   // CONTROL
   logic                                        clear;
   logic [           COUNT8_W-1:0]              k;
-  logic [           COUNT8_W-1:0]              nt;
+  logic [        ANT_COUNT_W-1:0]              nt;
+  logic                                        wide;
   logic [            NSTREAM-1:0]              lane_used;
-  logic [              NLANE-1:0]              row_used;
+  logic [               NANT-1:0]              row_used;
   fp_t                                         gain;
   logic                                        frobenius;
-  logic [              NLANE-1:0][  ANT_W-1:0] antenna;
+  logic [               NANT-1:0][  ANT_W-1:0] antenna;
   logic [               NANT-1:0][NSTREAM-1:0] entry_used;
   logic [               NANT-1:0]              ant_used;
   logic                                        limit;
@@ -49,6 +56,11 @@ module czf_wprod
   logic                                        row_last;
   cfp_t [            NSTREAM-1:0]              x_data;
   logic [       STORE_ADDR_W-1:0]              in_addr;
+  logic                                        upper_valid;
+  logic [           STREAM_W-1:0]              upper_index;
+  logic                                        upper_last;
+  logic                                        h_we;
+  logic [       STORE_ADDR_W-1:0]              h_addr;
   logic                                        w_start;
   logic                                        resid_start;
   logic                                        resid_identity;
@@ -66,15 +78,18 @@ module czf_wprod
   logic [            GROUP_W-1:0]              word_grp;
 
   czf_wprod_ctl #(
-      .STORE_DEPTH(STORE_DEPTH),
-      .DELAY_DEPTH(DELAY_DEPTH),
-      .RECORDS    (RECORDS),
-      .W_START    (W_START),
-      .RESID_START(RESID_START),
-      .FIX_START  (FIX_START),
-      .NORM_TAKE  (NORM_TAKE),
-      .WORD_WRITE (WORD_WRITE),
-      .SCALE_DELAY(SCALE_DELAY)
+      .STORE_DEPTH     (STORE_DEPTH),
+      .DELAY_DEPTH     (DELAY_DEPTH),
+      .RECORDS         (RECORDS),
+      .W_START         (W_START),
+      .RESID_START     (RESID_START),
+      .FIX_START       (FIX_START),
+      .NORM_TAKE       (NORM_TAKE),
+      .WORD_WRITE      (WORD_WRITE),
+      .SCALE_DELAY     (SCALE_DELAY),
+      .NORM_TAKE_WIDE  (NORM_TAKE_WIDE),
+      .WORD_WRITE_WIDE (WORD_WRITE_WIDE),
+      .SCALE_DELAY_WIDE(SCALE_DELAY_WIDE)
   ) u_ctl (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -82,6 +97,7 @@ module czf_wprod
       .flush         (cfg.flush),
       .ant_mask      (cfg.job.ant_mask),
       .job_nt        (cfg.job.nt),
+      .job_wide      (cfg.job.wide),
       .job_k         (cfg.job.k),
       .period        (cfg.job.period),
       .job_frobenius (cfg.job.frobenius),
@@ -92,6 +108,7 @@ module czf_wprod
       .clear         (clear),
       .k             (k),
       .nt            (nt),
+      .wide          (wide),
       .lane_used     (lane_used),
       .row_used      (row_used),
       .gain          (gain),
@@ -112,11 +129,17 @@ module czf_wprod
       .h_read        (hrow.rd_en),
       .h_grp         (hrow.rd_grp),
       .h_row         (hrow.rd_row),
+      .h_beat        (hrow.rd_beat),
       .row_valid     (row_valid),
       .row_index     (row_index),
       .row_last      (row_last),
       .x_data        (x_data),
       .row_addr      (in_addr),
+      .upper_valid   (upper_valid),
+      .upper_index   (upper_index),
+      .upper_last    (upper_last),
+      .h_we          (h_we),
+      .h_addr        (h_addr),
       .w_start       (w_start),
       .resid_start   (resid_start),
       .resid_identity(resid_identity),
@@ -141,12 +164,14 @@ module czf_wprod
   );
 
   // STORES
-  // X and H are kept by row for the residual and by column for the first stage.
+  // X and H are kept by row for the residual and by column for the first stage. At F = 16 the
+  // columns of H beat 1 have a store of their own.
   logic                   w_read;
   logic [COLUMN_ADDR-1:0] w_x_addr;
   logic [COLUMN_ADDR-1:0] w_h_addr;
   cfp_t [    NSTREAM-1:0] w_x_column;
   cfp_t [    NSTREAM-1:0] w_h_column;
+  cfp_t [    NSTREAM-1:0] w_h_upper_column;
 
   czf_wprod_transpose #(
       .SLOTS(COLUMN_SLOTS)
@@ -178,6 +203,21 @@ module czf_wprod
       .rdata(w_h_column)
   );
 
+  czf_wprod_transpose #(
+      .SLOTS(COLUMN_SLOTS)
+  ) u_h_upper_columns (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .valid(upper_valid),
+      .row  (upper_index),
+      .last (upper_last),
+      .data (hrow.rd_data),
+      .re   (w_read),
+      .raddr(w_h_addr),
+      .rdata(w_h_upper_column)
+  );
+
   logic                    resid_read;
   logic [STORE_ADDR_W-1:0] resid_h_addr;
   logic [STORE_ADDR_W-1:0] resid_w_addr;
@@ -192,8 +232,8 @@ module czf_wprod
   ) u_h_rows (
       .clk  (clk),
       .rst_n(rst_n),
-      .we   (row_valid),
-      .waddr(in_addr),
+      .we   (h_we),
+      .waddr(h_addr),
       .wdata(hrow.rd_data),
       .re   (resid_read),
       .raddr(resid_h_addr),
@@ -215,9 +255,9 @@ module czf_wprod
 
   // W is kept by column for the residual, and by row for the correction.
   logic                    w_valid;
-  logic [      LANE_W-1:0] w_row_index;
+  logic [       ANT_W-1:0] w_row_index;
   logic [    STREAM_W-1:0] w_col_index;
-  logic                    w_final;
+  logic                    w_beat_end;
   logic [STORE_ADDR_W-1:0] w_column_addr;
   cfp_t                    w_data;
   logic                    w_column_we;
@@ -233,11 +273,11 @@ module czf_wprod
   ) u_w_collect (
       .clk  (clk),
       .rst_n(rst_n),
-      .clear(clear),
-      .lanes(nt),
-      .valid(w_valid),
-      .lane (w_row_index),
-      .data (w_data),
+      .clear  (clear),
+      .valid  (w_valid),
+      .lane   (w_row_index[LANE_W-1:0]),
+      .row_end(w_beat_end),
+      .data   (w_data),
       .we   (w_column_we),
       .waddr(w_column_addr),
       .row  (w_column_data)
@@ -257,24 +297,24 @@ module czf_wprod
   );
 
   czf_wprod_wrows #(
-      .SLOTS(W_ROW_SLOTS)
+      .DEPTH(W_ROWS)
   ) u_w_rows (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (clear),
-      .k          (k),
-      .valid      (w_valid),
-      .row        (w_row_index),
-      .col        (w_col_index),
-      .final_entry(w_final),
-      .data       (w_data),
-      .re         (fix_read),
-      .raddr      (fix_w_addr),
-      .rdata      (fix_w_row)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .k    (k),
+      .valid(w_valid),
+      .row  (w_row_index),
+      .col  (w_col_index),
+      .data (w_data),
+      .re   (fix_read),
+      .raddr(fix_w_addr),
+      .rdata(fix_w_row)
   );
 
   logic                    e_valid;
   logic [    STREAM_W-1:0] e_row_index;
+  logic                    e_last;
   logic [STORE_ADDR_W-1:0] e_column_addr;
   cfp_t                    e_data;
   logic                    e_column_we;
@@ -285,11 +325,11 @@ module czf_wprod
   ) u_e_collect (
       .clk  (clk),
       .rst_n(rst_n),
-      .clear(clear),
-      .lanes(k),
-      .valid(e_valid),
-      .lane (e_row_index),
-      .data (e_data),
+      .clear  (clear),
+      .valid  (e_valid),
+      .lane   (e_row_index),
+      .row_end(e_last),
+      .data   (e_data),
       .we   (e_column_we),
       .waddr(e_column_addr),
       .row  (e_column_data)
@@ -312,24 +352,25 @@ module czf_wprod
   czf_wprod_w #(
       .SLOTS(COLUMN_SLOTS)
   ) u_w (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .k        (k),
-      .nt       (nt),
-      .lane_used(lane_used),
-      .start    (w_start),
-      .read     (w_read),
-      .x_addr   (w_x_addr),
-      .h_addr   (w_h_addr),
-      .x_column (w_x_column),
-      .h_column (w_h_column),
-      .w_valid  (w_valid),
-      .w_row    (w_row_index),
-      .w_col    (w_col_index),
-      .w_final  (w_final),
-      .w_data   (w_data),
-      .overflow (w_overflow)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .k             (k),
+      .nt            (nt),
+      .lane_used     (lane_used),
+      .start         (w_start),
+      .read          (w_read),
+      .x_addr        (w_x_addr),
+      .h_addr        (w_h_addr),
+      .x_column      (w_x_column),
+      .h_column      (w_h_column),
+      .h_upper_column(w_h_upper_column),
+      .w_valid       (w_valid),
+      .w_row         (w_row_index),
+      .w_col         (w_col_index),
+      .w_beat_end    (w_beat_end),
+      .w_data        (w_data),
+      .overflow      (w_overflow)
   );
 
   czf_wprod_resid #(
@@ -339,6 +380,7 @@ module czf_wprod
       .rst_n   (rst_n),
       .clear   (clear),
       .k       (k),
+      .wide    (wide),
       .row_used(row_used),
       .lambda  (lambda.lambda),
       .start   (resid_start),
@@ -353,19 +395,20 @@ module czf_wprod
       .x_row   (resid_x_row),
       .e_valid (e_valid),
       .e_row   (e_row_index),
+      .e_last  (e_last),
       .e_data  (e_data),
       .overflow(resid_overflow)
   );
 
   logic                v_valid;
-  logic [  LANE_W-1:0] v_row;
+  logic [   ANT_W-1:0] v_row;
   logic [STREAM_W-1:0] v_col;
   logic                v_col_end;
   cfp_t                v_data;
 
   czf_wprod_fix #(
       .STORE_DEPTH(STORE_DEPTH),
-      .W_SLOTS    (W_ROW_SLOTS)
+      .W_ROWS     (W_ROWS)
   ) u_fix (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -398,6 +441,7 @@ module czf_wprod
       .rst_n    (rst_n),
       .clear    (clear),
       .k        (k),
+      .wide     (wide),
       .row_used (row_used),
       .frobenius(frobenius),
       .gain     (gain),
@@ -428,6 +472,7 @@ module czf_wprod
       .clear     (clear),
       .k         (k),
       .nt        (nt),
+      .wide      (wide),
       .lane_used (lane_used),
       .frobenius (frobenius),
       .limit     (limit),

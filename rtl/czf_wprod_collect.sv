@@ -2,22 +2,22 @@
 module czf_wprod_collect
   import czf_pkg::*;
 #(
-    parameter  int DEPTH  = 32,            // rows of the ring
+    parameter  int DEPTH  = 64,            // rows of the ring
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic                clk,
     input  logic                rst_n,
     input  logic                clear,
-    input  logic [COUNT8_W-1:0] lanes,  // lanes of a row
     input  logic                valid,
     input  logic [STREAM_W-1:0] lane,
+    input  logic                row_end,  // last lane of the row
     input  cfp_t                data,
     output logic                we,
     output logic [  ADDR_W-1:0] waddr,
     output cfp_t [ NSTREAM-1:0] row
 );
 
-  // Lane 7 is never held, because it can only be the last lane of a row. It takes the arriving
+  // Lane 7 is never held, because it is always the last lane of a row. It takes the arriving
   // entry in every write, which leaves it unused whenever the row ends earlier.
   cfp_t [NSTREAM-2:0] held;
 
@@ -32,7 +32,7 @@ module czf_wprod_collect
     row[NSTREAM-1] = data;
   end
 
-  assign we = valid && COUNT8_W'(lane) == lanes - 1'b1;
+  assign we = valid && row_end;
 
   // Rows are written in order, so the write address is a counter.
   always_ff @(posedge clk) begin

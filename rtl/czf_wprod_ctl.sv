@@ -2,16 +2,20 @@
 module czf_wprod_ctl
   import czf_pkg::*;
 #(
-    parameter  int STORE_DEPTH  = 32,
-    parameter  int DELAY_DEPTH  = 256,
-    parameter  int RECORDS      = 32,
+    parameter int STORE_DEPTH = 64,
+    parameter int DELAY_DEPTH = 256,
+    parameter int RECORDS = 32,
     // Events of a group, in cycles after its row 0 is in the stores, as A + B * P
-    parameter  int W_START      = 8,
-    parameter  int RESID_START  = 24,                   // + P
-    parameter  int FIX_START    = 46,                   // + 2P
-    parameter  int NORM_TAKE    = 80,                   // + 3P
-    parameter  int WORD_WRITE   = 112 + LIMIT_LAT,      // + 4P
-    parameter  int SCALE_DELAY  = 44 + LIMIT_LAT,       // + P, corrected weight to its scaling
+    parameter int W_START = 8,
+    parameter int RESID_START = 24,  // + P
+    parameter int FIX_START = 46,  // + 2P
+    parameter int NORM_TAKE = 80,  // + 3P
+    parameter int WORD_WRITE = 112 + LIMIT_LAT,  // + 4P
+    parameter int SCALE_DELAY = 44 + LIMIT_LAT,  // + P, corrected weight to its scaling
+    // The same events at F = 16, where the norms and the limit step take longer
+    parameter int NORM_TAKE_WIDE = NORM_TAKE + FADD_LAT,
+    parameter int WORD_WRITE_WIDE = WORD_WRITE + FADD_LAT + NANT - NLANE,
+    parameter int SCALE_DELAY_WIDE = SCALE_DELAY + FADD_LAT + NANT - NLANE,
     localparam int STORE_ADDR_W = $clog2(STORE_DEPTH),
     localparam int DELAY_ADDR_W = $clog2(DELAY_DEPTH)
 ) (
@@ -22,6 +26,7 @@ module czf_wprod_ctl
     input  logic                                 flush,
     input  logic [        NANT-1:0]              ant_mask,
     input  logic [ ANT_COUNT_W-1:0]              job_nt,
+    input  logic                                 job_wide,
     input  logic [    COUNT8_W-1:0]              job_k,
     input  logic [    PERIOD_W-1:0]              period,
     input  logic                                 job_frobenius,
@@ -32,12 +37,13 @@ module czf_wprod_ctl
     // Job fields for the stages
     output logic                                 clear,
     output logic [    COUNT8_W-1:0]              k,
-    output logic [    COUNT8_W-1:0]              nt,              // active antennas, one a lane
+    output logic [ ANT_COUNT_W-1:0]              nt,              // active antennas, rows of W
+    output logic                                 wide,            // F = 16
     output logic [     NSTREAM-1:0]              lane_used,
-    output logic [       NLANE-1:0]              row_used,
+    output logic [        NANT-1:0]              row_used,
     output fp_t                                  gain,
     output logic                                 frobenius,
-    output logic [       NLANE-1:0][  ANT_W-1:0] antenna,         // physical antenna of each lane
+    output logic [        NANT-1:0][  ANT_W-1:0] antenna,         // physical antenna of each row
     output logic [        NANT-1:0][NSTREAM-1:0] entry_used,
     output logic [        NANT-1:0]              ant_used,
     output logic                                 limit,
@@ -54,12 +60,19 @@ module czf_wprod_ctl
     output logic                                 h_read,
     output logic [     GROUP_W-1:0]              h_grp,
     output logic [    STREAM_W-1:0]              h_row,
-    // Rows of X and H into the stores, two cycles after the X row
+    output logic                                 h_beat,
+    // Rows of X and H beat 0 into the stores, two cycles after the X row
     output logic                                 row_valid,
     output logic [    STREAM_W-1:0]              row_index,
     output logic                                 row_last,
     output cfp_t [     NSTREAM-1:0]              x_data,
     output logic [STORE_ADDR_W-1:0]              row_addr,
+    // Rows of H beat 1 into the stores at F = 16, K cycles after beat 0
+    output logic                                 upper_valid,
+    output logic [    STREAM_W-1:0]              upper_index,
+    output logic                                 upper_last,
+    output logic                                 h_we,
+    output logic [STORE_ADDR_W-1:0]              h_addr,
     // Stage starts
     output logic                                 w_start,
     output logic                                 resid_start,
@@ -98,6 +111,7 @@ module czf_wprod_ctl
     if (!rst_n) begin
       k         <= '0;
       nt        <= '0;
+      wide      <= 1'b0;
       frobenius <= 1'b0;
       limit     <= 1'b0;
       lane_used <= '0;
@@ -105,12 +119,13 @@ module czf_wprod_ctl
       ant_used  <= '0;
     end else begin
       k         <= job_k;
-      nt        <= COUNT8_W'(job_nt);
+      nt        <= job_nt;
+      wide      <= job_wide;
       frobenius <= job_frobenius;
       limit     <= job_limit;
       ant_used  <= ant_mask;
       for (int j = 0; j < NSTREAM; j++) lane_used[j] <= COUNT8_W'(j) < job_k;
-      for (int a = 0; a < NLANE; a++) row_used[a] <= ANT_COUNT_W'(a) < job_nt;
+      for (int a = 0; a < NANT; a++) row_used[a] <= ANT_COUNT_W'(a) < job_nt;
     end
   end
 
@@ -119,18 +134,17 @@ module czf_wprod_ctl
     ant_limit <= job_ant_limit;
   end
 
-  // Active antenna a drives the a-th set bit of the mask. czf_jobctl refuses a mask of more than
-  // NLANE antennas, and set bits past the lanes are left unplaced.
-  logic [NLANE-1:0][  ANT_W-1:0] antenna_next;
-  logic [ NANT-1:0][NSTREAM-1:0] entry_used_next;
+  // Active antenna a drives the a-th set bit of the mask.
+  logic [NANT-1:0][  ANT_W-1:0] antenna_next;
+  logic [NANT-1:0][NSTREAM-1:0] entry_used_next;
 
   always_comb begin
     logic [ANT_COUNT_W-1:0] count;
     count = '0;
     antenna_next = '0;
     for (int p = 0; p < NANT; p++) begin
-      if (ant_mask[p] && count < ANT_COUNT_W'(NLANE)) begin
-        antenna_next[count[LANE_W-1:0]] = ANT_W'(p);
+      if (ant_mask[p]) begin
+        antenna_next[count[ANT_W-1:0]] = ANT_W'(p);
         count = count + 1'b1;
       end
     end
@@ -156,7 +170,8 @@ module czf_wprod_ctl
     if (!rst_n) begin
       scale_delay <= '0;
     end else if (start) begin
-      scale_delay <= DELAY_ADDR_W'(SCALE_DELAY) + DELAY_ADDR_W'(period);
+      scale_delay <= DELAY_ADDR_W'(job_wide ? SCALE_DELAY_WIDE : SCALE_DELAY)
+          + DELAY_ADDR_W'(period);
     end
   end
 
@@ -174,38 +189,77 @@ module czf_wprod_ctl
   cfp_t [ NSTREAM-1:0] x_delay    [2];
 
   assign row_take = ginv_valid && !flush;
-  assign h_read   = row_take;
-  assign h_grp    = ginv_grp;
-  assign h_row    = ginv_row;
+
+  // Beat 0 of each H row is read with its X row. At F = 16 beat 1 of the group's rows follows in
+  // the K cycles after the last X row, while czf_gram still holds the group.
+  logic                upper_read;
+  logic [STREAM_W-1:0] upper_row;
+  logic [ GROUP_W-1:0] upper_grp;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      x_valid  <= '0;
-      row_addr <= '0;
-    end else begin
-      x_valid <= {x_valid[0], row_take};
-      if (x_valid[1]) row_addr <= row_addr + 1'b1;
+      upper_read <= 1'b0;
+      upper_row  <= '0;
+    end else if (row_take && ginv_last && wide) begin
+      upper_read <= 1'b1;
+      upper_row  <= '0;
+    end else if (upper_read) begin
+      upper_row  <= upper_row + 1'b1;
+      upper_read <= COUNT8_W'(upper_row) + 1'b1 < k;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      x_row      <= '{default: '0};
-      x_last     <= '0;
-      x_grp      <= '{default: '0};
-      x_last_grp <= '0;
-      x_identity <= '0;
+      upper_grp <= '0;
+    end else if (row_take && ginv_last) begin
+      upper_grp <= ginv_grp;
+    end
+  end
+
+  assign h_read = row_take || upper_read;
+  assign h_grp  = upper_read ? upper_grp : ginv_grp;
+  assign h_row  = upper_read ? upper_row : ginv_row;
+  assign h_beat = upper_read;
+
+  logic [         1:0] upper_delay;
+  logic [STREAM_W-1:0] upper_row_delay[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      x_valid     <= '0;
+      upper_delay <= '0;
+      row_addr    <= '0;
+      h_addr      <= '0;
     end else begin
-      x_row[0]      <= ginv_row;
-      x_last[0]     <= ginv_last;
-      x_grp[0]      <= ginv_grp;
-      x_last_grp[0] <= ginv_grp_last;
-      x_identity[0] <= ginv_identity;
-      x_row[1]      <= x_row[0];
-      x_last[1]     <= x_last[0];
-      x_grp[1]      <= x_grp[0];
-      x_last_grp[1] <= x_last_grp[0];
-      x_identity[1] <= x_identity[0];
+      x_valid     <= {x_valid[0], row_take};
+      upper_delay <= {upper_delay[0], upper_read};
+      if (x_valid[1]) row_addr <= row_addr + 1'b1;
+      if (h_we) h_addr <= h_addr + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      x_row           <= '{default: '0};
+      x_last          <= '0;
+      x_grp           <= '{default: '0};
+      x_last_grp      <= '0;
+      x_identity      <= '0;
+      upper_row_delay <= '{default: '0};
+    end else begin
+      x_row[0]           <= ginv_row;
+      x_last[0]          <= ginv_last;
+      x_grp[0]           <= ginv_grp;
+      x_last_grp[0]      <= ginv_grp_last;
+      x_identity[0]      <= ginv_identity;
+      x_row[1]           <= x_row[0];
+      x_last[1]          <= x_last[0];
+      x_grp[1]           <= x_grp[0];
+      x_last_grp[1]      <= x_last_grp[0];
+      x_identity[1]      <= x_identity[0];
+      upper_row_delay[0] <= upper_row;
+      upper_row_delay[1] <= upper_row_delay[0];
     end
   end
 
@@ -214,14 +268,18 @@ module czf_wprod_ctl
     x_delay[1] <= x_delay[0];
   end
 
-  assign row_valid = x_valid[1];
-  assign row_index = x_row[1];
-  assign row_last  = x_last[1];
-  assign x_data    = x_delay[1];
+  assign row_valid   = x_valid[1];
+  assign row_index   = x_row[1];
+  assign row_last    = x_last[1];
+  assign x_data      = x_delay[1];
+  assign upper_valid = upper_delay[1];
+  assign upper_index = upper_row_delay[1];
+  assign upper_last  = COUNT8_W'(upper_row_delay[1]) == k - 1'b1;
+  assign h_we        = x_valid[1] || upper_delay[1];
 
   // GROUP RECORDS
   // Each group's events are timed from the cycle its row 0 enters the stores. A record lives
-  // until the group's first half-word is written, up to 25 groups at K = 1.
+  // until the group's first half-word is written, up to 25 groups at K = 1 and F = 8.
   typedef struct packed {
     logic [TIME_W-1:0]  origin;
     logic [GROUP_W-1:0] grp;
@@ -255,11 +313,13 @@ module czf_wprod_ctl
     if (!rst_n) begin
       event_offset <= '0;
     end else begin
-      event_offset[EVENT_W]     <= TIME_W'(W_START - 1);
+      event_offset[EVENT_W] <= TIME_W'(W_START - 1);
       event_offset[EVENT_RESID] <= TIME_W'(RESID_START - 1) + TIME_W'(period);
-      event_offset[EVENT_FIX]   <= TIME_W'(FIX_START - 1) + TIME_W'(period) * 2;
-      event_offset[EVENT_NORM]  <= TIME_W'(NORM_TAKE - 1) + TIME_W'(period) * 3;
-      event_offset[EVENT_WORD]  <= TIME_W'(WORD_WRITE - 2) + TIME_W'(period) * 4;
+      event_offset[EVENT_FIX] <= TIME_W'(FIX_START - 1) + TIME_W'(period) * 2;
+      event_offset[EVENT_NORM]  <= TIME_W'(wide ? NORM_TAKE_WIDE - 1 : NORM_TAKE - 1)
+          + TIME_W'(period) * 3;
+      event_offset[EVENT_WORD]  <= TIME_W'(wide ? WORD_WRITE_WIDE - 2 : WORD_WRITE - 2)
+          + TIME_W'(period) * 4;
     end
   end
 

@@ -2,16 +2,16 @@
 module czf_wprod_fix
   import czf_pkg::*;
 #(
-    parameter  int STORE_DEPTH  = 32,
-    parameter  int W_SLOTS      = 8,                        // groups in the W row store
+    parameter  int STORE_DEPTH  = 64,
+    parameter  int W_ROWS       = 64,                   // rows of the W row ring
     localparam int STORE_ADDR_W = $clog2(STORE_DEPTH),
-    localparam int W_ADDR_W     = $clog2(W_SLOTS) + LANE_W
+    localparam int W_ADDR_W     = $clog2(W_ROWS)
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    clear,
     input  logic [    COUNT8_W-1:0] k,
-    input  logic [    COUNT8_W-1:0] nt,
+    input  logic [ ANT_COUNT_W-1:0] nt,
     input  logic [     NSTREAM-1:0] lane_used,
     input  logic                    start,
     input  logic                    identity,
@@ -23,7 +23,7 @@ module czf_wprod_fix
     input  cfp_t [     NSTREAM-1:0] e_column,
     // Corrected W[a][c], column by column
     output logic                    v_valid,
-    output logic [      LANE_W-1:0] v_row,
+    output logic [       ANT_W-1:0] v_row,
     output logic [    STREAM_W-1:0] v_col,
     output logic                    v_col_end,
     output cfp_t                    v_data,
@@ -35,20 +35,20 @@ module czf_wprod_fix
   localparam int STAGE_LAT = PRODUCT_DONE + FADD_LAT;
 
   // SEQUENCE
-  // Columns c outer, antennas a inner, so each column's norm can be summed as it leaves.
-  logic                       active;
-  logic                       group_identity;
-  logic [         LANE_W-1:0] antenna;
-  logic [       STREAM_W-1:0] col;
-  logic                       column_end;
-  logic                       final_entry;
-  logic [   STORE_ADDR_W-1:0] e_read_base;
-  logic [W_ADDR_W-LANE_W-1:0] w_slot;
+  // Columns c outer, antennas a inner, so each column's norm can be summed as it leaves. Row a of
+  // W is at the group's base plus a, and the base moves on by Nt a group.
+  logic                    active;
+  logic                    group_identity;
+  logic [       ANT_W-1:0] antenna;
+  logic [    STREAM_W-1:0] col;
+  logic                    column_end;
+  logic                    final_entry;
+  logic [STORE_ADDR_W-1:0] e_read_base;
+  logic [    W_ADDR_W-1:0] w_base;
 
   assign read        = start || active;
-  assign column_end  = COUNT8_W'(antenna) == nt - 1'b1;
+  assign column_end  = ANT_COUNT_W'(antenna) == nt - 1'b1;
   assign final_entry = column_end && COUNT8_W'(col) == k - 1'b1;
-  assign w_addr      = {w_slot, antenna};
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -56,7 +56,8 @@ module czf_wprod_fix
       group_identity <= 1'b0;
       antenna        <= '0;
       col            <= '0;
-      w_slot         <= '0;
+      w_base         <= '0;
+      w_addr         <= '0;
       e_read_base    <= '0;
       e_addr         <= '0;
     end else begin
@@ -66,15 +67,18 @@ module czf_wprod_fix
         if (final_entry) begin
           antenna     <= '0;
           col         <= '0;
-          w_slot      <= w_slot + 1'b1;
+          w_base      <= w_base + W_ADDR_W'(nt);
+          w_addr      <= w_base + W_ADDR_W'(nt);
           e_read_base <= e_read_base + STORE_ADDR_W'(k);
           e_addr      <= e_read_base + STORE_ADDR_W'(k);
         end else if (column_end) begin
           antenna <= '0;
           col     <= col + 1'b1;
+          w_addr  <= w_base;
           e_addr  <= e_addr + 1'b1;
         end else begin
           antenna <= antenna + 1'b1;
+          w_addr  <= w_addr + 1'b1;
         end
       end
     end
@@ -84,7 +88,7 @@ module czf_wprod_fix
   typedef struct packed {
     logic                identity;
     logic                column_end;
-    logic [LANE_W-1:0]   antenna;
+    logic [ANT_W-1:0]    antenna;
     logic [STREAM_W-1:0] col;
   } entry_t;
 

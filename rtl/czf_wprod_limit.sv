@@ -3,33 +3,34 @@ module czf_wprod_limit
   import czf_pkg::*;
   import czf_fp_pkg::*;
 #(
-    parameter int E_DEPTH     = 128,  // power ring
+    parameter int E_DEPTH     = 256,  // power ring
     parameter int SCALE_DEPTH = 16    // s and q rings
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           start,
-    input  logic                           clear,
-    input  logic [COUNT8_W-1:0]            k,
-    input  logic [COUNT8_W-1:0]            nt,          // active antennas, one a lane
-    input  logic [ NSTREAM-1:0]            lane_used,
-    input  logic                           frobenius,
-    input  logic                           limit,
-    input  logic [    NANT-1:0]            ant_used,
-    input  fp_t  [    NANT-1:0]            ant_limit,   // by physical antenna
-    input  logic [   NLANE-1:0][ANT_W-1:0] antenna,     // physical antenna of each lane
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              start,
+    input  logic                              clear,
+    input  logic [   COUNT8_W-1:0]            k,
+    input  logic [ANT_COUNT_W-1:0]            nt,          // active antennas, one a row
+    input  logic                              wide,        // F = 16
+    input  logic [    NSTREAM-1:0]            lane_used,
+    input  logic                              frobenius,
+    input  logic                              limit,
+    input  logic [       NANT-1:0]            ant_used,
+    input  fp_t  [       NANT-1:0]            ant_limit,   // by physical antenna
+    input  logic [       NANT-1:0][ANT_W-1:0] antenna,     // physical antenna of each row
     // Entry powers, column by column, as czf_wprod_norm sums them
-    input  logic                           e_valid,
-    input  fp_t                            e_data,
+    input  logic                              e_valid,
+    input  fp_t                               e_data,
     // Column scales as they leave the gain multiply, K a group or one for Frobenius
-    input  logic                           norm_take,
-    input  logic                           s_valid,
-    input  fp_t                            s_data,
+    input  logic                              norm_take,
+    input  logic                              s_valid,
+    input  fp_t                               s_data,
     // Scales of the next group, loaded for its scaling window
-    output fp_t  [ NSTREAM-1:0]            scales,
-    output logic                           scale_load,
-    output logic                           limited,
-    output logic                           overflow
+    output fp_t  [    NSTREAM-1:0]            scales,
+    output logic                              scale_load,
+    output logic                              limited,
+    output logic                              overflow
 );
 
   localparam int E_ADDR_W = $clog2(E_DEPTH);
@@ -50,33 +51,38 @@ module czf_wprod_limit
   localparam int ROOT_TAKE = ROOT_ISSUE + FRSQRT_LAT;
   localparam int SET_LOAD = NORM_LOAD + LIMIT_LAT;
 
+  // At F = 16 the row dots take up to NANT rows, and every event from the maximum on comes that
+  // much later.
+  localparam int WIDE_LAG = NANT - NLANE;
+  localparam int EVENTS = SET_LOAD + WIDE_LAG;
+
   // The maximum is held for one period, at least NSTREAM cycles, and the root must read it there.
   if (ROOT_WAIT < 0 || ROOT_WAIT >= NSTREAM) begin : g_latency_check
     $error("limit step needs %0d cycles, LIMIT_LAT is %0d", STEP_LAT, LIMIT_LAT);
   end
 
   // GROUP EVENTS
-  logic [SET_LOAD-1:0] take_delay;
-  logic                row_load;
-  logic                max_take;
-  logic                root_issue;
-  logic                scale_issue;
-  logic                root_take;
+  logic [EVENTS-1:0] take_delay;
+  logic              row_load;
+  logic              max_take;
+  logic              root_issue;
+  logic              scale_issue;
+  logic              root_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       take_delay <= '0;
     end else begin
-      take_delay <= {take_delay[SET_LOAD-2:0], norm_take};
+      take_delay <= {take_delay[EVENTS-2:0], norm_take};
     end
   end
 
   assign row_load    = take_delay[ROW_LOAD-1];
-  assign max_take    = take_delay[MAX_TAKE-1];
-  assign root_issue  = take_delay[ROOT_ISSUE-1];
-  assign scale_issue = take_delay[ROOT_TAKE-2];
-  assign root_take   = take_delay[ROOT_TAKE-1];
-  assign scale_load  = take_delay[SET_LOAD-1];
+  assign max_take    = wide ? take_delay[MAX_TAKE-1+WIDE_LAG] : take_delay[MAX_TAKE-1];
+  assign root_issue  = wide ? take_delay[ROOT_ISSUE-1+WIDE_LAG] : take_delay[ROOT_ISSUE-1];
+  assign scale_issue = wide ? take_delay[ROOT_TAKE-2+WIDE_LAG] : take_delay[ROOT_TAKE-2];
+  assign root_take   = wide ? take_delay[ROOT_TAKE-1+WIDE_LAG] : take_delay[ROOT_TAKE-1];
+  assign scale_load  = wide ? take_delay[SET_LOAD-1+WIDE_LAG] : take_delay[SET_LOAD-1];
 
   // JOB SIZES
   logic [    E_ADDR_W-1:0] lane_offset   [NSTREAM];  // c Nt
@@ -165,8 +171,11 @@ module czf_wprod_limit
 
   // POWER RING
   // Entries are written in arrival order, one at most a cycle, so an entry lives at least
-  // E_DEPTH cycles, longer than any group keeps it.
-  fp_t                 e_ring  [E_DEPTH];
+  // E_DEPTH cycles, longer than any group keeps it. At Nt = 16 and K = 8 a power is written in
+  // every cycle and read up to about 47 + P + 8 cycles later, 183 at P = 128. The ring is a packed
+  // vector because synthesis takes an unpacked array of this size for a memory, and eight entries
+  // are read a cycle, which no macro serves.
+  fp_t  [ E_DEPTH-1:0] e_ring;
   logic [E_ADDR_W-1:0] e_write;
 
   always_ff @(posedge clk) begin
@@ -218,7 +227,7 @@ module czf_wprod_limit
   // ROW ISSUE
   // Lane c of row a reads entry c Nt + a of the group. A Frobenius group has one q and one s.
   logic                                      row_active;
-  logic [      LANE_W-1:0]                   row_count;
+  logic [       ANT_W-1:0]                   row_count;
   logic [    E_ADDR_W-1:0]                   e_base;
   logic [SCALE_ADDR_W-1:0]                   q_base;
   logic [     NSTREAM-1:0][    E_ADDR_W-1:0] e_index;
@@ -237,7 +246,7 @@ module czf_wprod_limit
       q_base     <= q_base + group_scales;
     end else if (row_active) begin
       row_count  <= row_count + 1'b1;
-      row_active <= COUNT8_W'(row_count) + 1'b1 < nt;
+      row_active <= ANT_COUNT_W'(row_count) + 1'b1 < nt;
     end
   end
 
@@ -256,10 +265,10 @@ module czf_wprod_limit
   end
 
   // Both selects are registered before the operands, which mask the lanes at and above K.
-  logic              pick_valid;
-  logic [LANE_W-1:0] pick_row;
-  fp_t               e_pick     [NSTREAM];
-  fp_t               q_pick     [NSTREAM];
+  logic             pick_valid;
+  logic [ANT_W-1:0] pick_row;
+  fp_t              e_pick     [NSTREAM];
+  fp_t              q_pick     [NSTREAM];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -286,11 +295,11 @@ module czf_wprod_limit
     end
   end
 
-  logic              operand_valid;
-  logic [LANE_W-1:0] operand_row;
-  logic [ ANT_W-1:0] operand_antenna;
-  fp_t               e_operand       [NSTREAM];
-  fp_t               q_operand       [NSTREAM];
+  logic             operand_valid;
+  logic [ANT_W-1:0] operand_row;
+  logic [ANT_W-1:0] operand_antenna;
+  fp_t              e_operand       [NSTREAM];
+  fp_t              q_operand       [NSTREAM];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -325,7 +334,7 @@ module czf_wprod_limit
   fp_t                row_power;
   logic               row_overflow;
   logic [ROW_LAT-1:0] stage_valid;
-  logic [ LANE_W-1:0] stage_row     [ROW_LAT];
+  logic [  ANT_W-1:0] stage_row     [ROW_LAT];
   logic [  ANT_W-1:0] stage_antenna [ROW_LAT];
 
   for (genvar c = 0; c < NSTREAM; c++) begin : g_term

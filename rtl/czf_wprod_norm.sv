@@ -7,12 +7,13 @@ module czf_wprod_norm
     input  logic                rst_n,
     input  logic                clear,
     input  logic [COUNT8_W-1:0] k,
-    input  logic [   NLANE-1:0] row_used,
+    input  logic                wide,
+    input  logic [    NANT-1:0] row_used,
     input  logic                frobenius,
     input  fp_t                 gain,
     // Corrected weights, column by column
     input  logic                w_valid,
-    input  logic [  LANE_W-1:0] w_row,
+    input  logic [   ANT_W-1:0] w_row,
     input  logic [STREAM_W-1:0] w_col,
     input  logic                w_col_end,
     input  cfp_t                w_data,
@@ -74,7 +75,7 @@ module czf_wprod_norm
 
   logic                 square_overflow_aligned;
   logic [POWER_LAT-1:0] power_valid;
-  logic [   LANE_W-1:0] power_row               [POWER_LAT];
+  logic [    ANT_W-1:0] power_row               [POWER_LAT];
   logic [ STREAM_W-1:0] power_col               [POWER_LAT];
   logic [POWER_LAT-1:0] power_col_end;
 
@@ -112,42 +113,52 @@ module czf_wprod_norm
   end
 
   // COLUMN NORMS
-  // The sum reads the collected column in the cycle after its last entry, while the first entry
-  // of the next column is written.
+  // The sum reads the collected beat in the cycle after its last entry, while the first entry of
+  // the next beat is written. At F = 16 a column is two beats, rows 0 to 7 and rows 8 to Nt - 1,
+  // and n_c = add(T8(beat 0), T8(beat 1)).
   fp_t                 column_terms [NLANE];
   fp_t                 column_masked[NLANE];
   logic                column_ready;
+  logic                column_beat;
   logic [STREAM_W-1:0] column_index;
+  logic                beat_end;
+
+  assign beat_end = power_col_end[POWER_LAT-1] || power_row[POWER_LAT-1][LANE_W-1:0] == '1;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       column_ready <= 1'b0;
     end else begin
-      column_ready <= power_valid[POWER_LAT-1] && power_col_end[POWER_LAT-1];
+      column_ready <= power_valid[POWER_LAT-1] && beat_end;
     end
   end
 
   always_ff @(posedge clk) begin
     if (power_valid[POWER_LAT-1]) begin
-      column_terms[power_row[POWER_LAT-1]] <= power;
+      column_terms[power_row[POWER_LAT-1][LANE_W-1:0]] <= power;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       column_index <= '0;
+      column_beat  <= 1'b0;
     end else begin
       column_index <= power_col[POWER_LAT-1];
+      column_beat  <= power_row[POWER_LAT-1][LANE_W];
     end
   end
 
   always_comb begin
-    for (int a = 0; a < NLANE; a++) column_masked[a] = row_used[a] ? column_terms[a] : FP_ZERO;
+    for (int a = 0; a < NLANE; a++) begin
+      column_masked[a] = row_used[{column_beat, LANE_W'(a)}] ? column_terms[a] : FP_ZERO;
+    end
   end
 
   fp_t                 norm;
   logic                norm_overflow;
   logic [ SUM_LAT-1:0] norm_valid;
+  logic [ SUM_LAT-1:0] norm_beat;
   logic [STREAM_W-1:0] norm_col      [SUM_LAT];
 
   czf_fsum8 u_norm (
@@ -167,10 +178,48 @@ module czf_wprod_norm
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      norm_col <= '{default: '0};
+      norm_col  <= '{default: '0};
+      norm_beat <= '0;
     end else begin
       norm_col[0] <= column_index;
+      norm_beat   <= {norm_beat[SUM_LAT-2:0], column_beat};
       for (int s = 1; s < SUM_LAT; s++) norm_col[s] <= norm_col[s-1];
+    end
+  end
+
+  // The tree of beat 0 waits for that of beat 1 in a register.
+  fp_t                 beat_held;
+  fp_t                 wide_norm;
+  logic                wide_overflow;
+  logic [FADD_LAT-1:0] wide_valid;
+  logic [STREAM_W-1:0] wide_col      [FADD_LAT];
+
+  always_ff @(posedge clk) begin
+    if (norm_valid[SUM_LAT-1] && !norm_beat[SUM_LAT-1]) beat_held <= norm;
+  end
+
+  czf_fadd u_beats (
+      .clk     (clk),
+      .a       (beat_held),
+      .b       (norm),
+      .y       (wide_norm),
+      .overflow(wide_overflow)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      wide_valid <= '0;
+    end else begin
+      wide_valid <= {wide_valid[FADD_LAT-2:0], norm_valid[SUM_LAT-1] && norm_beat[SUM_LAT-1]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wide_col <= '{default: '0};
+    end else begin
+      wide_col[0] <= norm_col[SUM_LAT-1];
+      for (int s = 1; s < FADD_LAT; s++) wide_col[s] <= wide_col[s-1];
     end
   end
 
@@ -179,7 +228,8 @@ module czf_wprod_norm
   fp_t [NSTREAM-1:0] norms_taken;
 
   always_ff @(posedge clk) begin
-    if (norm_valid[SUM_LAT-1]) norms[norm_col[SUM_LAT-1]] <= norm;
+    if (!wide && norm_valid[SUM_LAT-1]) norms[norm_col[SUM_LAT-1]] <= norm;
+    if (wide && wide_valid[FADD_LAT-1]) norms[wide_col[FADD_LAT-1]] <= wide_norm;
     if (norm_take) begin
       for (int c = 0; c < NSTREAM; c++) norms_taken[c] <= COUNT8_W'(c) < k ? norms[c] : FP_ZERO;
     end
@@ -278,6 +328,7 @@ module czf_wprod_norm
 
   assign overflow = (power_valid[POWER_LAT-1] && (power_overflow || square_overflow_aligned))
       || (norm_valid[SUM_LAT-1] && norm_overflow)
+      || (wide_valid[FADD_LAT-1] && wide_overflow)
       || (root_valid[TOTAL_DONE] && total_overflow)
       || (root_valid[ROOT_DONE] && root_overflow)
       || (root_valid[ROOT_LAT-1] && gain_overflow);

@@ -10,11 +10,11 @@ module czf_wprod_out
     input logic rst_n,
     input logic clear,
     input logic [DELAY_ADDR_W-1:0] delay,  // cycles from a corrected weight to its scaling
-    input logic [NLANE-1:0][ANT_W-1:0] antenna,  // physical antenna of each lane
+    input logic [NANT-1:0][ANT_W-1:0] antenna,  // physical antenna of each row
     input logic [NANT-1:0][NSTREAM-1:0] entry_used,  // coefficients of the job's antennas and columns
     // Corrected weights, column by column
     input logic w_valid,
-    input logic [LANE_W-1:0] w_row,
+    input logic [ANT_W-1:0] w_row,
     input logic [STREAM_W-1:0] w_col,
     input cfp_t w_data,
     // Scales of the next group, loaded for its scaling window
@@ -31,7 +31,7 @@ module czf_wprod_out
 
   typedef struct packed {
     logic                valid;
-    logic [LANE_W-1:0]   row;
+    logic [ANT_W-1:0]    row;
     logic [STREAM_W-1:0] col;
     cfp_t                data;
   } delayed_t;
@@ -104,7 +104,7 @@ module czf_wprod_out
   fp_t  [ NSTREAM-1:0] scale_next;
   logic                scale_limited;
   logic                operand_valid;
-  logic [  LANE_W-1:0] operand_row;
+  logic [   ANT_W-1:0] operand_row;
   logic [STREAM_W-1:0] operand_col;
   cfp_t                operand_data;
   fp_t                 operand_scale;
@@ -147,7 +147,7 @@ module czf_wprod_out
   cfp_t                scaled;
   logic                scale_overflow;
   logic [FMUL_LAT-1:0] scale_valid;
-  logic [  LANE_W-1:0] scale_row      [FMUL_LAT];
+  logic [   ANT_W-1:0] scale_row      [FMUL_LAT];
   logic [STREAM_W-1:0] scale_col      [FMUL_LAT];
 
   czf_cscale u_scale (

@@ -2,7 +2,7 @@
 module czf_wprod_store
   import czf_pkg::*;
 #(
-    parameter  int DEPTH  = 32,
+    parameter  int DEPTH  = 64,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic               clk,

@@ -10,20 +10,22 @@ module czf_wprod_w
     input  logic                   rst_n,
     input  logic                   clear,
     input  logic [   COUNT8_W-1:0] k,
-    input  logic [   COUNT8_W-1:0] nt,
+    input  logic [ANT_COUNT_W-1:0] nt,
     input  logic [    NSTREAM-1:0] lane_used,
     input  logic                   start,
-    // Column reads of the X and H stores, data in the next cycle
+    // Column reads of the X and H stores, data in the next cycle. Columns 8 to 15 of H are in the
+    // store of beat 1, at the address of their column less 8.
     output logic                   read,
     output logic [COLUMN_ADDR-1:0] x_addr,
     output logic [COLUMN_ADDR-1:0] h_addr,
     input  cfp_t [    NSTREAM-1:0] x_column,
     input  cfp_t [    NSTREAM-1:0] h_column,
+    input  cfp_t [    NSTREAM-1:0] h_upper_column,
     // W[a][k], columns k outer
     output logic                   w_valid,
-    output logic [     LANE_W-1:0] w_row,
+    output logic [      ANT_W-1:0] w_row,
     output logic [   STREAM_W-1:0] w_col,
-    output logic                   w_final,
+    output logic                   w_beat_end,      // row 7 or Nt - 1 of a column
     output cfp_t                   w_data,
     output logic                   overflow
 );
@@ -33,15 +35,19 @@ module czf_wprod_w
   // SEQUENCE
   // Columns k outer, antennas a inner.
   logic                    active;
-  logic [      LANE_W-1:0] antenna;
+  logic [       ANT_W-1:0] antenna;
   logic [    STREAM_W-1:0] stream;
+  logic                    column_end;
+  logic                    beat_end;
   logic                    final_entry;
   logic [GROUP_SLOT_W-1:0] slot;
 
   assign read        = start || active;
   assign x_addr      = {slot, stream};
-  assign h_addr      = {slot, STREAM_W'(antenna)};
-  assign final_entry = COUNT8_W'(antenna) == nt - 1'b1 && COUNT8_W'(stream) == k - 1'b1;
+  assign h_addr      = {slot, antenna[LANE_W-1:0]};
+  assign column_end  = ANT_COUNT_W'(antenna) == nt - 1'b1;
+  assign beat_end    = column_end || antenna[LANE_W-1:0] == '1;
+  assign final_entry = column_end && COUNT8_W'(stream) == k - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -55,7 +61,7 @@ module czf_wprod_w
         antenna <= '0;
         stream  <= '0;
         slot    <= slot + 1'b1;
-      end else if (COUNT8_W'(antenna) == nt - 1'b1) begin
+      end else if (column_end) begin
         antenna <= '0;
         stream  <= stream + 1'b1;
       end else begin
@@ -66,9 +72,9 @@ module czf_wprod_w
 
   // CONTROL PIPELINE
   logic [STAGE_LAT-1:0] stage_valid;
-  logic [STAGE_LAT-1:0] stage_final;
-  logic [   LANE_W-1:0] stage_row   [STAGE_LAT];
-  logic [ STREAM_W-1:0] stage_col   [STAGE_LAT];
+  logic [STAGE_LAT-1:0] stage_beat_end;
+  logic [    ANT_W-1:0] stage_row      [STAGE_LAT];
+  logic [ STREAM_W-1:0] stage_col      [STAGE_LAT];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -80,13 +86,13 @@ module czf_wprod_w
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_final <= '0;
-      stage_row   <= '{default: '0};
-      stage_col   <= '{default: '0};
+      stage_beat_end <= '0;
+      stage_row      <= '{default: '0};
+      stage_col      <= '{default: '0};
     end else begin
-      stage_final  <= {stage_final[STAGE_LAT-2:0], final_entry};
-      stage_row[0] <= antenna;
-      stage_col[0] <= stream;
+      stage_beat_end <= {stage_beat_end[STAGE_LAT-2:0], beat_end};
+      stage_row[0]   <= antenna;
+      stage_col[0]   <= stream;
       for (int s = 1; s < STAGE_LAT; s++) begin
         stage_row[s] <= stage_row[s-1];
         stage_col[s] <= stage_col[s-1];
@@ -104,7 +110,7 @@ module czf_wprod_w
   always_ff @(posedge clk) begin
     for (int m = 0; m < NSTREAM; m++) begin
       x_terms[m] <= lane_used[m] ? x_column[m] : '0;
-      h_terms[m] <= lane_used[m] ? h_column[m] : '0;
+      h_terms[m] <= !lane_used[m] ? '0 : stage_row[0][LANE_W] ? h_upper_column[m] : h_column[m];
     end
   end
 
@@ -117,10 +123,10 @@ module czf_wprod_w
       .overflow(dot_overflow)
   );
 
-  assign w_valid  = stage_valid[STAGE_LAT-1];
-  assign w_final  = stage_final[STAGE_LAT-1];
-  assign w_row    = stage_row[STAGE_LAT-1];
-  assign w_col    = stage_col[STAGE_LAT-1];
-  assign overflow = w_valid && dot_overflow;
+  assign w_valid    = stage_valid[STAGE_LAT-1];
+  assign w_beat_end = stage_beat_end[STAGE_LAT-1];
+  assign w_row      = stage_row[STAGE_LAT-1];
+  assign w_col      = stage_col[STAGE_LAT-1];
+  assign overflow   = w_valid && dot_overflow;
 
 endmodule

@@ -2,9 +2,8 @@
 module czf_wprod_wrows
   import czf_pkg::*;
 #(
-    parameter  int SLOTS        = 8,                     // groups held
-    localparam int GROUP_SLOT_W = $clog2(SLOTS),
-    localparam int ADDR_W       = GROUP_SLOT_W + LANE_W
+    parameter  int DEPTH  = 64,            // rows of the ring
+    localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic                clk,
     input  logic                rst_n,
@@ -12,11 +11,10 @@ module czf_wprod_wrows
     input  logic [COUNT8_W-1:0] k,
     // W[a][k], columns k outer, antennas a inner
     input  logic                valid,
-    input  logic [  LANE_W-1:0] row,
+    input  logic [   ANT_W-1:0] row,
     input  logic [STREAM_W-1:0] col,
-    input  logic                final_entry,
     input  cfp_t                data,
-    // Row a of slot s at address {s, a}, read data in the cycle after the read
+    // Row a of a group at the group's base plus a, read data in the cycle after the read
     input  logic                re,
     input  logic [  ADDR_W-1:0] raddr,
     output cfp_t [ NSTREAM-1:0] rdata
@@ -24,11 +22,12 @@ module czf_wprod_wrows
 
   // ENTRIES
   // Row a is complete when W[a][K-1] arrives, and it is written in that cycle. Column 7 is never
-  // held, because it can only be the last column.
-  cfp_t [     NSTREAM-2:0] held     [NLANE];
-  cfp_t [     NSTREAM-1:0] row_data;
-  logic                    we;
-  logic [GROUP_SLOT_W-1:0] slot;
+  // held, because it can only be the last column. The holding registers are packed so that
+  // synthesis keeps them in flops.
+  cfp_t [   NANT-1:0][NSTREAM-2:0] held;
+  cfp_t [NSTREAM-1:0]              row_data;
+  logic                            we;
+  logic [ ADDR_W-1:0]              waddr;
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < NSTREAM - 1; j++) begin
@@ -41,18 +40,19 @@ module czf_wprod_wrows
     row_data[NSTREAM-1] = data;
   end
 
+  // The rows of the last column arrive in order, so the write address is a counter.
   assign we = valid && COUNT8_W'(col) == k - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      slot <= '0;
-    end else if (valid && final_entry) begin
-      slot <= slot + 1'b1;
+      waddr <= '0;
+    end else if (we) begin
+      waddr <= waddr + 1'b1;
     end
   end
 
   czf_wprod_store #(
-      .DEPTH(SLOTS * NLANE)
+      .DEPTH(DEPTH)
   ) u_ram (
       .clk  (clk),
       .rst_n(rst_n),
@@ -60,7 +60,7 @@ module czf_wprod_wrows
       .raddr(raddr),
       .rdata(rdata),
       .we   (we),
-      .waddr({slot, row}),
+      .waddr(waddr),
       .wdata(row_data)
   );
 

@@ -2,22 +2,25 @@
 module czf_wprod_check
   import czf_pkg::*;
 #(
-    parameter int STORE_DEPTH  = 32,
-    parameter int COLUMN_SLOTS = 4,
-    parameter int W_ROW_SLOTS  = 8,
-    parameter int DELAY_DEPTH  = 256,
-    parameter int RECORDS      = 32,
-    parameter int WORD_WRITE   = 112 + LIMIT_LAT,
-    parameter int X_READ_LAG   = 12,
-    parameter int E_DEPTH      = 128,
-    parameter int SCALE_DEPTH  = 16
+    parameter int STORE_DEPTH     = 64,
+    parameter int COLUMN_SLOTS    = 4,
+    parameter int W_ROWS          = 64,
+    parameter int DELAY_DEPTH     = 256,
+    parameter int RECORDS         = 32,
+    parameter int WORD_WRITE      = 112 + LIMIT_LAT,
+    parameter int WORD_WRITE_WIDE = WORD_WRITE + FADD_LAT + NANT - NLANE,
+    parameter int X_READ_LAG      = 12,
+    parameter int X_READ_LAG_WIDE = X_READ_LAG + FADD_LAT,
+    parameter int E_DEPTH         = 256,
+    parameter int SCALE_DEPTH     = 16
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
     input logic                                        clear,
     input logic                                        start,
     input logic   [           COUNT8_W-1:0]            k,
-    input logic   [           COUNT8_W-1:0]            nt,
+    input logic   [        ANT_COUNT_W-1:0]            nt,
+    input logic                                        wide,
     input logic   [           PERIOD_W-1:0]            period,
     input logic                                        bank,
     input logic   [               NANT-1:0]            ant_mask,
@@ -28,6 +31,8 @@ module czf_wprod_check
     input logic                                        ginv_last,
     input logic   [            GROUP_W-1:0]            ginv_grp,
     input logic                                        hrow_rd_en,
+    input logic                                        hrow_rd_beat,
+    input logic   [           STREAM_W-1:0]            hrow_rd_row,
     // Records and stages
     input logic                                        record_new,
     input logic   [            RECORDS-1:0]            record_valid,
@@ -42,6 +47,8 @@ module czf_wprod_check
     input logic                                        resid_done,
     input logic                                        w_first,
     input logic                                        e_first,
+    input logic                                        w_row_write,
+    input logic                                        w_row_free,
     input logic                                        fix_done,
     input logic   [$clog2(DELAY_DEPTH)-1:0]            scale_delay,
     // Row lambda, taken by the residual
@@ -50,7 +57,7 @@ module czf_wprod_check
     // Limit step
     input logic                                        limit,
     input fp_t    [               NANT-1:0]            ant_limit,
-    input logic   [              NLANE-1:0][ANT_W-1:0] antenna,
+    input logic   [               NANT-1:0][ANT_W-1:0] antenna,
     input logic                                        recip_issue,
     input logic   [              ANT_W-1:0]            recip_issue_ant,
     input fp_t                                         recip_operand,
@@ -60,15 +67,15 @@ module czf_wprod_check
     input logic                                        recip_valid,
     input logic                                        recip_use,
     input logic                                        ratio_valid,
-    input logic   [             LANE_W-1:0]            ratio_row,
+    input logic   [              ANT_W-1:0]            ratio_row,
     input fp_t                                         ratio_recip,
     input logic                                        power_write,
-    input logic   [             LANE_W-1:0]            power_row,
+    input logic   [              ANT_W-1:0]            power_row,
     input logic   [           STREAM_W-1:0]            power_col,
     input logic   [    $clog2(E_DEPTH)-1:0]            power_pointer,
     input logic                                        row_load,
     input logic                                        row_active,
-    input logic   [             LANE_W-1:0]            row_count,
+    input logic   [              ANT_W-1:0]            row_count,
     input logic                                        issue_active,
     input logic   [           STREAM_W-1:0]            issue_count,
     input logic   [    $clog2(E_DEPTH)-1:0]            power_base,
@@ -109,13 +116,13 @@ module czf_wprod_check
   default disable iff (!judge || clear);
 
   // JOB
-  // czf_jobctl refuses a mask of more antennas than the lanes.
-  a_mask_in_lanes :
+  // The frame is 16 exactly when the mask has more antennas than the lanes.
+  a_frame_of_mask :
   assert property (ginv_valid |-> $isunknown(
       ant_mask
-  ) || popcount_ant(
+  ) || wide == (popcount_ant(
       ant_mask
-  ) <= ANT_COUNT_W'(NLANE));
+  ) > ANT_COUNT_W'(NLANE)));
 
   // X ROWS
   a_row_range :
@@ -128,8 +135,22 @@ module czf_wprod_check
       ginv_grp
   ));
 
+  // Beat 0 of an H row is read with its X row, and beat 1 only at F = 16, between X rows.
   a_h_read_with_row :
-  assert property (hrow_rd_en |-> ginv_valid && !flush);
+  assert property (hrow_rd_en && !hrow_rd_beat |-> ginv_valid && !flush);
+  a_upper_read_wide :
+  assert property (hrow_rd_en && hrow_rd_beat |-> wide && !ginv_valid);
+  a_upper_reads_follow :
+  assert property (ginv_valid && !flush && ginv_last && wide |=> hrow_rd_en && hrow_rd_beat
+                   && hrow_rd_row == '0);
+  a_upper_reads_in_order :
+  assert property (hrow_rd_en && hrow_rd_beat && COUNT8_W'(hrow_rd_row) + 1'b1 < k |=> hrow_rd_en
+                   && hrow_rd_beat && hrow_rd_row == $past(
+      hrow_rd_row
+  ) + 1'b1);
+  a_upper_reads_end :
+  assert property (hrow_rd_en && hrow_rd_beat && COUNT8_W'(hrow_rd_row) + 1'b1 == k |=> !(hrow_rd_en
+                   && hrow_rd_beat));
 
   // RECORDS AND STAGES
   a_record_free :
@@ -151,29 +172,35 @@ module czf_wprod_check
   assert property ($isunknown(scale_delay) || scale_delay < $clog2(DELAY_DEPTH)'(DELAY_DEPTH - 1));
 
   // STORE OCCUPANCY
-  // Groups hold K rows of the input stores from row 0 to the last X read of the residual, and K
-  // rows of the W and E stores from their first entry to the end of the correction. The column
-  // stores and the W row store hold whole groups in slots.
-  localparam int COUNT_W = $clog2(STORE_DEPTH) + 1;
+  // Groups hold K rows of the X ring and F/8 K rows of the H ring from row 0 to the last X read of
+  // the residual, F/8 K rows of the W column ring from their first entry to the residual's end, and
+  // K rows of the E ring from their first entry to the end of the correction. The W row ring
+  // counts rows from their write to their last read, and the column stores hold whole groups in
+  // slots.
+  localparam int COUNT_W = $clog2(STORE_DEPTH) + 2;
+  localparam int LAG_W = X_READ_LAG_WIDE;
 
-  logic [   COUNT_W-1:0] in_groups;
-  logic [X_READ_LAG-1:0] resid_done_delay;
-  logic                  in_free;
+  logic [COUNT_W-1:0] in_groups;
+  logic [  LAG_W-1:0] resid_done_delay;
+  logic               in_free;
+  logic [COUNT_W-1:0] group_beats;
 
-  // The residual reads X once more, X_READ_LAG cycles after its last H read.
+  // The residual reads X once more, X_READ_LAG cycles after its last H read, or later at F = 16.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       resid_done_delay <= '0;
     end else begin
-      resid_done_delay <= {resid_done_delay[X_READ_LAG-2:0], resid_done};
+      resid_done_delay <= {resid_done_delay[LAG_W-2:0], resid_done};
     end
   end
 
-  assign in_free = resid_done_delay[X_READ_LAG-1];
+  assign in_free = wide ? resid_done_delay[X_READ_LAG_WIDE-1] : resid_done_delay[X_READ_LAG-1];
+  assign group_beats = wide ? COUNT_W'(2) : COUNT_W'(1);
 
   logic [COUNT_W-1:0] column_groups;
   logic [COUNT_W-1:0] w_groups;
   logic [COUNT_W-1:0] e_groups;
+  logic [COUNT_W-1:0] w_rows_live;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -181,24 +208,28 @@ module czf_wprod_check
       column_groups <= '0;
       w_groups      <= '0;
       e_groups      <= '0;
+      w_rows_live   <= '0;
     end else begin
       in_groups     <= in_groups + COUNT_W'(record_new) - COUNT_W'(in_free);
       column_groups <= column_groups + COUNT_W'(record_new) - COUNT_W'(w_done);
-      w_groups      <= w_groups + COUNT_W'(w_first) - COUNT_W'(fix_done);
+      w_groups      <= w_groups + COUNT_W'(w_first) - COUNT_W'(resid_done);
       e_groups      <= e_groups + COUNT_W'(e_first) - COUNT_W'(fix_done);
+      w_rows_live   <= w_rows_live + COUNT_W'(w_row_write) - COUNT_W'(w_row_free);
     end
   end
 
   a_column_slots :
   assert property (column_groups <= COUNT_W'(COLUMN_SLOTS));
-  a_w_row_slots :
-  assert property (w_groups <= COUNT_W'(W_ROW_SLOTS));
+  a_w_row_ring :
+  assert property (w_rows_live <= COUNT_W'(W_ROWS));
 
   // The job's K and period are unknown before the first job of a four-state run.
-  a_in_store_capacity :
+  a_x_store_capacity :
   assert property ($isunknown(k) || in_groups * k <= STORE_DEPTH);
+  a_h_store_capacity :
+  assert property ($isunknown(k) || in_groups * k * group_beats <= STORE_DEPTH);
   a_w_store_capacity :
-  assert property ($isunknown(k) || w_groups * k <= STORE_DEPTH);
+  assert property ($isunknown(k) || w_groups * k * group_beats <= STORE_DEPTH);
   a_e_store_capacity :
   assert property ($isunknown(k) || e_groups * k <= STORE_DEPTH);
 
@@ -267,7 +298,7 @@ module czf_wprod_check
   logic [$clog2(RECORDS)-1:0] time_read;
   logic [TIME_W-1:0] latency;
 
-  assign latency = TIME_W'(WORD_WRITE + 2) + TIME_W'(period) * 4;
+  assign latency = TIME_W'(wide ? WORD_WRITE_WIDE + 2 : WORD_WRITE + 2) + TIME_W'(period) * 4;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -360,9 +391,11 @@ module czf_wprod_check
     return '0;
   endfunction
 
-  for (genvar a = 0; a < NLANE; a++) begin : g_lane
+  for (genvar a = 0; a < NANT; a++) begin : g_lane
     a_lane_antenna :
-    assert property (ginv_valid && (COUNT8_W'(a) < nt) |-> antenna[a] == lane_antenna(ant_mask, a));
+    assert property (ginv_valid && (ANT_COUNT_W'(a) < nt) |-> antenna[a] == lane_antenna(
+        ant_mask, a
+    ));
   end
 
   a_ratio_recip :
@@ -388,7 +421,7 @@ module czf_wprod_check
     power_free = '0;
     s_free     = '0;
     q_free     = '0;
-    if (row_active && COUNT8_W'(row_count) == nt - 1'b1) power_free = E_COUNT_W'(group_entries);
+    if (row_active && ANT_COUNT_W'(row_count) == nt - 1'b1) power_free = E_COUNT_W'(group_entries);
     if (row_active && row_count == '0) q_free = SCALE_COUNT_W'(group_scales);
     if (issue_active && COUNT8_W'(issue_count) == k - 1'b1) s_free = SCALE_COUNT_W'(group_scales);
   end
@@ -443,82 +476,91 @@ module czf_wprod_check
 endmodule
 
 bind czf_wprod czf_wprod_check #(
-    .STORE_DEPTH (STORE_DEPTH),
-    .COLUMN_SLOTS(COLUMN_SLOTS),
-    .W_ROW_SLOTS (W_ROW_SLOTS),
-    .DELAY_DEPTH (DELAY_DEPTH),
-    .RECORDS     (RECORDS),
-    .WORD_WRITE  (WORD_WRITE),
-    .E_DEPTH     (POWER_DEPTH),
-    .SCALE_DEPTH (SCALE_DEPTH)
+    .STORE_DEPTH    (STORE_DEPTH),
+    .COLUMN_SLOTS   (COLUMN_SLOTS),
+    .W_ROWS         (W_ROWS),
+    .DELAY_DEPTH    (DELAY_DEPTH),
+    .RECORDS        (RECORDS),
+    .WORD_WRITE     (WORD_WRITE),
+    .WORD_WRITE_WIDE(WORD_WRITE_WIDE),
+    .E_DEPTH        (POWER_DEPTH),
+    .SCALE_DEPTH    (SCALE_DEPTH)
 ) u_czf_wprod_check (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .clear           (clear),
-    .start           (cfg.start),
-    .k               (k),
-    .nt              (nt),
-    .period          (cfg.job.period),
-    .bank            (cfg.job.bank),
-    .ant_mask        (cfg.job.ant_mask),
-    .ginv_valid      (ginv.valid),
-    .flush           (cfg.flush),
-    .ginv_row        (ginv.row),
-    .ginv_last       (ginv.last),
-    .ginv_grp        (ginv.grp),
-    .hrow_rd_en      (hrow.rd_en),
-    .record_new      (u_ctl.record_new),
-    .record_valid    (u_ctl.record_valid),
-    .record_write    (u_ctl.record_write),
-    .w_start         (w_start),
-    .w_busy          (u_w.active),
-    .resid_start     (resid_start),
-    .resid_busy      (u_resid.active),
-    .fix_start       (fix_start),
-    .fix_busy        (u_fix.active),
-    .w_done          (w_read && u_w.final_entry),
-    .resid_done      (resid_read && u_resid.final_entry),
-    .w_first         (w_valid && w_row_index == '0 && w_col_index == '0),
-    .e_first         (e_valid && e_row_index == '0 && u_resid.stage[u_resid.STAGE_LAT-1].col == '0),
-    .fix_done        (fix_read && u_fix.final_entry),
-    .scale_delay     (scale_delay),
-    .lambda_use      (u_resid.stage_valid[u_resid.X_READ_DELAY]),
-    .lambda_valid    (lambda.valid),
-    .limit           (limit),
-    .ant_limit       (ant_limit),
-    .antenna         (antenna),
-    .recip_issue     (u_limit.recip_valid[0]),
-    .recip_issue_ant (u_limit.recip_ant[0]),
-    .recip_operand   (u_limit.recip_operand),
-    .recip_write     (u_limit.recip_valid[czf_pkg::FRECIP_LAT]),
-    .recip_write_ant (u_limit.recip_ant[czf_pkg::FRECIP_LAT]),
-    .reciprocals     (u_limit.reciprocals),
-    .recip_valid     (u_limit.reciprocals_valid),
-    .recip_use       (u_limit.stage_valid[u_limit.DOT_LAT-2]),
-    .ratio_valid     (u_limit.stage_valid[u_limit.DOT_LAT-1]),
-    .ratio_row       (u_limit.stage_row[u_limit.DOT_LAT-1]),
-    .ratio_recip     (u_limit.recip_row),
-    .power_write     (e_valid_norm),
-    .power_row       (u_norm.power_row[u_norm.POWER_LAT-1]),
-    .power_col       (u_norm.power_col[u_norm.POWER_LAT-1]),
-    .power_pointer   (u_limit.e_write),
-    .row_load        (u_limit.row_load),
-    .row_active      (u_limit.row_active),
-    .row_count       (u_limit.row_count),
-    .issue_active    (u_limit.issue_active),
-    .issue_count     (u_limit.issue_count),
-    .power_base      (u_limit.e_base),
-    .group_entries   (u_limit.group_entries),
-    .s_write         (s_valid_norm),
-    .q_write         (u_limit.square_valid[czf_pkg::FMUL_LAT-1]),
-    .group_scales    (u_limit.group_scales),
-    .wwrite_valid    (wwrite.valid),
-    .wwrite_last     (wwrite.last),
-    .wwrite_bank     (wwrite.bank),
-    .wwrite_addr     (wwrite.addr),
-    .wwrite_data     (wwrite.data),
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear(clear),
+    .start(cfg.start),
+    .k(k),
+    .nt(nt),
+    .wide(wide),
+    .period(cfg.job.period),
+    .bank(cfg.job.bank),
+    .ant_mask(cfg.job.ant_mask),
+    .ginv_valid(ginv.valid),
+    .flush(cfg.flush),
+    .ginv_row(ginv.row),
+    .ginv_last(ginv.last),
+    .ginv_grp(ginv.grp),
+    .hrow_rd_en(hrow.rd_en),
+    .hrow_rd_beat(hrow.rd_beat),
+    .hrow_rd_row(hrow.rd_row),
+    .record_new(u_ctl.record_new),
+    .record_valid(u_ctl.record_valid),
+    .record_write(u_ctl.record_write),
+    .w_start(w_start),
+    .w_busy(u_w.active),
+    .resid_start(resid_start),
+    .resid_busy(u_resid.active),
+    .fix_start(fix_start),
+    .fix_busy(u_fix.active),
+    .w_done(w_read && u_w.final_entry),
+    .resid_done(resid_read && u_resid.final_entry),
+    .w_first(w_valid && w_row_index == '0 && w_col_index == '0),
+    .e_first         (e_valid && e_row_index == '0 && (wide ? u_resid.stage[u_resid.PIPE_LAT-1].col
+        : u_resid.stage[u_resid.STAGE_LAT-1].col) == '0),
+    .w_row_write(u_w_rows.we),
+    .w_row_free(fix_read && COUNT8_W'(u_fix.col) == k - 1'b1),
+    .fix_done(fix_read && u_fix.final_entry),
+    .scale_delay(scale_delay),
+    .lambda_use      (wide ? u_resid.stage_valid[u_resid.X_TAKE_TAP+u_resid.WIDE_LAG]
+        && u_resid.stage[u_resid.X_TAKE_TAP+u_resid.WIDE_LAG].beat
+        : u_resid.stage_valid[u_resid.X_TAKE_TAP]),
+    .lambda_valid(lambda.valid),
+    .limit(limit),
+    .ant_limit(ant_limit),
+    .antenna(antenna),
+    .recip_issue(u_limit.recip_valid[0]),
+    .recip_issue_ant(u_limit.recip_ant[0]),
+    .recip_operand(u_limit.recip_operand),
+    .recip_write(u_limit.recip_valid[czf_pkg::FRECIP_LAT]),
+    .recip_write_ant(u_limit.recip_ant[czf_pkg::FRECIP_LAT]),
+    .reciprocals(u_limit.reciprocals),
+    .recip_valid(u_limit.reciprocals_valid),
+    .recip_use(u_limit.stage_valid[u_limit.DOT_LAT-2]),
+    .ratio_valid(u_limit.stage_valid[u_limit.DOT_LAT-1]),
+    .ratio_row(u_limit.stage_row[u_limit.DOT_LAT-1]),
+    .ratio_recip(u_limit.recip_row),
+    .power_write(e_valid_norm),
+    .power_row(u_norm.power_row[u_norm.POWER_LAT-1]),
+    .power_col(u_norm.power_col[u_norm.POWER_LAT-1]),
+    .power_pointer(u_limit.e_write),
+    .row_load(u_limit.row_load),
+    .row_active(u_limit.row_active),
+    .row_count(u_limit.row_count),
+    .issue_active(u_limit.issue_active),
+    .issue_count(u_limit.issue_count),
+    .power_base(u_limit.e_base),
+    .group_entries(u_limit.group_entries),
+    .s_write(s_valid_norm),
+    .q_write(u_limit.square_valid[czf_pkg::FMUL_LAT-1]),
+    .group_scales(u_limit.group_scales),
+    .wwrite_valid(wwrite.valid),
+    .wwrite_last(wwrite.last),
+    .wwrite_bank(wwrite.bank),
+    .wwrite_addr(wwrite.addr),
+    .wwrite_data(wwrite.data),
     .weight_sat_valid(cfg.weight_sat_valid),
-    .weight_sat      (cfg.weight_sat),
-    .weight_limited  (cfg.weight_limited),
-    .overflow        (cfg.wprod_overflow)
+    .weight_sat(cfg.weight_sat),
+    .weight_limited(cfg.weight_limited),
+    .overflow(cfg.wprod_overflow)
 );

@@ -6,6 +6,7 @@ module czf_wprod_tb;
   localparam int START_GAP = 16;  // cycles from a start to the first X row, at least
   localparam int STORE_LAG = 2;  // X row on the interface to its write into the stores
   localparam int WORD_LAT_CYCLES = 112 + LIMIT_LAT;  // store write to the second half-word, plus 4P
+  localparam int WIDE_LAG = FADD_LAT + NANT - NLANE;  // added at F = 16
   localparam int WORD_LAT_PERIODS = 4;
   localparam int H_READ_LAT = 2;
   localparam int LAMBDA_LOAD = 12;  // start to the lambda register's valid, below START_GAP
@@ -51,7 +52,7 @@ module czf_wprod_tb;
     int                              rise;       // first cycle of the flag after the store write
     int                              saturated;
     bit                              limited;
-    cfp_t [NSTREAM-1:0][NLANE-1:0]   h;
+    cfp_t [NSTREAM-1:0][NANT-1:0]    h;
     cfp_t [NSTREAM-1:0][NSTREAM-1:0] x;
     int                              halves;     // half-words read
     bit                              half[2];    // half of each write, in write order
@@ -61,6 +62,7 @@ module czf_wprod_tb;
   typedef struct {
     int              k;
     int              nt;
+    int              frame;             // F, 8 or 16
     logic [NANT-1:0] mask;
     bit              su;
     bit              frobenius;
@@ -126,6 +128,7 @@ module czf_wprod_tb;
                   limit
               ) != 12)
             $fatal(1, "malformed job line in %s", path);
+          job.frame = job.nt > NLANE ? 16 : 8;
           job.su = value != 0;
           job.frobenius = row != 0;
           job.bank = col != 0;
@@ -194,7 +197,7 @@ module czf_wprod_tb;
     longint unsigned due;
   } write_t;
 
-  write_t          writes           [$];
+  write_t          writes             [$];
   int              passed;
   int              failed;
   int              job_failures;
@@ -203,6 +206,7 @@ module czf_wprod_tb;
   longint          overflow_due;
   bit              overflow_wrong;
   int              words_checked;
+  int              wide_words_checked;
   int              words_dropped;
   int              saturating_words;
   int              limited_words;
@@ -312,6 +316,7 @@ module czf_wprod_tb;
             end
             check_write(expected);
             words_checked++;
+            if (jobs[expected.job_index].frame == 16) wide_words_checked++;
             if (failed == failures_before) passed++;
           end
         end else begin
@@ -349,12 +354,22 @@ module czf_wprod_tb;
   end
 
   // H BUFFER
-  // czf_gram's skew buffer as czf_wprod sees it: H rows by group, read data two cycles after the
-  // read. A read must come with the X row of the same group and row, except in a flush cycle.
-  cfp_t [NLANE-1:0] h_store[  MAX_GROUPS] [NSTREAM];
-  cfp_t [NLANE-1:0] h_pipe [H_READ_LAT-1];
+  // czf_gram's skew buffer as czf_wprod sees it: H rows by group, each as two beats of eight
+  // antennas, read data two cycles after the read. A read of beat 0 must come with the X row of
+  // the same group and row, except in a flush cycle. At F = 16 the K reads of beat 1 must follow
+  // in the K cycles after the group's last X row, rows in order.
+  typedef struct {
+    int              grp;
+    int              row;
+    longint unsigned due;
+  } upper_read_t;
+
+  cfp_t        [ NANT-1:0] h_store    [  MAX_GROUPS] [NSTREAM];
+  cfp_t        [NLANE-1:0] h_pipe     [H_READ_LAT-1];
+  upper_read_t             upper_reads[           $];
 
   initial begin
+    upper_read_t expected;
     for (int n = 0; n < H_READ_LAT - 1; n++) h_pipe[n] = '0;
     hrow.rd_data = '0;
     forever begin
@@ -362,10 +377,17 @@ module czf_wprod_tb;
       hrow.rd_data <= h_pipe[H_READ_LAT-2];
       for (int n = H_READ_LAT - 2; n > 0; n--) h_pipe[n] = h_pipe[n-1];
       h_pipe[0] = '0;
-      if (rst_n && hrow.rd_en) h_pipe[0] = h_store[hrow.rd_grp][hrow.rd_row];
+      if (rst_n && hrow.rd_en) begin
+        for (int a = 0; a < NLANE; a++) begin
+          h_pipe[0][a] = h_store[hrow.rd_grp][hrow.rd_row][NLANE*hrow.rd_beat+a];
+        end
+      end
+      if (!rst_n || cfg.flush) upper_reads.delete();
       if (rst_n && checking && !cfg.flush) begin
-        if (hrow.rd_en !== ginv.valid) begin
-          fail($sformatf("H read %0b with X row valid %0b", hrow.rd_en, ginv.valid));
+        if ((hrow.rd_en && !hrow.rd_beat) !== ginv.valid) begin
+          fail($sformatf(
+               "H read %0b of beat %0b with X row valid %0b", hrow.rd_en, hrow.rd_beat, ginv.valid
+               ));
         end else if (ginv.valid && (hrow.rd_grp != ginv.grp || hrow.rd_row != ginv.row)) begin
           fail($sformatf(
                "H read of group %0d row %0d with X row of group %0d row %0d",
@@ -373,6 +395,24 @@ module czf_wprod_tb;
                hrow.rd_row,
                ginv.grp,
                ginv.row
+               ));
+        end
+        if (upper_reads.size() > 0 && upper_reads[0].due == cycle) begin
+          expected = upper_reads.pop_front();
+          if (!(hrow.rd_en && hrow.rd_beat) || int'(hrow.rd_grp) != expected.grp
+              || int'(hrow.rd_row) != expected.row) begin
+            fail($sformatf(
+                 "beat 1 of group %0d row %0d not read (read %0b beat %0b group %0d row %0d)",
+                 expected.grp,
+                 expected.row,
+                 hrow.rd_en,
+                 hrow.rd_beat,
+                 hrow.rd_grp,
+                 hrow.rd_row
+                 ));
+          end
+        end else if (hrow.rd_en && hrow.rd_beat) begin
+          fail($sformatf("beat 1 of group %0d row %0d read with none due", hrow.rd_grp, hrow.rd_row
                ));
         end
       end
@@ -428,7 +468,8 @@ module czf_wprod_tb;
     cfg.job.nt        <= ANT_COUNT_W'(job.nt);
     cfg.job.users     <= COUNT8_W'(1);
     cfg.job.k         <= COUNT8_W'(job.k);
-    cfg.job.period    <= PERIOD_W'(8 * job.k);
+    cfg.job.period    <= PERIOD_W'(job.frame * job.k);
+    cfg.job.wide      <= job.frame == 16;
     cfg.job.su        <= job.su;
     cfg.job.frobenius <= job.frobenius;
     cfg.job.mmse      <= job.mmse;
@@ -460,7 +501,8 @@ module czf_wprod_tb;
     job = jobs[job_index];
     index = job.first + n;
     g = groups[index];
-    word_lag = STORE_LAG + WORD_LAT_CYCLES + WORD_LAT_PERIODS * 8 * job.k;
+    word_lag = STORE_LAG + WORD_LAT_CYCLES + (job.frame == 16 ? WIDE_LAG : 0)
+        + WORD_LAT_PERIODS * job.frame * job.k;
     rise_lag = STORE_LAG + g.rise;
     for (int r = 0; r < job.k; r++) h_store[n][r] = g.h[r];
     row0 = longint'(cycle) + 1;
@@ -496,6 +538,11 @@ module czf_wprod_tb;
       @(posedge clk);
     end
     idle();
+    if (job.frame == 16) begin
+      for (int r = 0; r < job.k; r++) begin
+        upper_reads.push_back('{grp: n, row: r, due: row0 + longint'(job.k) + longint'(r)});
+      end
+    end
     // The half without the last entry goes one cycle ahead of the group's write time.
     writes.push_back('{index: index, job_index: job_index, grp: n, beat: 0, last: 1'b0,
                      bank: job.bank, due: row0 + longint'(word_lag) - 1});
@@ -513,7 +560,7 @@ module czf_wprod_tb;
     int     period;
     longint slot;
     job = jobs[job_index];
-    period = 8 * job.k;
+    period = job.frame * job.k;
     job_failures = 0;
     start_job(job_index);
     repeat (START_GAP + $urandom_range(0, 16)) @(posedge clk);
@@ -527,7 +574,7 @@ module czf_wprod_tb;
     end
     while (writes.size() > 0) @(posedge clk);
     // A flushed job must write nothing more, so wait past its last possible word.
-    repeat (job.flush_group >= 0 ? WORD_LAT_CYCLES + WORD_LAT_PERIODS * period + 8 : 4)
+    repeat (job.flush_group >= 0 ? WORD_LAT_CYCLES + WIDE_LAG + WORD_LAT_PERIODS * period + 8 : 4)
       @(posedge clk);
     if (overflow_due >= 0 || job.flush_group >= 0) begin
       if (job_failures == 0) passed++;
@@ -551,6 +598,7 @@ module czf_wprod_tb;
     limited_words = 0;
     job_running = 0;
     words_checked = 0;
+    wide_words_checked = 0;
     words_dropped = 0;
     rst_n = 1'b0;
     cfg.job = '0;
@@ -581,10 +629,12 @@ module czf_wprod_tb;
       if (jobs[n].limit) limit_jobs++;
     end
 
-    $display("%0d half-words checked, %0d groups with saturated parts, %0d half-words dropped by flushes",
-             words_checked, saturating_words, words_dropped);
+    $display(
+        "%0d half-words checked, %0d groups with saturated parts, %0d half-words dropped by flushes",
+        words_checked, saturating_words, words_dropped);
     $display("%0d jobs, %0d with an overflow, %0d with the limit bit, %0d limited words",
              jobs.size(), overflow_jobs, limit_jobs, limited_words);
+    $display("%0d half-words checked of jobs at F = 16", wide_words_checked);
     if (writes.size() != 0) fail($sformatf("%0d half-words never written", writes.size()));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "czf_wprod unit test failed");
