@@ -30,9 +30,10 @@ module czf_sel
 
   // LOAD
   logic                                   load_we;
-  logic [  SEL_ROW_W-1:0]                 load_waddr;
+  logic [    SEL_ROW_W:0]                 load_waddr;
   cfp_t [      NLANE-1:0]                 load_wdata;
   logic [SEL_STREAMS-1:0][SNR_CODE_W-1:0] codes;
+  logic                                   wide;
 
   czf_sel_load u_load (
       .clk              (clk),
@@ -47,6 +48,7 @@ module czf_sel
       .vcol_valid       (vcol.valid),
       .vcol_grp         (vcol.grp),
       .vcol_stream      (vcol.stream),
+      .vcol_beat        (vcol.beat),
       .vcol_last        (vcol.last),
       .vcol_data        (vcol.data),
       .snr_valid        (snr.valid),
@@ -56,7 +58,8 @@ module czf_sel
       .codes            (codes),
       .we               (load_we),
       .waddr            (load_waddr),
-      .wdata            (load_wdata)
+      .wdata            (load_wdata),
+      .wide             (wide)
   );
 
   // CONTROL
@@ -66,6 +69,7 @@ module czf_sel
   logic                                rd_en;
   logic [SEL_STREAM_W-1:0]             rd_stream;
   logic [    SAMPLE_W-1:0]             rd_sample;
+  logic                                rd_beat;
   logic                                rd_last_sample;
   logic                                rd_project;
   logic                                rd_energy;
@@ -92,6 +96,7 @@ module czf_sel
       .start         (ctl.start),
       .flush         (ctl.flush),
       .iterate       (ctl.iterate),
+      .wide          (wide),
       .cands_m1      (ctl.job.cands_m1),
       .samples_m1    (ctl.job.samples_m1),
       .users_m1      (ctl.job.users_m1),
@@ -108,6 +113,7 @@ module czf_sel
       .rd_en         (rd_en),
       .rd_stream     (rd_stream),
       .rd_sample     (rd_sample),
+      .rd_beat       (rd_beat),
       .rd_last_sample(rd_last_sample),
       .rd_project    (rd_project),
       .rd_energy     (rd_energy),
@@ -128,11 +134,12 @@ module czf_sel
   );
 
   // ROW STORE
-  // Row stream * 16 + sample.
+  // Half-row (stream * 16 + sample) * 2 + beat.
   logic                    proj_we;
   logic                    new_valid;
   logic [SEL_STREAM_W-1:0] new_stream;
   logic [    SAMPLE_W-1:0] new_sample;
+  logic                    new_beat;
   cfp_t [       NLANE-1:0] x_new;
   cfp_t [       NLANE-1:0] store_rdata;
 
@@ -143,21 +150,12 @@ module czf_sel
       .load_waddr(load_waddr),
       .load_wdata(load_wdata),
       .proj_we   (proj_we),
-      .proj_waddr({new_stream, new_sample}),
+      .proj_waddr({new_stream, new_sample, new_beat}),
       .proj_wdata(x_new),
       .re        (rd_en),
-      .raddr     ({rd_stream, rd_sample}),
+      .raddr     ({rd_stream, rd_sample, rd_beat}),
       .rdata     (store_rdata)
   );
-
-  // The write port as the checker sees it. The row store forms its own, and these have no load.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                 store_we;
-  logic [SEL_ROW_W-1:0] store_waddr;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign store_we    = load_we || proj_we;
-  assign store_waddr = proj_we ? {new_stream, new_sample} : load_waddr;
 
   // DOT PRODUCT
   cfp_t [NLANE-1:0] q_dot;
@@ -170,8 +168,10 @@ module czf_sel
       .rst_n     (rst_n),
       .start     (ctl.start),
       .flush     (ctl.flush),
+      .wide      (wide),
       .rd_en     (rd_en),
       .rd_project(rd_project),
+      .rd_beat   (rd_beat),
       .rdata     (store_rdata),
       .q_dot     (q_dot),
       .d         (d),
@@ -195,9 +195,11 @@ module czf_sel
       .rst_n          (rst_n),
       .start          (ctl.start),
       .flush          (ctl.flush),
+      .wide           (wide),
       .rd_en          (rd_en),
       .rd_stream      (rd_stream),
       .rd_sample      (rd_sample),
+      .rd_beat        (rd_beat),
       .rd_last_sample (rd_last_sample),
       .rd_project     (rd_project),
       .rd_energy      (rd_energy),
@@ -216,6 +218,7 @@ module czf_sel
       .new_valid      (new_valid),
       .new_stream     (new_stream),
       .new_sample     (new_sample),
+      .new_beat       (new_beat),
       .new_last_sample(new_last_sample),
       .new_energy     (new_energy),
       .new_metric     (new_metric),
@@ -244,9 +247,11 @@ module czf_sel
       .rst_n             (rst_n),
       .start             (ctl.start),
       .flush             (ctl.flush),
+      .wide              (wide),
       .new_valid         (new_valid),
       .new_stream        (new_stream),
       .new_sample        (new_sample),
+      .new_beat          (new_beat),
       .new_last_sample   (new_last_sample),
       .new_energy        (new_energy),
       .new_metric        (new_metric),

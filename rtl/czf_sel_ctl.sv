@@ -12,6 +12,7 @@ module czf_sel_ctl
     input  logic                            start,
     input  logic                            flush,
     input  logic                            iterate,
+    input  logic                            wide,            // F = 16, two reads a row
     input  logic [  CAND_W-1:0]             cands_m1,
     input  logic [SAMPLE_W-1:0]             samples_m1,
     input  logic [  USER_W-1:0]             users_m1,
@@ -32,6 +33,7 @@ module czf_sel_ctl
     output logic                    rd_en,
     output logic [SEL_STREAM_W-1:0] rd_stream,
     output logic [    SAMPLE_W-1:0] rd_sample,
+    output logic                    rd_beat,
     output logic                    rd_last_sample,
     output logic                    rd_project,
     output logic                    rd_energy,
@@ -54,8 +56,14 @@ module czf_sel_ctl
     input logic floor_event  // a normalization gave q = +0
 );
 
-  localparam int STEP_W = 10;  // longest step, S * N + 64, is 576 cycles
+  localparam int STEP_W = 11;  // longest step, 2 S N + 72 at F = 16, is 1,096 cycles
   localparam int ROWS_W = SEL_STREAM_W + 1;
+
+  // At F = 16 a pass drains through both beat sums, of the dot product and of the energy, and the
+  // second read of a normalization waits for both.
+  localparam int BEAT_SUM_LAT = 1 + FADD_LAT;
+  localparam int PASS_BASE_WIDE = SEL_PASS_BASE + 2 * BEAT_SUM_LAT;
+  localparam int NORM_READ_GAP_WIDE = NORM_READ_GAP + 2 * BEAT_SUM_LAT;
 
   // Argmax, in cycles from its start
   localparam int DECIDE = 1;  // after the last compare
@@ -205,7 +213,7 @@ module czf_sel_ctl
 
   assign step_last  = count == step_end;
   assign argmax_end = STEP_W'(cands) + STEP_W'(SEL_ARGMAX_BASE - 1);
-  assign norm_end   = STEP_W'(samples) + STEP_W'(SEL_NORM_BASE - 1);
+  assign norm_end   = (STEP_W'(samples) << wide) + STEP_W'(SEL_NORM_BASE - 1);
   assign star_last  = {1'b0, star_index} == star_nc - 3'd1;
 
   always_ff @(posedge clk) begin
@@ -259,6 +267,9 @@ module czf_sel_ctl
   logic [SEL_STREAMS-1:0] metric_mask;
   logic [SEL_STREAMS-1:0] project_mask;
   logic [     ROWS_W-1:0] project_rows;
+  logic [     STEP_W-1:0] pass_base_m1;
+
+  assign pass_base_m1 = wide ? STEP_W'(PASS_BASE_WIDE - 1) : STEP_W'(SEL_PASS_BASE - 1);
 
   always_ff @(posedge clk) begin
     for (int g = 0; g < SEL_STREAMS; g++) begin
@@ -267,8 +278,8 @@ module czf_sel_ctl
           || (stream_cand[g] == star && stream_index[g] > star_index));
     end
     project_rows <= ROWS_W'($countones(project_mask));
-    metric_end   <= STEP_W'(samples) * STEP_W'(streams_total) + STEP_W'(SEL_PASS_BASE - 1);
-    project_end  <= STEP_W'(samples) * STEP_W'(project_rows) + STEP_W'(SEL_PASS_BASE - 1);
+    metric_end   <= (STEP_W'(samples) * STEP_W'(streams_total) << wide) + pass_base_m1;
+    project_end  <= (STEP_W'(samples) * STEP_W'(project_rows) << wide) + pass_base_m1;
   end
 
   // ROW READS
@@ -279,9 +290,14 @@ module czf_sel_ctl
   logic [ SEL_STREAMS-1:0] remaining;
   logic [SEL_STREAM_W-1:0] load_first;
   logic [SEL_STREAM_W-1:0] next_stream;
+  logic                    row_end;
+  logic [      STEP_W-1:0] norm_reads;
+  logic [      STEP_W-1:0] norm_gap;
   logic                    norm_first;
   logic                    norm_second;
+  logic [      STEP_W-1:0] norm_count;
   logic [    SAMPLE_W-1:0] norm_sample;
+  logic                    norm_beat;
 
   assign load_metric = step == STEP_LOAD && iterate;
   assign load_project = step == STEP_PROJECT && count == '0;
@@ -289,10 +305,14 @@ module czf_sel_ctl
   assign load_mask = load_metric ? metric_mask : project_mask;
   assign load_first = lowest(load_mask);
   assign next_stream = lowest(remaining);
-  assign norm_first = step == STEP_NORM && count < STEP_W'(samples);
-  assign norm_second  = step == STEP_NORM && count >= STEP_W'(NORM_READ_GAP)
-      && count < STEP_W'(NORM_READ_GAP) + STEP_W'(samples);
-  assign norm_sample = norm_first ? SAMPLE_W'(count) : SAMPLE_W'(count - STEP_W'(NORM_READ_GAP));
+  assign row_end = !wide || rd_beat;
+  assign norm_reads = STEP_W'(samples) << wide;
+  assign norm_gap = wide ? STEP_W'(NORM_READ_GAP_WIDE) : STEP_W'(NORM_READ_GAP);
+  assign norm_first = step == STEP_NORM && count < norm_reads;
+  assign norm_second = step == STEP_NORM && count >= norm_gap && count < norm_gap + norm_reads;
+  assign norm_count = norm_first ? count : count - norm_gap;
+  assign norm_sample = SAMPLE_W'(norm_count >> wide);
+  assign norm_beat = wide && norm_count[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || start) begin
@@ -301,7 +321,7 @@ module czf_sel_ctl
       rd_en <= |load_mask;
     end else if (norm_first || norm_second) begin
       rd_en <= 1'b1;
-    end else if (iterating && rd_sample == samples_m1 && remaining == '0) begin
+    end else if (iterating && row_end && rd_sample == samples_m1 && remaining == '0) begin
       rd_en <= 1'b0;
     end else if (!iterating) begin
       rd_en <= 1'b0;
@@ -313,6 +333,7 @@ module czf_sel_ctl
       remaining      <= load_mask & ~(SEL_STREAMS'(1) << load_first);
       rd_stream      <= load_first;
       rd_sample      <= '0;
+      rd_beat        <= 1'b0;
       rd_last_sample <= samples_m1 == '0;
       rd_project     <= load_project;
       rd_energy      <= load_metric || star_last;
@@ -324,6 +345,7 @@ module czf_sel_ctl
     end else if (norm_first || norm_second) begin
       rd_stream      <= star_first + SEL_STREAM_W'(star_index);
       rd_sample      <= norm_sample;
+      rd_beat        <= norm_beat;
       rd_last_sample <= norm_sample == samples_m1;
       rd_project     <= 1'b0;
       rd_energy      <= norm_first;
@@ -333,12 +355,13 @@ module czf_sel_ctl
       rd_norm        <= norm_first;
       rd_scale       <= norm_second;
     end else if (iterating) begin
-      if (rd_sample == samples_m1) begin
+      rd_beat <= wide && !rd_beat;
+      if (row_end && rd_sample == samples_m1) begin
         remaining      <= remaining & ~(SEL_STREAMS'(1) << next_stream);
         rd_stream      <= next_stream;
         rd_sample      <= '0;
         rd_last_sample <= samples_m1 == '0;
-      end else begin
+      end else if (row_end) begin
         rd_sample      <= rd_sample + SAMPLE_W'(1);
         rd_last_sample <= rd_sample + SAMPLE_W'(1) == samples_m1;
       end

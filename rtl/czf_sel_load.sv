@@ -19,6 +19,7 @@ module czf_sel_load
     input logic                vcol_valid,
     input logic [ GROUP_W-1:0] vcol_grp,
     input logic [STREAM_W-1:0] vcol_stream,
+    input logic                vcol_beat,
     input logic                vcol_last,
     input cfp_t [   NLANE-1:0] vcol_data,
 
@@ -29,10 +30,12 @@ module czf_sel_load
     input  logic [     MAX_NC-1:0][SNR_CODE_W-1:0] snr_code,
     output logic [SEL_STREAMS-1:0][SNR_CODE_W-1:0] codes,
 
-    // Row writes
-    output logic                 we,
-    output logic [SEL_ROW_W-1:0] waddr,
-    output cfp_t [    NLANE-1:0] wdata
+    // Half-row writes, beat 0 of a row before beat 1 at F = 16
+    output logic               we,
+    output logic [SEL_ROW_W:0] waddr,
+    output cfp_t [  NLANE-1:0] wdata,
+
+    output logic wide  // F = 16, from the first column of beat 1 in the job
 );
 
   // PASS
@@ -51,6 +54,14 @@ module czf_sel_load
 
   always_ff @(posedge clk) begin
     if (pass_start) first_stream <= pass_first_stream;
+  end
+
+  // FRAME
+  // Every column of a job at F = 16 has a beat 1, and the iterations start after the passes, so
+  // the frame is known long before it is used.
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) wide <= 1'b0;
+    else if (vcol_valid && in_pass && vcol_beat) wide <= 1'b1;
   end
 
   // SAMPLE MATCH
@@ -86,7 +97,7 @@ module czf_sel_load
   end
 
   always_ff @(posedge clk) begin
-    waddr <= {row_stream, hit_index};
+    waddr <= {row_stream, hit_index, vcol_beat};
     for (int a = 0; a < NLANE; a++) begin
       wdata[a].re <= vcol_data[a].re;
       wdata[a].im <= fp_neg(vcol_data[a].im);

@@ -11,6 +11,24 @@ import czf_select as sel
 
 NLANE = 8
 NGROUPS = 1024
+MAX_NT = 16
+
+# Fixed parts of the steps at F = 16, where each pass drains through the beat sums of the dot
+# product and of the energy, 4 cycles each. They stand in for the model's until it gives them,
+# and must equal them once it does.
+WIDE_BASES = dict(metric=72, norm=64, projection=72)
+
+
+def step_bases(frame):
+    bases = dict(sel.STEP_BASES[frame])
+    if frame == model.FRAME_WIDE:
+        for step, value in WIDE_BASES.items():
+            if bases[step] is None:
+                bases[step] = value
+            elif bases[step] != value:
+                raise ValueError("the model's %s base at F = 16 is %d, czf_sel's %d" % (
+                    step, bases[step], value))
+    return bases
 
 ABORT_NONE = 0
 ABORT_FLUSH = 1
@@ -36,7 +54,7 @@ def value(x):
 
 
 class Expected:
-    def __init__(self, outcome, nc, samples):
+    def __init__(self, outcome, nc, samples, frame):
         self.outcome = outcome
         self.chosen = list(outcome.order)
         self.chosen_streams = outcome.streams
@@ -44,9 +62,12 @@ class Expected:
         self.overflow = bool(outcome.overflow)
         self.iterations = outcome.iterations
         self.dropped = [c for step in outcome.iterations for c in step.dropped]
-        self.cycles = (samples * sum(nc) + sel.METRIC_BASE
+        row = sel.ROW_CYCLES[frame]
+        bases = step_bases(frame)
+        self.cycles = (row * samples * sum(nc) + bases["metric"]
                        + len(outcome.iterations) * (len(nc) + sel.ARGMAX_BASE)
-                       + sum((samples + sel.NORM_BASE) + (samples * projection.rows + sel.PROJECTION_BASE)
+                       + sum((row * samples + bases["norm"])
+                             + (row * samples * projection.rows + bases["projection"])
                              for step in outcome.iterations for projection in step.projections))
         self.events = self.count_events(nc)
 
@@ -84,11 +105,12 @@ class Expected:
 
 
 def select(columns, nc, weights, u_limit, k_limit, alpha2, min_metric):
-    """The rule on V's columns (N, S, 8) by global stream: row r(c, j, s) is the conjugate of
+    """The rule on V's columns (N, S, F) by global stream: row r(c, j, s) is the conjugate of
     column j of candidate c at sample s."""
     count = len(nc)
     samples = columns[0].shape[1]
-    shape = (count, sel.MAX_CANDIDATE_STREAMS, samples, NLANE)
+    frame = columns[0].shape[2]
+    shape = (count, sel.MAX_CANDIDATE_STREAMS, samples, frame)
     re = np.zeros(shape, dtype=np.int64)
     im = np.zeros(shape, dtype=np.int64)
     w = np.full((count, sel.MAX_CANDIDATE_STREAMS), fp.FP_ONE, dtype=np.int64)
@@ -98,8 +120,8 @@ def select(columns, nc, weights, u_limit, k_limit, alpha2, min_metric):
         im[c, :n] = fp.neg(columns[1][stream:stream + n])
         w[c, :n] = weights[stream:stream + n]
         stream += n
-    outcome = sel.select_rows((re, im), nc, w, u_limit, k_limit, alpha2, min_metric)
-    return Expected(outcome, nc, samples)
+    outcome = sel.select_rows((re, im), nc, w, u_limit, k_limit, alpha2, min_metric, frame)
+    return Expected(outcome, nc, samples, frame)
 
 
 # JOBS
@@ -131,6 +153,10 @@ class UnitJob:
     def streams(self):
         return sum(self.nc)
 
+    @property
+    def frame(self):
+        return model.job_frame(self.nt)
+
     def weights(self):
         weights = []
         for c, n in enumerate(self.nc):
@@ -151,7 +177,7 @@ class UnitJob:
             raise ValueError("candidates or streams out of range")
         if any(n < 1 or n > min(4, self.nt) for n in self.nc):
             raise ValueError("a candidate has more streams than Nt")
-        if not 1 <= self.k_limit <= self.nt or not 1 <= self.u_limit <= 8:
+        if not 1 <= self.k_limit <= min(self.nt, 8) or not 1 <= self.u_limit <= 8:
             raise ValueError("limits out of range")
         if not 1 <= len(self.samples) <= sel.MAX_SAMPLES or any(
                 b <= a for a, b in zip(self.samples, self.samples[1:])) or self.samples[-1] >= NGROUPS:
@@ -164,7 +190,7 @@ class UnitJob:
             raise ValueError("negative minimum metric")
         if len(self.passes()) > sel.MAX_PASSES:
             raise ValueError("more than seven passes")
-        if self.columns[0].shape != (self.streams, len(self.samples), NLANE):
+        if self.columns[0].shape != (self.streams, len(self.samples), self.frame):
             raise ValueError("columns of the wrong shape")
         if (self.columns[0][:, :, self.nt:] != 0).any() or (self.columns[1][:, :, self.nt:] != 0).any():
             raise ValueError("entries at or above Nt are not +0")
@@ -191,7 +217,7 @@ class UnitJob:
         for stream in range(self.streams):
             for s in range(len(self.samples)):
                 entries = []
-                for a in range(NLANE):
+                for a in range(self.frame):
                     entries.append(hex_float(self.columns[0][stream, s, a]))
                     entries.append(hex_float(self.columns[1][stream, s, a]))
                 out.append("col %d %d %s" % (stream, s, " ".join(entries)))
@@ -207,9 +233,9 @@ class UnitJob:
 
 
 def pack(values, nt):
-    """Columns (N, S, 8) from complex values (N, S, nt)."""
+    """Columns (N, S, F) from complex values (N, S, nt)."""
     values = np.asarray(values, dtype=complex)
-    re = np.zeros(values.shape[:2] + (NLANE,), dtype=np.int64)
+    re = np.zeros(values.shape[:2] + (model.job_frame(nt),), dtype=np.int64)
     im = np.zeros_like(re)
     re[:, :, :nt] = fp.from_float(values.real)
     im[:, :, :nt] = fp.from_float(values.imag)
@@ -237,7 +263,7 @@ def reported_v(rng, nt, nc, groups, correlated=False):
 
 
 def reported_columns(rng, nt, nc, samples):
-    """Columns of every candidate from reconstructed V, as (N, S, 8). The candidates of one width
+    """Columns of every candidate from reconstructed V, as (N, S, F). The candidates of one width
     are rebuilt together."""
     correlated = bool(rng.integers(0, 2))
     first = np.cumsum([0] + list(nc))
@@ -248,7 +274,7 @@ def reported_columns(rng, nt, nc, samples):
         v = v.reshape(len(owners), samples, nt, width)
         for position, c in enumerate(owners):
             values[first[c]:first[c + 1]] = v[position].transpose(2, 0, 1)
-    re = np.zeros((first[-1], samples, NLANE), dtype=np.int64)
+    re = np.zeros((first[-1], samples, model.job_frame(nt)), dtype=np.int64)
     im = np.zeros_like(re)
     # V is exact in the format already, so this packs without rounding.
     re[:, :, :nt] = fp.from_float(values.real)
@@ -298,7 +324,7 @@ def random_job(rng, kind="random", cands=None, samples=None, nt=None, u_limit=No
     snr = bool(rng.integers(0, 2)) if snr is None else snr
     job = UnitJob(kind, nt, nc, random_samples(rng, samples, span),
                  int(rng.integers(1, 9)) if u_limit is None else u_limit,
-                 int(rng.integers(1, nt + 1)) if k_limit is None else k_limit,
+                 int(rng.integers(1, min(nt, 8) + 1)) if k_limit is None else k_limit,
                  snr=snr, codes=random_codes(rng, nc),
                  alpha2=ALPHAS[int(rng.integers(0, len(ALPHAS)))])
     job.columns = reported_columns(rng, nt, nc, samples)
@@ -314,12 +340,12 @@ def random_job(rng, kind="random", cands=None, samples=None, nt=None, u_limit=No
 # DIRECTED JOBS
 
 
-def collinear_jobs(rng):
+def collinear_jobs(rng, nt_low=2, nt_high=8):
     """Single-stream candidates in pairs, the second a small turn of the first, so that some
     pairs meet the drop test and some do not."""
     jobs = []
     for alpha2, eps in ((0.5, 0.05), (0.9, 0.2), (0.99, 0.05), (0.25, 0.5), (0.75, 2.0 ** -8)):
-        nt = int(rng.integers(2, 9))
+        nt = int(rng.integers(nt_low, nt_high + 1))
         pairs = int(rng.integers(2, 6))
         samples = int(rng.integers(1, 9))
         base = unit_columns(rng, pairs, samples, nt)
@@ -330,7 +356,7 @@ def collinear_jobs(rng):
         values[0::2] = base
         values[1::2] = near
         job = UnitJob("collinear", nt, [1] * (2 * pairs), random_samples(rng, samples, samples + 12),
-                     8, nt, alpha2=alpha2)
+                     8, min(nt, 8), alpha2=alpha2)
         job.columns = pack(values, nt)
         job.evaluate()
         jobs.append(job)
@@ -343,14 +369,16 @@ def claim(job, holds, what):
         raise ValueError("%s job lost its case: %s" % (job.kind, what))
 
 
-def twin_jobs(rng):
+TWINS = ((4, [1, 1, 1, 1], 1), (8, [2, 1, 3, 3], 2), (6, [3, 1, 3], 0), (8, [4, 4], 0))
+
+
+def twin_jobs(rng, twins=TWINS, turned=(2, 8)):
     """Bitwise copies of a candidate, of one and of several streams, each dropped once its
     original is chosen, and a copy turned by 90 degrees, whose metric is the same exactly."""
     jobs = []
-    for nt, nc, source in ((4, [1, 1, 1, 1], 1), (8, [2, 1, 3, 3], 2), (6, [3, 1, 3], 0),
-                           (8, [4, 4], 0)):
+    for nt, nc, source in twins:
         samples = int(rng.integers(1, 17))
-        job = UnitJob("twins", nt, nc, random_samples(rng, samples, 40), 8, nt)
+        job = UnitJob("twins", nt, nc, random_samples(rng, samples, 40), 8, min(nt, 8))
         job.columns = reported_columns(rng, nt, nc, samples)
         first = [0] + [int(v) for v in np.cumsum(nc)]
         for part in job.columns:
@@ -361,11 +389,11 @@ def twin_jobs(rng):
         # the rest, it stays and can be chosen on the rounding noise of its rows.
         claim(job, source in result.chosen, "original chosen")
         jobs.append(job)
-    for nt in (2, 8):
+    for nt in turned:
         samples = int(rng.integers(1, 9))
         values = unit_columns(rng, 3, samples, nt)
         values[2] = 1j * values[0]
-        job = UnitJob("twins", nt, [1, 1, 1], random_samples(rng, samples, 20), 8, nt)
+        job = UnitJob("twins", nt, [1, 1, 1], random_samples(rng, samples, 20), 8, min(nt, 8))
         job.columns = pack(values, nt)
         result = job.evaluate()
         claim(job, result.chosen[0] == 0 and 2 in result.dropped, "turned twin dropped")
@@ -414,7 +442,7 @@ def floor_jobs(rng):
         samples = int(rng.integers(2, 9))
         values = unit_columns(rng, 4, samples, nt)
         values[1] = values[0]
-        job = UnitJob("floor", nt, [2, 1, 1], random_samples(rng, samples, 30), 8, nt)
+        job = UnitJob("floor", nt, [2, 1, 1], random_samples(rng, samples, 30), 8, min(nt, 8))
         job.columns = pack(values, nt)
         job.evaluate()
         jobs.append(job)
@@ -518,13 +546,13 @@ def stop_jobs(rng):
     return jobs
 
 
-def snr_jobs(rng):
+def snr_jobs(rng, nt=4):
     """SNR weighting with the extreme codes, one code a user and one a stream."""
     jobs = []
     for codes in (([-128], [127], [0, 0], [127, -128]), ([127, 127, 127], [-128], [-1], [1, 2])):
         nc = [len(c) for c in codes]
-        job = UnitJob("snr", 4, nc, [2, 5, 9], 8, 4, snr=True, codes=[list(c) for c in codes])
-        job.columns = reported_columns(rng, 4, nc, 3)
+        job = UnitJob("snr", nt, nc, [2, 5, 9], 8, 4, snr=True, codes=[list(c) for c in codes])
+        job.columns = reported_columns(rng, nt, nc, 3)
         job.evaluate()
         jobs.append(job)
     return jobs
@@ -570,7 +598,7 @@ def aborted(rng, job, kind, where):
     candidates with other columns after it."""
     if where == "pass":
         p = int(rng.integers(0, len(job.passes())))
-        items = (job.samples[-1] + 1) * job.passes()[p][3]
+        items = (job.samples[-1] + 1) * job.passes()[p][3] * job.frame // NLANE
         job.abort = (kind, p, int(rng.integers(0, items)))
     else:
         # not with iterate, nor with done, which a flush in that cycle cannot take back
@@ -583,12 +611,12 @@ def aborted(rng, job, kind, where):
     return [job, clean]
 
 
-def abort_jobs(rng):
+def abort_jobs(rng, nt=8):
     """A flush and a reset, each in a pass and in the iterations."""
     jobs = []
     for kind in (ABORT_FLUSH, ABORT_RESET):
         for where in ("pass", "iterations"):
-            job = random_job(rng, "abort", cands=int(rng.integers(6, 20)), nt=8, u_limit=8,
+            job = random_job(rng, "abort", cands=int(rng.integers(6, 20)), nt=nt, u_limit=8,
                              k_limit=8, samples=int(rng.integers(2, 8)))
             jobs += aborted(rng, job, kind, where)
     return jobs
@@ -615,7 +643,122 @@ def long_jobs(rng):
     return jobs
 
 
-def build_jobs(rng, count):
+def wide_jobs(rng, count):
+    """Jobs of 9 to 16 antennas, F = 16, each row two beats: Nt of 9, whose beat 1 holds one
+    antenna, and of 16, the directed cases again, and random jobs."""
+    jobs = []
+    for nt in (9, 16, 9, 16, 12):
+        jobs.append(random_job(rng, "wide", nt=nt))
+    for nt in (9, 16):
+        jobs.append(random_job(rng, "wide", cands=32, samples=16, nt=nt, u_limit=8, k_limit=8,
+                               widest=1))
+    jobs += collinear_jobs(rng, 9, 16)
+    jobs += twin_jobs(rng, ((9, [1, 1, 1, 1], 1), (16, [2, 1, 3, 3], 2), (16, [4, 4], 0)),
+                      (9, 16))
+    jobs += repeat_wide_jobs(rng)
+    jobs += floor_wide_jobs(rng)
+    jobs += snr_jobs(rng, 16)
+    jobs += snr_jobs(rng, 9)
+    jobs += tie_wide_jobs()
+    jobs += overflow_wide_jobs(rng)
+    jobs += abort_jobs(rng, 16)
+    job = UnitJob("long", 9, [1, 2], sorted(set([1023] + random_samples(rng, 15, 1023))), 8, 2)
+    job.columns = reported_columns(rng, 9, job.nc, len(job.samples))
+    job.evaluate()
+    jobs.append(job)
+    while len(jobs) < count:
+        job = random_job(rng, "wide", nt=int(rng.integers(9, MAX_NT + 1)))
+        if rng.integers(0, 12) == 0:
+            jobs += aborted(rng, job, int(rng.integers(ABORT_FLUSH, ABORT_RESET + 1)),
+                            ("pass", "iterations")[int(rng.integers(0, 2))])
+        else:
+            jobs.append(job)
+    return jobs
+
+
+def repeat_wide_jobs(rng):
+    """A four-stream candidate at 16 antennas that repeats the stream of a chosen single-stream
+    candidate, dropped on that stream only."""
+    for attempt in range(200):
+        nt = 16
+        samples = int(rng.integers(1, 9))
+        values = unit_columns(rng, 7, samples, nt)
+        values[1 + int(rng.integers(0, 4))] = values[0]
+        codes = [[120], [-100] * 4, [int(rng.integers(-128, 0))], [int(rng.integers(-128, 0))]]
+        job = UnitJob("repeat", nt, [1, 4, 1, 1], random_samples(rng, samples, 20), 8, 8, snr=True,
+                     codes=codes, alpha2=0.9)
+        job.columns = pack(values, nt)
+        result = job.evaluate()
+        if result.events["drop_partial"]:
+            return [job]
+    raise ValueError("no repeat case found at 16 antennas")
+
+
+def floor_wide_jobs(rng):
+    """The q floor at F = 16: a stream that repeats the one before it, and a row whose only entry
+    lies in beat 1 at 2^-10, which squares to 2^-20 exactly, and one unit below it."""
+    jobs = []
+    for nt in (9, 16):
+        samples = int(rng.integers(2, 9))
+        values = unit_columns(rng, 4, samples, nt)
+        values[1] = values[0]
+        job = UnitJob("floor", nt, [2, 1, 1], random_samples(rng, samples, 30), 8, min(nt, 8))
+        job.columns = pack(values, nt)
+        job.evaluate()
+        claim(job, job.result.events["floor"] > 0, "repeated stream at the floor")
+        jobs.append(job)
+    for nt, entry in ((9, 8), (16, 13)):
+        for tiny in (2.0 ** -10, 2.0 ** -10 * (1 - 2.0 ** -16)):
+            values = np.zeros((2, 2, nt), dtype=complex)
+            values[0, 0, 0] = 1.0
+            values[0, 1, entry] = tiny
+            values[1, 0, 0] = 0.5
+            values[1, 1, [1, entry]] = 0.25
+            job = UnitJob("floor", nt, [1, 1], [1, 3], 8, 2)
+            job.columns = pack(values, nt)
+            job.evaluate()
+            jobs.append(job)
+    return jobs
+
+
+def tie_wide_jobs():
+    """Exact ties of orthogonal unit candidates, one in each beat and one across both."""
+    nt = 16
+    values = np.zeros((4, 1, nt), dtype=complex)
+    values[0, 0, 12] = 1j
+    values[1, 0, 3] = 1.0
+    values[2, 0, [6, 9]] = 0.5 ** 0.5
+    values[3, 0, 15] = -1.0
+    job = UnitJob("tie", nt, [1, 1, 1, 1], [5], 8, 4)
+    job.columns = pack(values, nt)
+    result = job.evaluate()
+    claim(job, result.chosen == [0, 1, 2, 3] and result.events["tie"] == 3, "exact ties at F = 16")
+    return [job]
+
+
+def overflow_wide_jobs(rng):
+    """An entry of beat 1 whose square overflows, and a row whose two beats each stay in range and
+    overflow only in their sum."""
+    jobs = []
+    job = random_job(rng, "overflow", cands=4, nt=12, samples=3, snr=False, u_limit=8)
+    job.columns[0][1, 1, 10] = fp.from_float(2.0 ** 70)
+    job.evaluate()
+    claim(job, job.result.overflow, "beat 1 square overflows")
+    jobs.append(job)
+    nt = 16
+    values = unit_columns(rng, 3, 2, nt)
+    values[0, 0, :] = 0
+    values[0, 0, 0] = 2.0 ** 64.25
+    values[0, 0, 8] = 2.0 ** 64.25
+    job = UnitJob("overflow", nt, [1, 1, 1], [0, 4], 3, 4)
+    job.columns = pack(values, nt)
+    job.evaluate()
+    claim(job, job.result.overflow, "beat sum overflows")
+    jobs.append(job)
+    return jobs
+
+
+def build_jobs(rng, count, wide_count):
     jobs = []
     jobs += sweep_jobs(rng)
     jobs += collinear_jobs(rng)
@@ -635,6 +778,7 @@ def build_jobs(rng, count):
                             ("pass", "iterations")[int(rng.integers(0, 2))])
         else:
             jobs.append(job)
+    jobs += wide_jobs(rng, wide_count)
     # every directed job's claim, so that a change of the rule that loses a case is seen
     seen = dict(floor=0, tie=0, cut_tie=0, drop=0, drop_partial=0)
     stops = [0, 0, 0, 0]
@@ -644,16 +788,17 @@ def build_jobs(rng, count):
         if job.abort[0] == ABORT_NONE:
             stops[job.result.stop] += 1
     overflow = sum(job.result.overflow for job in jobs)
-    print("sel: %d jobs, stops %s, %d with an overflow, jobs with events %s" % (
-        len(jobs), stops, overflow, seen))
+    wide = sum(job.frame == model.FRAME_WIDE for job in jobs)
+    print("sel: %d jobs, %d at F = 16, stops %s, %d with an overflow, jobs with events %s" % (
+        len(jobs), wide, stops, overflow, seen))
     if min(stops) == 0 or min(seen.values()) == 0 or overflow == 0:
         raise ValueError("a stop condition, an event or an overflow is never reached")
     return jobs
 
 
-def sel_lines(rng, count):
+def sel_lines(rng, count, wide_count):
     lines = []
-    for job in build_jobs(rng, count):
+    for job in build_jobs(rng, count, wide_count):
         lines += job.lines()
     return lines
 
@@ -662,11 +807,12 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--count", type=int, default=200, help="jobs, at least")
+    parser.add_argument("--count", type=int, default=200, help="jobs at F = 8, at least")
+    parser.add_argument("--wide-count", type=int, default=80, help="jobs at F = 16, at least")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(args.seed)
-    lines = sel_lines(rng, args.count)
+    lines = sel_lines(rng, args.count, args.wide_count)
     path = os.path.join(args.out, "sel.txt")
     with open(path, "w") as out:
         out.write("\n".join(lines) + "\n")

@@ -1,4 +1,4 @@
-// Assertions on the pass handshake, row store accesses, step order and times, and result of czf_sel.
+// Assertions on the passes, the row store and its beats, the steps and the result of czf_sel.
 module czf_sel_check
   import czf_pkg::*;
 (
@@ -24,7 +24,10 @@ module czf_sel_check
     input logic                    pass_stored,
     input logic                    vcol_valid,
     input logic [     GROUP_W-1:0] vcol_grp,
+    input logic [    STREAM_W-1:0] vcol_stream,
+    input logic                    vcol_beat,
     input logic                    vcol_last,
+    input logic                    wide,
 
     // Iterations and result
     input logic                            iterate,
@@ -34,13 +37,13 @@ module czf_sel_check
     input logic [   NUSER-1:0][CAND_W-1:0] order,
     input logic [         1:0]             stop_reason,
 
-    // Row store
-    input logic                 store_re,
-    input logic [SEL_ROW_W-1:0] store_raddr,
-    input logic                 store_we,
-    input logic [SEL_ROW_W-1:0] store_waddr,
-    input logic                 load_we,
-    input logic                 proj_we,
+    // Row store, by half-row of a beat
+    input logic               store_re,
+    input logic [SEL_ROW_W:0] store_raddr,
+    input logic               store_we,
+    input logic [SEL_ROW_W:0] store_waddr,
+    input logic               load_we,
+    input logic               proj_we,
 
     // Internal
     input logic [      2:0] step,
@@ -51,6 +54,8 @@ module czf_sel_check
 
   localparam int PASS_STORED_LAT = 3;  // last sample's last item to pass_stored
   localparam int RUN_W = 12;
+  localparam int HALF_ROWS = SEL_ROWS * NBEAT;
+  localparam int PASS_BASE_WIDE = SEL_PASS_BASE + 2 * (1 + FADD_LAT);  // and both beat sums
 
   // Step codes of czf_sel_ctl
   localparam logic [2:0] STEP_IDLE = 3'd0;
@@ -78,12 +83,16 @@ module czf_sel_check
   // JOB SIZES
   int cands;
   int samples;
+  int beats;
+  int pass_base;
   int streams_total;
   int first_stream_of_pass;
 
   always_comb begin
     cands                = int'(cands_m1) + 1;
     samples              = int'(samples_m1) + 1;
+    beats                = wide ? NBEAT : 1;
+    pass_base            = wide ? PASS_BASE_WIDE : SEL_PASS_BASE;
     streams_total        = 0;
     first_stream_of_pass = 0;
     for (int c = 0; c < NCAND; c++) begin
@@ -116,6 +125,7 @@ module czf_sel_check
       if (start) begin
         in_job     <= 1'b1;
         quiet      <= 1'b0;
+        iterating  <= 1'b0;
         done_count <= 0;
       end
       if (pass_start) in_pass <= 1'b1;
@@ -186,12 +196,66 @@ module czf_sel_check
   ))
   else $error("czf_sel: pass_stored without the last sample's last item");
 
+  // BEATS OF THE COLUMNS
+  // At F = 16 a column is beat 0 and then beat 1 of the same stream and group, in consecutive
+  // cycles. At F = 8 no column has a beat 1. Both hold for the whole job, and the frame that the
+  // unit takes from them is fixed from the first pass to done.
+  int beat0_columns;
+  int beat1_columns;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      beat0_columns <= 0;
+      beat1_columns <= 0;
+    end else if (vcol_valid && in_pass) begin
+      if (vcol_beat) beat1_columns <= beat1_columns + 1;
+      else beat0_columns <= beat0_columns + 1;
+    end
+  end
+
+  a_column_beat_order :
+  assert property (@(posedge clk) disable iff (!judge || flush) vcol_valid && in_pass && vcol_beat
+      |-> $past(
+      vcol_valid && !vcol_beat
+  ) && $past(
+      vcol_stream
+  ) == vcol_stream && $past(
+      vcol_grp
+  ) == vcol_grp)
+  else $error("czf_sel: beat 1 of stream %0d not after its beat 0", vcol_stream);
+
+  a_column_beats_whole :
+  assert property (@(posedge clk) disable iff (!judge || flush) iterate |-> (wide ? beat1_columns
+      == beat0_columns : beat1_columns == 0))
+  else
+    $error(
+        "czf_sel: %0d columns of beat 0 and %0d of beat 1 at F = %0d",
+        beat0_columns,
+        beat1_columns,
+        wide ? 16 : 8
+    );
+
+  a_frame_stable :
+  assert property (@(posedge clk) disable iff (!judge || flush || start) (iterating || iterate)
+      |-> $stable(
+      wide
+  ))
+  else $error("czf_sel: frame changed in the iterations");
+
   // ROW STORE
-  logic [SEL_ROWS-1:0] written;
+  logic [HALF_ROWS-1:0] written;
+  logic                 rows_whole;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) written <= '0;
     else if (store_we) written[store_waddr] <= 1'b1;
+  end
+
+  always_comb begin
+    rows_whole = 1'b1;
+    for (int r = 0; r < SEL_ROWS; r++) begin
+      if (wide ? written[2*r] != written[2*r+1] : written[2*r+1]) rows_whole = 1'b0;
+    end
   end
 
   a_read_written :
@@ -206,6 +270,32 @@ module czf_sel_check
   a_no_read_write_collision :
   assert property (@(posedge clk) disable iff (!judge) store_re && store_we |-> store_raddr != store_waddr)
   else $error("czf_sel: row %0d read and written in one cycle", store_raddr);
+
+  // A half-row of beat 1 is written, and read, in the cycle after beat 0 of the same row.
+  a_write_beat_order :
+  assert property (@(posedge clk) disable iff (!judge) store_we && store_waddr[0] |-> $past(
+      store_we && !store_waddr[0]
+  ) && $past(
+      store_waddr[SEL_ROW_W:1]
+  ) == store_waddr[SEL_ROW_W:1])
+  else $error("czf_sel: beat 1 of row %0d written other than after its beat 0", store_waddr >> 1);
+
+  a_rows_whole :
+  assert property (@(posedge clk) disable iff (!judge || flush) iterate |-> rows_whole)
+  else $error("czf_sel: a row stored with one beat only, or with a beat 1 at F = 8");
+
+  a_read_beat_order :
+  assert property (@(posedge clk) disable iff (!judge) store_re && store_raddr[0] |-> wide && $past(
+      store_re && !store_raddr[0]
+  ) && $past(
+      store_raddr[SEL_ROW_W:1]
+  ) == store_raddr[SEL_ROW_W:1])
+  else $error("czf_sel: beat 1 of row %0d read other than after its beat 0", store_raddr >> 1);
+
+  a_read_beat_pair :
+  assert property (@(posedge clk) disable iff (!judge || flush) store_re && !store_raddr[0] && wide
+      |=> store_re && store_raddr[0])
+  else $error("czf_sel: beat 0 of a row read without its beat 1");
 
   a_reads_in_iterations :
   assert property (@(posedge clk) disable iff (!judge) store_re |-> iterating)
@@ -252,10 +342,10 @@ module czf_sel_check
 
   always_comb begin
     unique case (step_before)
-      STEP_METRIC: length_expected = samples * streams_total + SEL_PASS_BASE - 1;
+      STEP_METRIC: length_expected = samples * streams_total * beats + pass_base - 1;
       STEP_ARGMAX: length_expected = cands + SEL_ARGMAX_BASE;
-      STEP_NORM: length_expected = samples + SEL_NORM_BASE;
-      STEP_PROJECT: length_expected = reads + SEL_PASS_BASE;
+      STEP_NORM: length_expected = samples * beats + SEL_NORM_BASE;
+      STEP_PROJECT: length_expected = reads + pass_base;
       default: length_expected = 0;
     endcase
   end
@@ -277,9 +367,13 @@ module czf_sel_check
 
   a_pass_rows :
   assert property (@(posedge clk) disable iff (!judge || flush || start) !abort_before[1] && !start_before && step_before
-      == STEP_PROJECT && step != STEP_PROJECT |-> reads == samples * rows_expected)
+      == STEP_PROJECT && step != STEP_PROJECT |-> reads == samples * rows_expected * beats)
   else
-    $error("czf_sel: projection pass read %0d rows, expected %0d", reads, samples * rows_expected);
+    $error(
+        "czf_sel: projection pass read %0d half-rows, expected %0d",
+        reads,
+        samples * rows_expected * beats
+    );
 
   a_done_ends_argmax :
   assert property (@(posedge clk) disable iff (!judge || flush) done |-> step == STEP_ARGMAX ##1 step
@@ -338,7 +432,10 @@ bind czf_sel czf_sel_check u_check (
     .pass_stored      (ctl.pass_stored),
     .vcol_valid       (vcol.valid),
     .vcol_grp         (vcol.grp),
+    .vcol_stream      (vcol.stream),
+    .vcol_beat        (vcol.beat),
     .vcol_last        (vcol.last),
+    .wide             (wide),
     .iterate          (ctl.iterate),
     .done             (ctl.done),
     .chosen_users     (ctl.chosen_users),
@@ -346,9 +443,9 @@ bind czf_sel czf_sel_check u_check (
     .order            (ctl.order),
     .stop_reason      (u_ctl.stop_reason),
     .store_re         (rd_en),
-    .store_raddr      ({rd_stream, rd_sample}),
-    .store_we         (store_we),
-    .store_waddr      (store_waddr),
+    .store_raddr      ({rd_stream, rd_sample, rd_beat}),
+    .store_we         (u_rows.we),
+    .store_waddr      (u_rows.waddr),
     .load_we          (load_we),
     .proj_we          (proj_we),
     .step             (u_ctl.step),

@@ -4,7 +4,7 @@ module czf_sel_tb;
 
   localparam int MAX_CYCLES = 4_000_000;
   localparam longint STORE_LAT = 3;  // last item of the last sample group to pass_stored
-  localparam int ITEM_GAP = 8;  // items of one group
+  localparam int ITEM_GAP = 8;  // items of one group at F = 8, twice that at F = 16
   localparam longint EVENT_SLACK = 4;  // registered events still taken after done or a flush
   localparam longint QUIET_CYCLES = 64;  // watched after an abort in a pass
   localparam int RESET_CYCLES = 4;
@@ -71,6 +71,7 @@ module czf_sel_tb;
     int k_limit;
     bit weighted;  // SNR weighting
     int nt;
+    int beats;  // F / 8
     fp_t alpha2;
     fp_t min_metric;
     int abort_kind;
@@ -110,19 +111,19 @@ module czf_sel_tb;
     endcase
   endfunction
 
-  job_c            jobs   [$];
-  cfp_t [NLANE-1:0] columns[$];
+  job_c             jobs   [$];
+  cfp_t [NLANE-1:0] columns[$];  // beat 0 of a column, then at F = 16 its beat 1
 
   task automatic read_vectors(input string path);
-    int               fd;
-    string            word;
-    string            kind;
-    job_c             job;
-    int               v      [18];
-    fp_t              a2;
-    fp_t              mm;
-    fp_t              re;
-    fp_t              im;
+    int                fd;
+    string             word;
+    string             kind;
+    job_c              job;
+    int                v      [18];
+    fp_t               a2;
+    fp_t               mm;
+    fp_t               re;
+    fp_t               im;
     cfp_t  [NLANE-1:0] column;
 
     fd = $fopen(path, "r");
@@ -158,6 +159,7 @@ module czf_sel_tb;
           job.k_limit = v[3];
           job.weighted = v[4] != 0;
           job.nt = v[5];
+          job.beats = v[5] > NLANE ? NBEAT : 1;
           job.alpha2 = a2;
           job.min_metric = mm;
           job.abort_kind = v[6];
@@ -165,7 +167,8 @@ module czf_sel_tb;
           job.abort_at = v[8];
           job.passes = v[9];
           job.col_base = columns.size();
-          if (job.passes < 1 || job.passes > MAX_PASSES || job.samples < 1
+          if (job.passes < 1 || job.passes > MAX_PASSES || job.samples < 1 || job.nt < 1
+              || job.nt > NANT
               || job.samples > NSAMPLE || job.cands < 1 || job.cands > NCAND)
             $fatal(1, "job out of range in %s", path);
         end
@@ -196,13 +199,15 @@ module czf_sel_tb;
         end
         "col": begin
           if ($fscanf(fd, "%d %d", v[0], v[1]) != 2) $fatal(1, "malformed col line in %s", path);
-          if (columns.size() != job.col_base + v[0] * job.samples + v[1])
+          if (columns.size() != job.col_base + (v[0] * job.samples + v[1]) * job.beats)
             $fatal(1, "column %0d %0d out of order in %s", v[0], v[1], path);
-          for (int a = 0; a < NLANE; a++) begin
-            if ($fscanf(fd, "%h %h", re, im) != 2) $fatal(1, "malformed col line in %s", path);
-            column[a] = '{re: re, im: im};
+          for (int b = 0; b < job.beats; b++) begin
+            for (int a = 0; a < NLANE; a++) begin
+              if ($fscanf(fd, "%h %h", re, im) != 2) $fatal(1, "malformed col line in %s", path);
+              column[a] = '{re: re, im: im};
+            end
+            columns.push_back(column);
           end
-          columns.push_back(column);
         end
         "expect": begin
           if ($fscanf(
@@ -415,10 +420,13 @@ module czf_sel_tb;
     return {1'($urandom), 8'($urandom_range(90, 180)), 16'($urandom)};
   endfunction
 
-  // A column as the front end gives it for a group that is not sampled, zero at and above Nt.
-  function automatic logic [NLANE-1:0][2*FP_W-1:0] junk_column(input int nt);
+  // A beat of a column as the front end gives it for a group that is not sampled, zero at and
+  // above Nt.
+  function automatic logic [NLANE-1:0][2*FP_W-1:0] junk_column(input int nt, input int beat);
     logic [NLANE-1:0][2*FP_W-1:0] column;
-    for (int a = 0; a < NLANE; a++) column[a] = a < nt ? {junk_float(), junk_float()} : '0;
+    for (int a = 0; a < NLANE; a++) begin
+      column[a] = NLANE * beat + a < nt ? {junk_float(), junk_float()} : '0;
+    end
     return column;
   endfunction
 
@@ -449,9 +457,10 @@ module czf_sel_tb;
     vcol.grp_last = 1'($urandom);
     vcol.user = USER_W'($urandom);
     vcol.stream = STREAM_W'($urandom);
+    vcol.beat = 1'($urandom);
     vcol.first = 1'($urandom);
     vcol.last = 1'($urandom);
-    vcol.data = junk_column(NLANE);
+    vcol.data = junk_column(NANT, int'($urandom_range(0, 1)));
     snr.valid = 1'b0;
     snr.row = STREAM_W'($urandom);
     snr.count = 3'($urandom);
@@ -498,8 +507,8 @@ module czf_sel_tb;
     end
   endtask
 
-  task automatic send_item(input job_c job, input int p, input int grp, input int k,
-                           input int user);
+  task automatic send_item(input job_c job, input int p, input int grp, input int k, input int user,
+                           input int beat);
     int gs;
     int sample_index;
     gs = job.pass_stream[p] + k;
@@ -511,10 +520,12 @@ module czf_sel_tb;
     vcol.grp_last = grp == job.sample[job.samples-1];
     vcol.user = USER_W'(user);
     vcol.stream = STREAM_W'(k);
-    vcol.first = k == 0;
-    vcol.last = k == job.pass_streams[p] - 1;
-    vcol.data = sample_index >= 0 ? columns[job.col_base+gs*job.samples+sample_index] :
-        junk_column(job.nt);
+    vcol.beat = beat == 1;
+    vcol.first = k == 0 && beat == 0;
+    vcol.last = k == job.pass_streams[p] - 1 && beat == job.beats - 1;
+    vcol.data = sample_index >= 0 ?
+        columns[job.col_base+(gs*job.samples+sample_index)*job.beats+beat] :
+        junk_column(job.nt, beat);
   endtask
 
   // One pass from its pass_start, driven in the current cycle, to its pass_stored. On return the
@@ -523,6 +534,7 @@ module czf_sel_tb;
     longint pass_cycle;
     longint slot;
     longint last_item;
+    int     gap;
     int     period;
     int     span;
     int     item;
@@ -533,7 +545,8 @@ module czf_sel_tb;
 
     aborted = 1'b0;
     pass_cycle = drive_cycle;
-    period = ITEM_GAP * job.pass_streams[p];
+    gap = ITEM_GAP * job.beats;
+    period = gap * job.pass_streams[p];
     k = 0;
     for (int u = 0; u < job.pass_cands[p]; u++) begin
       c = job.pass_first[p] + u;
@@ -576,21 +589,23 @@ module czf_sel_tb;
     for (int grp = 0; grp <= job.sample[job.samples-1]; grp++) begin
       if (grp > 0 && $urandom_range(0, 7) == 0) slot += longint'(period);
       for (int kk = 0; kk < job.pass_streams[p]; kk++) begin
-        wait_until(slot + longint'(ITEM_GAP * kk));
-        if (job.abort_kind != ABORT_NONE && job.abort_pass == p && job.abort_at == item) begin
-          // The front end is flushed in the same cycle, so its column may still be on the bus.
-          if (job.abort_kind == ABORT_FLUSH && $urandom_range(0, 1) == 1)
-            send_item(job, p, grp, kk, user_of[kk]);
-          abort_job(job.abort_kind);
-          aborted = 1'b1;
-          return;
+        for (int b = 0; b < job.beats; b++) begin
+          wait_until(slot + longint'(gap * kk) + longint'(b));
+          if (job.abort_kind != ABORT_NONE && job.abort_pass == p && job.abort_at == item) begin
+            // The front end is flushed in the same cycle, so its column may still be on the bus.
+            if (job.abort_kind == ABORT_FLUSH && $urandom_range(0, 1) == 1)
+              send_item(job, p, grp, kk, user_of[kk], b);
+            abort_job(job.abort_kind);
+            aborted = 1'b1;
+            return;
+          end
+          send_item(job, p, grp, kk, user_of[kk], b);
+          item++;
         end
-        send_item(job, p, grp, kk, user_of[kk]);
-        item++;
       end
       slot += longint'(period);
     end
-    span = ITEM_GAP * (job.pass_streams[p] - 1);
+    span = gap * (job.pass_streams[p] - 1) + job.beats - 1;
     last_item = slot - longint'(period) + longint'(span);
 
     // pass_stored, which the monitor times, and the next pass in the cycle after it

@@ -4,6 +4,7 @@ SEL_BUILD := $(BUILD)/sel
 SEL_VECTORS := $(SEL_BUILD)/vectors
 SEL_SEED ?= 1
 SEL_COUNT ?= 200
+SEL_WIDE_COUNT ?= 80
 
 # Every file of the block list that czf_sel needs, so that a new part of czf_sel is picked up from
 # the list, then the macro models and the bound checkers that apply.
@@ -27,7 +28,8 @@ test-sel: test-sel-verilator test-sel-sim
 sel-vectors: $(SEL_VECTORS)/sel.txt
 
 $(SEL_VECTORS)/sel.txt: $(SEL_MODEL)
-	$(PYTHON) dv/model/gen_sel_vectors.py --out $(SEL_VECTORS) --seed $(SEL_SEED) --count $(SEL_COUNT)
+	$(PYTHON) dv/model/gen_sel_vectors.py --out $(SEL_VECTORS) --seed $(SEL_SEED) --count $(SEL_COUNT) \
+	  --wide-count $(SEL_WIDE_COUNT)
 
 $(SEL_BUILD)/verilator/czf_sel_tb: $(SEL_TB_FILES) $(RTL_F) $(CHECK_F)
 	mkdir -p $(SEL_BUILD)/verilator
