@@ -403,7 +403,9 @@ module czf_jobctl
       next_group  <= '0;
       tokens_done <= 1'b0;
     end else if (run_begin) begin
-      slot_timer  <= TIMER_W'(T0 - 1);
+      // A frame of 16 waits one more memory round trip for group 0, so that every user's third
+      // burst is in before group 1 whatever its group bits.
+      slot_timer  <= job.wide ? TIMER_W'(T0_WIDE - 1) : TIMER_W'(T0 - 1);
       next_group  <= '0;
       tokens_done <= 1'b0;
     end else if (slot_due) begin

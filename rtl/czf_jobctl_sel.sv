@@ -207,13 +207,19 @@ module czf_jobctl_sel
     else if (capture) staged_last <= cand_end;
   end
 
+  // P = F K, the frame being that of the selection job's mask
+  logic [PERIOD_W-1:0] pass_period;
+
+  assign pass_period = job.wide ? PERIOD_W'({staged_k, 4'b0000}) : PERIOD_W'({staged_k, 3'b000});
+
   always_comb begin
     pass_job              = job;
     pass_job.sel          = 1'b1;
     pass_job.limit        = 1'b0;
     pass_job.users        = staged_users;
     pass_job.k            = staged_k;
-    pass_job.period       = PERIOD_W'({staged_k, 3'b000});
+    pass_job.wide         = job.wide;
+    pass_job.period       = pass_period;
     pass_job.nc           = staged_nc;
     pass_job.first_stream = staged_first_stream;
     pass_job.layout       = staged_layout;
@@ -287,7 +293,8 @@ module czf_jobctl_sel
   logic                    pairs_over;
   logic                    pairs_bad;
 
-  assign pairs_over = pass_pairs > PAIR_SUM_W'({pair_streams, 3'b000});
+  assign pairs_over = pass_pairs > (job.wide ? PAIR_SUM_W'({pair_streams, 4'b0000}) :
+      PAIR_SUM_W'({pair_streams, 3'b000}));
 
   always_ff @(posedge clk) begin
     group_product <= sample_groups * layout.group_bits;

@@ -112,7 +112,7 @@ module czf_rdma
       .start      (cfg.start),
       .flush      (cfg.flush),
       .job_users  (cfg.job.users),
-      .job_k      (cfg.job.k),
+      .job_period (cfg.job.period),
       .job_ngroups(cfg.job.ngroups),
       .job_addr   (cfg.job.addr),
       .job_layout (cfg.job.layout),

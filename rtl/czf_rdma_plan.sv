@@ -15,7 +15,10 @@ module czf_rdma_plan
     input  logic                                           start,
     input  logic                                           flush,
     input  logic        [ COUNT8_W-1:0]                    job_users,
-    input  logic        [ COUNT8_W-1:0]                    job_k,
+    // P is a multiple of 8, so its low bits are not read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [ PERIOD_W-1:0]                    job_period,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [NGROUPS_W-1:0]                    job_ngroups,
     input  logic        [    NUSER-1:0][   AXI_ADDR_W-1:0] job_addr,
     input  logic        [    NUSER-1:0][     LAYOUT_W-1:0] job_layout,
@@ -43,21 +46,24 @@ module czf_rdma_plan
   localparam int MIN_HEAD_ROWS = 16;  // two full bursts
   localparam int BURST_WORDS = MAX_BURST;
 
-  localparam int K_CODES = 2 ** COUNT8_W;
+  localparam int PERIOD_STEP_W = 3;  // P = F K is a multiple of 8
+  localparam int PERIOD_CODE_W = PERIOD_W - PERIOD_STEP_W;
+  localparam int PERIOD_CODES = 2 ** PERIOD_CODE_W;
+  localparam int PERIOD_STEP = 2 ** PERIOD_STEP_W;
 
-  // Lead of a slice in groups, ceil((LEAD_CYCLES + P) / P) for P = 8K. Codes outside 1 to 8
-  // never run and take the longest lead.
-  function automatic logic [K_CODES-1:0][LEAD_W-1:0] lead_table();
-    logic [K_CODES-1:0][LEAD_W-1:0] table_value;
-    for (int k = 0; k < K_CODES; k++) begin
-      int streams;
-      streams = (k >= 1 && k <= NSTREAM) ? k : 1;
-      table_value[k] = LEAD_W'((LEAD_CYCLES + 16 * streams - 1) / (8 * streams));
+  // Lead of a slice in groups, ceil((LEAD_CYCLES + P) / P), by P / 8. P is 8 to 64 at F = 8 and 16
+  // to 128 at F = 16. Codes that never run take the longest lead.
+  function automatic logic [PERIOD_CODES-1:0][LEAD_W-1:0] lead_table();
+    logic [PERIOD_CODES-1:0][LEAD_W-1:0] table_value;
+    for (int code = 0; code < PERIOD_CODES; code++) begin
+      int period;
+      period = (code >= 1 && code <= NSTREAM * NBEAT) ? PERIOD_STEP * code : PERIOD_STEP;
+      table_value[code] = LEAD_W'((LEAD_CYCLES + 2 * period - 1) / period);
     end
     return table_value;
   endfunction
 
-  localparam logic [K_CODES-1:0][LEAD_W-1:0] LEAD_GROUPS = lead_table();
+  localparam logic [PERIOD_CODES-1:0][LEAD_W-1:0] LEAD_GROUPS = lead_table();
 
   // WALK OVER USERS
   logic              walking;
@@ -82,7 +88,7 @@ module czf_rdma_plan
     if (walking && walk_user == '0) begin
       users       <= job_users;
       ngroups     <= job_ngroups;
-      lead_groups <= LEAD_GROUPS[job_k];
+      lead_groups <= LEAD_GROUPS[job_period[PERIOD_W-1:PERIOD_STEP_W]];
       for (int u = 0; u < NUSER; u++) begin
         in_job[u]    <= COUNT8_W'(u) < job_users;
         beat_base[u] <= job_addr[u][AXI_ADDR_W-1:4];

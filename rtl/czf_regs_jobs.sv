@@ -290,8 +290,13 @@ module czf_regs_jobs
   job_t               staged_job;
   logic [NLAYOUT-1:0] staged_layouts;
 
+  logic               frame_wide;
+
+  assign frame_wide = popcount_ant(mode_in.ant_mask) > ANT_COUNT_W'(NLANE);
+
   // K above 15 saturates so that the dispatch check still sees it above eight.
   always_ff @(posedge clk) begin
+    staged_job.wide <= frame_wide;
     staged_job.sel <= mode_in.select;
     staged_job.sel_job <= sel_job_in;
     staged_job.limit <= mode_in.limit;
@@ -302,7 +307,7 @@ module czf_regs_jobs
     staged_job.nt <= popcount_ant(mode_in.ant_mask);
     staged_job.users <= users;
     staged_job.k <= (stream_total > K_SATURATE) ? COUNT8_W'(K_SATURATE) : COUNT8_W'(stream_total);
-    staged_job.period <= PERIOD_W'({stream_total, 3'b000});
+    staged_job.period <= frame_wide ? PERIOD_W'({stream_total, 4'b0000}) : PERIOD_W'({stream_total, 3'b000});
     staged_job.nc <= user_nc;
     for (int u = 0; u < NUSER; u++) begin
       staged_job.first_stream[u] <= STREAM_W'(streams_before[u]);

@@ -120,6 +120,7 @@ module czf_jobctl_check
   logic [NGROUPS_W-1:0] tokens_issued;
   logic [          9:0] since_slot;
   logic                 slot_seen;
+  logic [          9:0] first_slot;  // T0 of the job's frame
   logic                 slot_attempt;
   logic                 hdr_seen;
   logic                 run_taken;  // a grant, or a pass of a selection job, starts the units
@@ -130,8 +131,9 @@ module czf_jobctl_check
 
   assign grant_taken = disp_grant && disp_req && !abort_job;
   assign run_taken = grant_taken || (sel_pass_start && !abort_job);
+  assign first_slot = job.wide ? 10'(T0_WIDE) : 10'(T0);
   assign slot_attempt = tokens_open &&
-      (since_slot == ((slot_seen ? 10'(job.period) : 10'(T0)) - 10'd1));
+      (since_slot == ((slot_seen ? 10'(job.period) : first_slot) - 10'd1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -288,6 +290,37 @@ module czf_jobctl_check
 
   a_check_nt_mask :
   assert property (in_engine && !flushed_job |-> job.nt == ANT_COUNT_W'($countones(job.ant_mask)));
+
+  // FRAME AND PERIOD
+  // F is 16 exactly when more than eight antennas are masked, and P = F K for every job that runs.
+  logic [PERIOD_W+1:0] frame_period;
+  logic [        11:0] pair_sum;
+
+  assign frame_period = (PERIOD_W + 2)'(job.k) * (($countones(job.ant_mask) > NLANE) ? 16 : 8);
+
+  always_comb begin
+    pair_sum = '0;
+    for (int u = 0; u < NUSER; u++) begin
+      if (COUNT8_W'(u) < job.users) begin
+        pair_sum = pair_sum + 12'((int'(layout_cfg[job.layout[u]].num_fields) + 1) >> 1);
+      end
+    end
+  end
+
+  a_frame_wide :
+  assert property (in_engine && !flushed_job |-> job.wide == ($countones(job.ant_mask) > NLANE));
+
+  a_frame_period :
+  assert property (in_engine && !flushed_job && (job.k <= COUNT8_W'(NSTREAM)) |->
+                   (PERIOD_W + 2)'(job.period) == frame_period);
+
+  // The fields of every user are extracted two a cycle within the group period.
+  a_check_pairs_period :
+  assert property (check_done && !job.sel && !mode_bad && (pair_sum > 12'(job.period)) |->
+                   check_status == JOB_BAD_LAYOUT);
+
+  a_pairs_within_period :
+  assert property (start && !job.sel |-> pair_sum <= 12'(job.period));
 
   // Streams are compared with the count of all sixteen mask bits: K and every user's Nc for a
   // sounding job, K_LIMIT for a selection job.
@@ -492,6 +525,8 @@ module czf_jobctl_check
   // while its streams stay within eight.
   localparam int SEL_COUNT_W = 8;
   localparam int SEL_STORE_BASE = 104;  // slot of the last sample to the next step, plus 2P
+  // At F = 16 the last column leaves czf_givens 49 cycles later, as two beats.
+  localparam int SEL_STORE_BASE_WIDE = 153;
 
   logic [  COUNT8_W-1:0]                   exp_passes;
   logic [MAX_PASSES-1:0][      CAND_W-1:0] exp_first_cand;
@@ -550,7 +585,8 @@ module czf_jobctl_check
 
   assign sel_check_end = SEL_COUNT_W'(SEL_CHECK_BASE) + SEL_COUNT_W'(job.sel_job.cands_m1) + 1'b1;
   assign pass_now = passes_started - 1'b1;
-  assign store_due = 11'(SEL_STORE_BASE - 1) + 11'({job.period, 1'b0});
+  assign store_due = (job.wide ? 11'(SEL_STORE_BASE_WIDE - 1) : 11'(SEL_STORE_BASE - 1)) +
+      11'({job.period, 1'b0});
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -696,7 +732,7 @@ module czf_jobctl_check
     int stream;
     word_ok = job.sel && !job.su && !job.frobenius && !job.limit &&
         (job.mmse == job.sel_job.snr) && (job.users == exp_cands[pass_now[2:0]]) &&
-        (job.k == exp_streams[pass_now[2:0]]) && (job.period == PERIOD_W'({job.k, 3'b000})) &&
+        (job.k == exp_streams[pass_now[2:0]]) && ((PERIOD_W + 2)'(job.period) == frame_period) &&
         (job.ngroups == NGROUPS_W'(tab_last_sample) + 1'b1);
     stream = 0;
     word_cand = '0;

@@ -9,33 +9,36 @@ module czf_rdma_check
     parameter int STREAM_WORD_W = 15,
     parameter int COUNT_W       = 4
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     arvalid,
-    input logic                                     arready,
-    input logic [AXI_ADDR_W-1:0]                    araddr,
-    input logic [           7:0]                    arlen,
-    input logic                                     rvalid,
-    input logic                                     rready,
-    input logic                                     rlast,
-    input logic                                     start,
-    input logic                                     error,
-    input logic                                     idle,
-    input logic                                     stopped,
-    input logic                                     plan_done,
-    input logic [  COUNT8_W-1:0]                    users,
-    input logic [   COUNT_W-1:0]                    outstanding,
-    input logic                                     burst_push,
-    input logic                                     beat_take,
-    input logic                                     beat_last,
-    input logic                                     write_now,
-    input logic [    USER_W-1:0]                    write_user,
-    input logic [     NUSER-1:0][STREAM_WORD_W-1:0] resv,
-    input logic [     NUSER-1:0][STREAM_WORD_W-1:0] level,
-    input logic [     NUSER-1:0][STREAM_WORD_W-1:0] freed,
-    input logic [     NUSER-1:0][       RING_W-1:0] write_slot,
-    input logic [     NUSER-1:0][        ROW_W-1:0] base_row,
-    input logic [     NUSER-1:0][      SLICE_W-1:0] size
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            arvalid,
+    input logic                                            arready,
+    input logic        [AXI_ADDR_W-1:0]                    araddr,
+    input logic        [           7:0]                    arlen,
+    input logic                                            rvalid,
+    input logic                                            rready,
+    input logic                                            rlast,
+    input logic                                            start,
+    input logic                                            error,
+    input logic                                            idle,
+    input logic                                            stopped,
+    input logic                                            plan_done,
+    input logic        [  COUNT8_W-1:0]                    users,
+    input logic        [  PERIOD_W-1:0]                    job_period,
+    input logic        [     NUSER-1:0][     LAYOUT_W-1:0] job_layout,
+    input layout_cfg_t [   NLAYOUT-1:0]                    layout_cfg,
+    input logic        [   COUNT_W-1:0]                    outstanding,
+    input logic                                            burst_push,
+    input logic                                            beat_take,
+    input logic                                            beat_last,
+    input logic                                            write_now,
+    input logic        [    USER_W-1:0]                    write_user,
+    input logic        [     NUSER-1:0][STREAM_WORD_W-1:0] resv,
+    input logic        [     NUSER-1:0][STREAM_WORD_W-1:0] level,
+    input logic        [     NUSER-1:0][STREAM_WORD_W-1:0] freed,
+    input logic        [     NUSER-1:0][       RING_W-1:0] write_slot,
+    input logic        [     NUSER-1:0][        ROW_W-1:0] base_row,
+    input logic        [     NUSER-1:0][      SLICE_W-1:0] size
 );
 
   localparam int PAGE_BEATS = 256;
@@ -138,6 +141,47 @@ module czf_rdma_check
   a_slices_fit :
   assert property (@(posedge clk) disable iff (!judge) plan_done |-> size_sum <= (SLICE_W + USER_W)'(REPORT_WORDS));
 
+  // SHARES
+  // Each user asks for 32 words and Q(P) groups of its own, Q(P) = ceil((LEAD_CYCLES + P) / P)
+  // with P = F K, and the users share the buffer equally when the asks do not fit.
+  localparam int LEAD_CYCLES = 600;
+  localparam int SHARE_BASE = 2 * MAX_BURST;
+
+  function automatic int lead_groups(int period);
+    int groups;
+    groups = 1;
+    while (groups * period < LEAD_CYCLES + period) groups++;
+    return groups;
+  endfunction
+
+  int own_share[NUSER];
+  int own_total;
+  int equal_share;
+
+  always_comb begin
+    own_total = 0;
+    for (int u = 0; u < NUSER; u++) begin
+      own_share[u] = 0;
+      if ((COUNT8_W'(u) < users) && (job_period != '0)) begin
+        own_share[u] = SHARE_BASE + 2 * ((lead_groups(int'(job_period)) *
+                                          int'(layout_cfg[job_layout[u]].group_bits) + 255) >> 8);
+      end
+      own_total += own_share[u];
+    end
+    if (users <= COUNT8_W'(1)) equal_share = REPORT_WORDS;
+    else if (users == COUNT8_W'(2)) equal_share = REPORT_WORDS / 2;
+    else if (users <= COUNT8_W'(4)) equal_share = REPORT_WORDS / 4;
+    else equal_share = REPORT_WORDS / 8;
+  end
+
+  for (genvar u = 0; u < NUSER; u++) begin : g_share
+    a_share_size :
+    assert property (@(posedge clk) disable iff (!judge) $rose(
+        plan_done
+    ) && COUNT8_W'(u) < users |-> int'(size[u]) ==
+        ((own_total > REPORT_WORDS) ? equal_share : own_share[u]));
+  end
+
   a_write_in_slice :
   assert property (@(posedge clk) disable iff (!judge) write_now |-> SLICE_W'(write_slot[write_user]) < size[write_user]);
 
@@ -169,6 +213,9 @@ bind czf_rdma czf_rdma_check #(
     .stopped    (stopped),
     .plan_done  (plan_done),
     .users      (users),
+    .job_period (cfg.job.period),
+    .job_layout (cfg.job.layout),
+    .layout_cfg (report.layout_cfg),
     .outstanding(outstanding),
     .burst_push (burst_push),
     .beat_take  (beat_take),
