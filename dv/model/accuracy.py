@@ -22,6 +22,12 @@ MMSE_SEED_OFFSET = 1000
 # one-stream users is 1.56, so the limits bind on antennas 4 to 7 in about a fifth of the groups.
 DEFAULT_LIMITS = "8,8,6,6,4,4,3,3"
 
+# Sixteen antennas: the same eight one-stream users over all 16 chains, F = 16. The average row power
+# halves to 0.78, so the limits are halved too, and the tight ones sit on antennas 12 to 15 in beat 1.
+WIDE_NT = 16
+WIDE_LIMITS = "4,4,4,4,4,4,4,4,4,4,4,4,2,2,1.5,1.5"
+WIDE_SEED_OFFSET = 3000
+
 # Selection: sets of 16 candidates of one or two streams over 8 antennas and 4 sample groups, at three
 # antenna correlations, each with unit weights and with SNR weighting over 0 to 40 dB.
 SEL_SEED_OFFSET = 2000
@@ -208,13 +214,13 @@ def measure_mmse(h, nt, k, lambdas, gain, frobenius):
 
 
 def selection_sets(rng, sets, nt, rho, codebook):
-    """Rows r(c, j, s) of the model for `sets` candidate sets, as (sets, C, 4, S, 8) encodings, and Nc.
+    """Rows r(c, j, s) of the model for `sets` candidate sets, as (sets, C, 4, S, F) encodings, and Nc.
 
     Every candidate draws one or two streams and an independent channel in each sample group, with
     antenna correlation rho, and its V is reconstructed bit-true from the quantized angles.
     """
     ncs = rng.integers(1, 3, size=(sets, SEL_CANDIDATES))
-    shape = (sets, SEL_CANDIDATES, sel.MAX_CANDIDATE_STREAMS, SEL_SAMPLES, model.NLANE)
+    shape = (sets, SEL_CANDIDATES, sel.MAX_CANDIDATE_STREAMS, SEL_SAMPLES, model.job_frame(nt))
     re = np.zeros(shape, dtype=np.int64)
     im = np.zeros(shape, dtype=np.int64)
     for nc in (1, 2):
@@ -231,7 +237,7 @@ def selection_sets(rng, sets, nt, rho, codebook):
 
 
 def float_selection(rows, ncs, weights, u_limit, k_limit, alpha2):
-    """Greedy semi-orthogonal selection in float64 on complex rows (C, 4, S, 8), in the order of the
+    """Greedy semi-orthogonal selection in float64 on complex rows (C, 4, S, F), in the order of the
     block's rule but with exact comparisons: no cut in the argmax and no floor in the normalization."""
     g = np.array(rows, dtype=complex)
     e0 = weights * (np.abs(g) ** 2).sum(axis=(-1, -2))
@@ -282,8 +288,9 @@ def measure_selection(rng, sets, nt, rho, snr, codebook):
             weights = np.repeat(sel.snr_pow(codes)[:, None], sel.MAX_CANDIDATE_STREAMS, axis=1)
         part = (rows[0][index], rows[1][index])
         nc = [int(n) for n in ncs[index]]
-        outcome = sel.select_rows(part, nc, weights, model.NUSER, nt, alpha2, 0)
-        reference = float_selection(fp.to_complex(part), nc, fp.to_float(weights), model.NUSER, nt, SEL_ALPHA2)
+        k_limit = min(nt, model.NSTREAM)
+        outcome = sel.select_rows(part, nc, weights, model.NUSER, k_limit, alpha2, 0)
+        reference = float_selection(fp.to_complex(part), nc, fp.to_float(weights), model.NUSER, k_limit, SEL_ALPHA2)
         same_order += int(outcome.order == reference)
         same_set += int(sorted(outcome.order) == sorted(reference))
         same_first += int(outcome.order[:1] == reference[:1])
@@ -301,51 +308,39 @@ def percentile_99(leakage):
     return np.percentile(leakage, 99)
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--groups", type=int, default=10000)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--nt", type=int, default=8)
-    parser.add_argument("--streams", default="1,1,1,1,1,1,1,1", help="streams of each user")
-    parser.add_argument("--gain", type=float, default=1.25)
-    parser.add_argument("--frobenius", action="store_true")
-    parser.add_argument("--codebook", default="7,9", help="b_psi,b_phi")
-    parser.add_argument("--mmse-scale", type=float, help="JOB_LAMBDA of the MMSE run, the stream count if "
-                        "not given")
-    parser.add_argument("--sel-sets", type=int, default=100, help="candidate sets of each selection setting")
-    parser.add_argument("--limits", default=DEFAULT_LIMITS, help="JOB_ANT_LIMIT of antennas 0 to 7 in the "
-                        "limited run, the first Nt of them active")
-    args = parser.parse_args()
-
+def run(args, nt, groups, seed, limits):
+    """Every figure of one antenna count. Returns (passed, failed, target missed)."""
     ncs = [int(n) for n in args.streams.split(",")]
     k = sum(ncs)
     codebook = tuple(int(b) for b in args.codebook.split(","))
     gain = int(fp.from_float(args.gain))
-    print("Nt %d, streams %s, gain %.6g (0x%07x), %s normalisation, lambda 0, codebook %s"
-          % (args.nt, ncs, fp.to_float(gain), gain, "Frobenius" if args.frobenius else "per-stream",
+    print("Nt %d (F = %d), streams %s, gain %.6g (0x%07x), %s normalisation, lambda 0, codebook %s"
+          % (nt, model.job_frame(nt), ncs, fp.to_float(gain), gain, "Frobenius" if args.frobenius else "per-stream",
              codebook))
 
-    row_limits = [int(fp.from_float(float(value))) for value in args.limits.split(",")][:args.nt]
+    row_limits = [int(fp.from_float(float(value))) for value in limits.split(",")][:nt]
+    assert len(row_limits) == nt, "a limit for every antenna"
     missed = False
     met_sets = 0
     limit_runs = []
-    sets = channel_sets(args.seed, args.groups, args.nt, ncs, codebook)
+    sets = channel_sets(seed, groups, nt, ncs, codebook)
     for name, h, cond, _ in sets:
         count = len(cond)
-        hw, unrounded, reference, saturated, limited = measure(h, args.nt, k, gain, args.frobenius, row_limits)
-        limit_runs.append(limit_figures(h, args.nt, k, row_limits, limited))
+        hw, unrounded, reference, saturated, limited = measure(h, nt, k, gain, args.frobenius, row_limits)
+        limit_runs.append(limit_figures(h, nt, k, row_limits, limited))
         above, worst = misses(hw)
         for group in above:
             print("  %s group %5d: condition %6.1f, worst stream %6.1f dB"
                   % (name, group, cond[group], worst[group]))
         figure = percentile_99(hw)
         print("%-10s %5d groups, condition up to %.1f: 99th percentile leakage %.1f dB "
-              "(before Q1.11 %.1f dB, float64 ZF %.1f dB), %d groups above %.0f dB, %d saturated parts"
+              "(before Q1.11 %.1f dB, float64 ZF %.1f dB), %d groups above %.0f dB, worst %.1f dB, "
+              "%d saturated parts"
               % (name, count, cond.max(), figure, np.percentile(unrounded, 99),
-                 np.percentile(reference, 99), len(above), TARGET_DB, saturated))
+                 np.percentile(reference, 99), len(above), TARGET_DB, worst.max(), saturated))
         missed |= not figure < TARGET_DB
         met_sets += int(figure < TARGET_DB)
-    print("target %.0f dB %s" % (TARGET_DB, "missed" if missed else "met"))
+    print("target %.0f dB at Nt %d %s" % (TARGET_DB, nt, "missed" if missed else "met"))
 
     # MMSE: the same groups with per-row lambda, measured against float64 MMSE weights, no target
     scale = int(fp.from_float(k if args.mmse_scale is None else args.mmse_scale))
@@ -353,11 +348,11 @@ def main():
     print("MMSE: JOB_LAMBDA %.6g (0x%07x), SNR codes of every stream uniform over %d to %d (%.0f to %.0f dB), "
           "relative error of each stream's weight column against float64 MMSE weights on the same H, "
           "lambdas and normalisation, measured only" % (fp.to_float(scale), scale, low, high, *MMSE_SNR_DB))
-    rng = np.random.default_rng(args.seed + MMSE_SEED_OFFSET)
+    rng = np.random.default_rng(seed + MMSE_SEED_OFFSET)
     measured = 0
     for name, h, cond, _ in sets:
         lambdas, overflows = mmse_lambdas(scale, draw_codes(rng, len(cond), k))
-        hw, unrounded, saturated, flagged, _ = measure_mmse(h, args.nt, k, lambdas, gain, args.frobenius)
+        hw, unrounded, saturated, flagged, _ = measure_mmse(h, nt, k, lambdas, gain, args.frobenius)
         figure = np.percentile(hw, 99) if hw.size else float("nan")
         ok = bool(np.isfinite(figure)) and hw.shape == (len(cond), k)
         measured += int(ok)
@@ -369,7 +364,7 @@ def main():
     print("Power limits: JOB_ANT_LIMIT %s on antennas 0 to %d, the same groups and gain in a job with the "
           "limit bit, leakage of the limited words and the power they give up against the same words "
           "without limits, measured only"
-          % (", ".join("%.6g" % fp.to_float(value) for value in row_limits), args.nt - 1))
+          % (", ".join("%.6g" % fp.to_float(value) for value in row_limits), nt - 1))
     bounded = 0
     for (name, _, cond, _), figures in zip(sets, limit_runs):
         count = len(cond)
@@ -389,13 +384,12 @@ def main():
     print("Selection: %d sets of %d candidates of 1 or 2 streams a setting, %d sample groups, Nt %d, U_LIMIT 8, "
           "K_LIMIT %d, SEL_ALPHA2 %.2g, the model's order and set of users against a float64 selection on the same "
           "reconstructed V, measured only"
-          % (args.sel_sets, SEL_CANDIDATES, SEL_SAMPLES, args.nt, args.nt, SEL_ALPHA2))
-    rng = np.random.default_rng(args.seed + SEL_SEED_OFFSET)
+          % (args.sel_sets, SEL_CANDIDATES, SEL_SAMPLES, nt, min(nt, model.NSTREAM), SEL_ALPHA2))
+    rng = np.random.default_rng(seed + SEL_SEED_OFFSET)
     settings = [(rho, snr) for rho in SEL_CORRELATIONS for snr in (False, True)]
     selected = 0
     for rho, snr in settings:
-        same_order, same_set, same_first, chosen = measure_selection(rng, args.sel_sets, args.nt, rho, snr,
-                                                                     codebook)
+        same_order, same_set, same_first, chosen = measure_selection(rng, args.sel_sets, nt, rho, snr, codebook)
         selected += int(args.sel_sets > 0)
         share = 100.0 / max(args.sel_sets, 1)
         print("selection rho %.1f %-12s %4d sets: same order %5.1f%%, same users %5.1f%%, same first choice %5.1f%%, "
@@ -404,8 +398,38 @@ def main():
                  share * same_first, chosen / max(args.sel_sets, 1)))
 
     passed = met_sets + measured + bounded + selected
-    print("%d passed, %d failed" % (passed, 3 * len(sets) + len(settings) - passed))
-    return 1 if missed or measured < len(sets) or bounded < len(sets) or selected < len(settings) else 0
+    return passed, 3 * len(sets) + len(settings) - passed, missed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--groups", type=int, default=10000)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--nt", type=int, default=8)
+    parser.add_argument("--streams", default="1,1,1,1,1,1,1,1", help="streams of each user")
+    parser.add_argument("--gain", type=float, default=1.25)
+    parser.add_argument("--frobenius", action="store_true")
+    parser.add_argument("--codebook", default="7,9", help="b_psi,b_phi")
+    parser.add_argument("--mmse-scale", type=float, help="JOB_LAMBDA of the MMSE run, the stream count if "
+                        "not given")
+    parser.add_argument("--sel-sets", type=int, default=100, help="candidate sets of each selection setting")
+    parser.add_argument("--limits", default=DEFAULT_LIMITS, help="JOB_ANT_LIMIT of antennas 0 to 7 in the "
+                        "limited run, the first Nt of them active")
+    parser.add_argument("--wide-groups", type=int, default=10000, help="groups of the run over %d antennas, "
+                        "none if 0" % WIDE_NT)
+    parser.add_argument("--wide-limits", default=WIDE_LIMITS, help="JOB_ANT_LIMIT of antennas 0 to 15 in the "
+                        "limited run over %d antennas" % WIDE_NT)
+    args = parser.parse_args()
+
+    passed, failed, missed = run(args, args.nt, args.groups, args.seed, args.limits)
+    if args.wide_groups:
+        print()
+        wide = run(args, WIDE_NT, args.wide_groups, args.seed + WIDE_SEED_OFFSET, args.wide_limits)
+        passed += wide[0]
+        failed += wide[1]
+        missed |= wide[2]
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if missed or failed else 0
 
 
 if __name__ == "__main__":

@@ -2,11 +2,14 @@
 
 ACCURACY_RTL_BUILD ?= $(BUILD)/accuracy_rtl
 ACCURACY_RTL_JOBS ?= 3
+ACCURACY_RTL_NTS ?= 8,16
 ACCURACY_RTL_GAINS ?= 1.0,1.25
 ACCURACY_RTL_MMSE_GAINS ?= 1.25
 ACCURACY_RTL_LOG_F := dv/tb/czf_tb_tone_log.f
 ACCURACY_RTL_BINARY := $(ACCURACY_RTL_BUILD)/verilator/czf_tb
-ACCURACY_RTL_FLAGS := $(subst -j 0,-j $(ACCURACY_RTL_JOBS),$(TB_VERILATOR_FLAGS))
+# The build takes ACCURACY_RTL_JOBS in place of the testbench's own job count, or the slots of a
+# parallel make, as the testbench build does.
+ACCURACY_RTL_FLAGS := $(subst -j $(JOBS) ,,$(TB_VERILATOR_FLAGS)) $(call serial_jobs,$(ACCURACY_RTL_JOBS))
 
 .PHONY: accuracy-rtl accuracy-rtl-build
 
@@ -21,6 +24,6 @@ $(ACCURACY_RTL_BINARY): $(TB_LISTS) $(TB_FILES) $(TB_RTL_LISTS) $(TB_RTL_SOURCES
 
 accuracy-rtl: $(ACCURACY_RTL_BINARY) | $(LOGS)
 	$(PYTHON) dv/model/accuracy_rtl.py --binary $(ACCURACY_RTL_BINARY) \
-	  --out $(ACCURACY_RTL_BUILD)/cases --jobs $(ACCURACY_RTL_JOBS) --gains $(ACCURACY_RTL_GAINS) \
+	  --out $(ACCURACY_RTL_BUILD)/cases --jobs $(ACCURACY_RTL_JOBS) --gains $(ACCURACY_RTL_GAINS) --nts $(ACCURACY_RTL_NTS) \
 	  --mmse-gains "$(ACCURACY_RTL_MMSE_GAINS)" \
 	  2>&1 | tee $(LOGS)/accuracy_rtl.log

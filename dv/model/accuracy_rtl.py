@@ -14,8 +14,11 @@ import czf_float as fp
 import czf_model as model
 import make_case as mc
 
-NT = 8
-ANT_MASK = 0xFF
+# Eight one-stream users on antennas 0 to 7, and on all 16 chains at F = 16. The 16-antenna sets take
+# the channels of accuracy.py's run over 16 antennas.
+ANT_MASKS = {8: 0x00FF, accuracy.WIDE_NT: 0xFFFF}
+SEED_OFFSETS = {8: 0, accuracy.WIDE_NT: accuracy.WIDE_SEED_OFFSET}
+TAG_BASES = {8: (0x80, 0xA0), accuracy.WIDE_NT: (0xC0, 0xE0)}  # lambda 0 and MMSE jobs
 STREAMS = [1] * 8
 K = sum(STREAMS)
 CODEBOOK = (7, 9)
@@ -76,32 +79,33 @@ def check_probe_arithmetic(cfg, words, tone_map, ngroups):
 # CASES
 
 
-def mmse_layout(user):
+def mmse_layout(nt, user):
     header_bits, snr_pos, snr_mode = MMSE_LAYOUTS[user % 2]
-    return ch.make_layout(NT, 1, CODEBOOK, header_bits=header_bits, snr_pos=snr_pos, snr_mode=snr_mode)
+    return ch.make_layout(nt, 1, CODEBOOK, header_bits=header_bits, snr_pos=snr_pos, snr_mode=snr_mode)
 
 
-def build_case(name, seed, tag, gain, codes, mmse=None):
+def build_case(name, seed, tag, gain, codes, mmse=None, nt=8):
     """One sounding job of the set's groups, then a probe PPDU on its bank.
 
     mmse: None for a job at lambda 0, or (JOB_LAMBDA, SNR code of each user) for an MMSE job.
     """
     ngroups = len(codes[0][0])
     kind = "" if mmse is None else "MMSE "
-    case = mc.Case(name, seed, "%saccuracy job of %d groups at JOB_GAIN %.6g: job time, result, and a probe "
-                   "PPDU that returns every weight column" % (kind, ngroups, fp.to_float(gain)), [], use_cases=[3])
+    case = mc.Case(name, seed, "%saccuracy job of %d groups on %d antennas at JOB_GAIN %.6g: job time, result, "
+                   "and a probe PPDU that returns every weight column" % (kind, ngroups, nt, fp.to_float(gain)), [],
+                   use_cases=[3])
     users = []
     for user, (phi_code, psi_code) in enumerate(codes):
         if mmse is None:
-            layout = ch.make_layout(NT, 1, CODEBOOK)
+            layout = ch.make_layout(nt, 1, CODEBOOK)
             data = ch.pack_report(case.rng, layout, phi_code, psi_code)
         else:
-            layout = mmse_layout(user)
+            layout = mmse_layout(nt, user)
             data = ch.pack_report(case.rng, layout, phi_code, psi_code, snr_codes=[mmse[1][user]])
         address = mc.REPORT_BASE + user * mc.REPORT_REGION
         case.memory.write(address, data)
         users.append(model.UserCfg(address, len(data), case.layout_index(layout), STREAMS[user]))
-    job = model.Job(tag, ANT_MASK, users, ngroups, model.NFFT_CODES[NFFT], model.NG_CODES[NG], SLOT,
+    job = model.Job(tag, ANT_MASKS[nt], users, ngroups, model.NFFT_CODES[NFFT], model.NG_CODES[NG], SLOT,
                     lam=0 if mmse is None else mmse[0], threshold=0, gain=gain, mmse=mmse is not None)
     result = model.run_job(job, case.layouts, case.memory)
     assert result.status == model.JOB_OK and result.complete
@@ -176,8 +180,8 @@ def read_tone_log(path, ngroups):
 
 def run_case(task):
     """Generate, simulate and read back one job. Returns the weights of the model and of the RTL."""
-    name, folder, gain, tag, codes, mmse, options = task
-    case, result = build_case(name, options["seed"], tag, gain, codes, mmse)
+    name, folder, gain, tag, codes, mmse, nt, options = task
+    case, result = build_case(name, options["seed"], tag, gain, codes, mmse, nt)
     case.write_files(folder)
     tone_log = os.path.join(folder, "tone_log.txt")
     if os.path.exists(tone_log):
@@ -208,28 +212,29 @@ def run_case(task):
 def model_leakage(task):
     """Leakage of the unlimited words. These jobs leave the limit bit clear, so the limits are the
     reset value of 1.0, and the limited words that measure also forms are not read."""
-    h, gain = task
-    return accuracy.measure(h, NT, K, gain, False, None)[0]
+    h, gain, nt = task
+    return accuracy.measure(h, nt, K, gain, False, None)[0]
 
 
 def model_mmse(task):
     """The model's Q1.11 weights of every group with its job's lambdas, and their relative errors."""
-    h, gain, lambdas = task
-    error, _, _, _, q11 = accuracy.measure_mmse(h, NT, K, lambdas, gain, False)
+    h, gain, lambdas, nt = task
+    error, _, _, _, q11 = accuracy.measure_mmse(h, nt, K, lambdas, gain, False)
     return q11, error
 
 
 # REPORT
 
 
-def figures(name, label, h, cond, leakage_model, words_model, words_rtl, jobs):
+def figures(name, label, h, cond, leakage_model, words_model, words_rtl, jobs, nt):
     """Compare the RTL's weights and figure with the model's. Returns (passed, failed)."""
     passed = 0
     failed = 0
-    hc = accuracy.channel_matrix(h, NT, K)
+    hc = accuracy.channel_matrix(h, nt, K)
+    physical = model.active_antennas(ANT_MASKS[nt])
 
     # The case's weights come through the report path and must be the ones accuracy.py measures.
-    from_cases = accuracy.leakage_db(hc, accuracy.q11_matrix(words_model, NT, K))
+    from_cases = accuracy.leakage_db(hc, accuracy.q11_matrix(words_model[:, physical], nt, K))
     if np.array_equal(from_cases, leakage_model):
         passed += 1
     else:
@@ -240,7 +245,7 @@ def figures(name, label, h, cond, leakage_model, words_model, words_rtl, jobs):
         print("FAIL %s %s: no RTL figure, a job did not run" % (name, label))
         return passed, failed + 2
     equal = (words_rtl == words_model).all(axis=(1, 2, 3))
-    leakage_rtl = accuracy.leakage_db(hc, accuracy.q11_matrix(words_rtl, NT, K))
+    leakage_rtl = accuracy.leakage_db(hc, accuracy.q11_matrix(words_rtl[:, physical], nt, K))
     figure_rtl = accuracy.percentile_99(leakage_rtl)
     figure_model = accuracy.percentile_99(leakage_model)
     above, worst = accuracy.misses(leakage_rtl)
@@ -273,7 +278,7 @@ def figures(name, label, h, cond, leakage_model, words_model, words_rtl, jobs):
     return passed, failed
 
 
-def mmse_figures(name, label, h, gain, lambdas, direct, words_model, words_rtl, jobs):
+def mmse_figures(name, label, h, gain, lambdas, direct, words_model, words_rtl, jobs, nt):
     """Compare the RTL's MMSE weights with the model's and print their relative error, which has no target.
 
     direct: (Q1.11 weights, relative errors) of accuracy.measure_mmse on the same groups and lambdas.
@@ -284,7 +289,7 @@ def mmse_figures(name, label, h, gain, lambdas, direct, words_model, words_rtl, 
     q11_direct, error_model = direct
 
     # The case's weights come through the SNR codes in the reports and must be the direct model's.
-    if np.array_equal(model.to_words(q11_direct, ANT_MASK), words_model):
+    if np.array_equal(model.to_words(q11_direct, ANT_MASKS[nt]), words_model):
         passed += 1
     else:
         failed += 1
@@ -294,9 +299,10 @@ def mmse_figures(name, label, h, gain, lambdas, direct, words_model, words_rtl, 
         print("FAIL %s %s: no RTL figure, a job did not run" % (name, label))
         return passed, failed + 1
     equal = (words_rtl == words_model).all(axis=(1, 2, 3))
-    hc = accuracy.channel_matrix(h, NT, K)
+    hc = accuracy.channel_matrix(h, nt, K)
     reference = accuracy.mmse_reference(hc, lambdas, fp.to_float(gain), False)
-    error_rtl = accuracy.relative_error(accuracy.q11_matrix(words_rtl, NT, K), reference)
+    physical = model.active_antennas(ANT_MASKS[nt])
+    error_rtl = accuracy.relative_error(accuracy.q11_matrix(words_rtl[:, physical], nt, K), reference)
     figure_rtl = np.percentile(error_rtl, 99)
     figure_model = np.percentile(error_model, 99)
     if equal.all() and figure_rtl == figure_model:
@@ -311,6 +317,10 @@ def mmse_figures(name, label, h, gain, lambdas, direct, words_model, words_rtl, 
     return passed, failed
 
 
+def gain_label(gain):
+    return ("%.2f" % fp.to_float(gain)).replace(".", "p")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--binary", required=True, help="testbench built with the tone log")
@@ -320,6 +330,8 @@ def main():
     parser.add_argument("--mmse-gains", default="1.25", help="gains of the MMSE jobs, none if empty")
     parser.add_argument("--mmse-scale", type=float, default=float(K), help="JOB_LAMBDA of the MMSE jobs")
     parser.add_argument("--groups", type=int, default=10000)
+    parser.add_argument("--nts", default="8,%d" % accuracy.WIDE_NT, help="antenna counts, 8 on antennas 0 to 7 "
+                        "and %d on all chains" % accuracy.WIDE_NT)
     parser.add_argument("--seed", type=int, default=1, help="seed of the channels")
     parser.add_argument("--case-seed", type=int, default=1)
     parser.add_argument("--tb-seed", type=int, default=1)
@@ -335,57 +347,78 @@ def main():
     gains = [int(fp.from_float(float(g))) for g in args.gains.split(",")]
     mmse_gains = [int(fp.from_float(float(g))) for g in args.mmse_gains.split(",") if g.strip()]
     scale = int(fp.from_float(args.mmse_scale))
-    sets = accuracy.channel_sets(args.seed, args.groups, NT, STREAMS, CODEBOOK)
     options = {"binary": binary, "seed": args.case_seed, "tb_seed": args.tb_seed,
                "max_cycles": args.max_cycles}
-    print("Nt %d, streams %s, per-stream normalisation, lambda 0, codebook %s, jobs of up to %d groups, "
-          "TONE_SHIFT %d" % (NT, STREAMS, CODEBOOK, JOB_GROUPS, TONE_SHIFT))
+    passed = 0
+    failed = 0
 
-    # one case a job
+    # A job of more than SOUND_ANT_MAX antennas is refused, so its sets cannot run and fail.
+    nts = []
+    for nt in (int(n) for n in args.nts.split(",")):
+        assert nt in ANT_MASKS, "antenna counts are %s" % sorted(ANT_MASKS)
+        if nt > model.SOUND_ANT_MAX:
+            print("FAIL Nt %d: not run, the package's SOUND_ANT_MAX of %d refuses the jobs"
+                  % (nt, model.SOUND_ANT_MAX))
+            failed += 1
+        else:
+            nts.append(nt)
+    sets = {nt: accuracy.channel_sets(args.seed + SEED_OFFSETS[nt], args.groups, nt, STREAMS, CODEBOOK)
+            for nt in nts}
+    for nt in nts:
+        print("Nt %d on antennas %04x (F = %d), streams %s, per-stream normalisation, lambda 0, codebook %s, "
+              "jobs of up to %d groups, TONE_SHIFT %d"
+              % (nt, ANT_MASKS[nt], model.job_frame(nt), STREAMS, CODEBOOK, JOB_GROUPS, TONE_SHIFT))
+
+    # one case a job, listed by (Nt, kind, gain, set)
     tasks = []
-    for gain in gains:
-        for name, h, cond, codes in sets:
-            for job, start in enumerate(range(0, len(cond), JOB_GROUPS)):
-                chunk = [(phi[start:start + JOB_GROUPS], psi[start:start + JOB_GROUPS]) for phi, psi in codes]
-                case_name = "%s_gain%s_job%d" % (name, ("%.2f" % fp.to_float(gain)).replace(".", "p"), job)
-                tasks.append((case_name, os.path.abspath(os.path.join(args.out, case_name)), gain,
-                              0x80 + job, chunk, None, options))
+    members = {}
+    for nt in nts:
+        prefix = "" if nt == 8 else "nt%d_" % nt
+        for gain in gains:
+            for name, h, cond, codes in sets[nt]:
+                for job, start in enumerate(range(0, len(cond), JOB_GROUPS)):
+                    chunk = [(phi[start:start + JOB_GROUPS], psi[start:start + JOB_GROUPS]) for phi, psi in codes]
+                    case_name = "%s%s_gain%s_job%d" % (prefix, name, gain_label(gain), job)
+                    members.setdefault((nt, "plain", gain, name), []).append(case_name)
+                    tasks.append((case_name, os.path.abspath(os.path.join(args.out, case_name)), gain,
+                                  TAG_BASES[nt][0] + job, chunk, None, nt, options))
 
     # MMSE jobs: one SNR code a user and job, so the lambdas of a group are those of its job
     rng = np.random.default_rng(args.seed + MMSE_SEED_OFFSET)
     mmse_lambdas = {}
-    mmse_codes = {name: [[int(c) for c in accuracy.draw_codes(rng, 1, K)[0]]
-                         for _ in range(0, len(cond), JOB_GROUPS)] for name, _, cond, _ in sets}
-    if mmse_gains:
+    if mmse_gains and nts:
         low, high = (int(c) for c in ch.snr_code(accuracy.MMSE_SNR_DB))
         print("MMSE jobs: JOB_LAMBDA %.6g, one SNR code a user and job, uniform over %d to %d (%.0f to %.0f dB), "
               "relative error of each stream's weight column against float64 MMSE weights, measured only"
               % (fp.to_float(scale), low, high, *accuracy.MMSE_SNR_DB))
-    for name, h, cond, codes in sets:
-        per_group = []
-        for job, start in enumerate(range(0, len(cond), JOB_GROUPS)):
-            lambdas, _ = model.snr_lambdas(scale, mmse_codes[name][job])
-            per_group.append(np.tile(lambdas, (min(JOB_GROUPS, len(cond) - start), 1)))
-        mmse_lambdas[name] = np.concatenate(per_group)
-        for gain in mmse_gains:
+    for nt in nts:
+        prefix = "" if nt == 8 else "nt%d_" % nt
+        mmse_codes = {name: [[int(c) for c in accuracy.draw_codes(rng, 1, K)[0]]
+                             for _ in range(0, len(cond), JOB_GROUPS)] for name, _, cond, _ in sets[nt]}
+        for name, h, cond, codes in sets[nt]:
+            per_group = []
             for job, start in enumerate(range(0, len(cond), JOB_GROUPS)):
-                chunk = [(phi[start:start + JOB_GROUPS], psi[start:start + JOB_GROUPS]) for phi, psi in codes]
-                case_name = "mmse_%s_gain%s_job%d" % (name, ("%.2f" % fp.to_float(gain)).replace(".", "p"), job)
-                tasks.append((case_name, os.path.abspath(os.path.join(args.out, case_name)), gain,
-                              0xA0 + job, chunk, (scale, mmse_codes[name][job]), options))
+                lambdas, _ = model.snr_lambdas(scale, mmse_codes[name][job])
+                per_group.append(np.tile(lambdas, (min(JOB_GROUPS, len(cond) - start), 1)))
+            mmse_lambdas[(nt, name)] = np.concatenate(per_group)
+            for gain in mmse_gains:
+                for job, start in enumerate(range(0, len(cond), JOB_GROUPS)):
+                    chunk = [(phi[start:start + JOB_GROUPS], psi[start:start + JOB_GROUPS]) for phi, psi in codes]
+                    case_name = "%smmse_%s_gain%s_job%d" % (prefix, name, gain_label(gain), job)
+                    members.setdefault((nt, "mmse", gain, name), []).append(case_name)
+                    tasks.append((case_name, os.path.abspath(os.path.join(args.out, case_name)), gain,
+                                  TAG_BASES[nt][1] + job, chunk, (scale, mmse_codes[name][job]), nt, options))
 
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         runs = {task[0]: pool.submit(run_case, task) for task in tasks}
-        leakages = {(gain, name): pool.submit(model_leakage, (h, gain))
-                    for gain in gains for name, h, _, _ in sets}
-        direct = {(gain, name): pool.submit(model_mmse, (h, gain, mmse_lambdas[name]))
-                  for gain in mmse_gains for name, h, _, _ in sets}
+        leakages = {(nt, gain, name): pool.submit(model_leakage, (h, gain, nt))
+                    for nt in nts for gain in gains for name, h, _, _ in sets[nt]}
+        direct = {(nt, gain, name): pool.submit(model_mmse, (h, gain, mmse_lambdas[(nt, name)], nt))
+                  for nt in nts for gain in mmse_gains for name, h, _, _ in sets[nt]}
         runs = {key: value.result() for key, value in runs.items()}
         leakages = {key: value.result() for key, value in leakages.items()}
         direct = {key: value.result() for key, value in direct.items()}
 
-    passed = 0
-    failed = 0
     tones_exact = True
     for run in runs.values():
         ok = run["passed"] and run["exact"] and run["error"] is None
@@ -397,28 +430,31 @@ def main():
         if run["error"] is not None:
             print("  %s" % run["error"])
 
-    for gain in gains:
-        label = "gain %.2f" % fp.to_float(gain)
-        for name, h, cond, _ in sets:
-            names = [t[0] for t in tasks if t[2] == gain and t[0].startswith(name + "_")]
-            words_model = np.concatenate([runs[n]["model"] for n in names])
-            pieces = [runs[n]["rtl"] for n in names]
-            words_rtl = None if any(p is None for p in pieces) else np.concatenate(pieces)
-            p, f = figures(name, label, h, cond, leakages[(gain, name)], words_model, words_rtl, len(names))
-            passed += p
-            failed += f
+    def collect(key):
+        names = members[key]
+        words_model = np.concatenate([runs[n]["model"] for n in names])
+        pieces = [runs[n]["rtl"] for n in names]
+        words_rtl = None if any(p is None for p in pieces) else np.concatenate(pieces)
+        return names, words_model, words_rtl
 
-    for gain in mmse_gains:
-        label = "gain %.2f" % fp.to_float(gain)
-        for name, h, cond, _ in sets:
-            names = [t[0] for t in tasks if t[2] == gain and t[0].startswith("mmse_%s_" % name)]
-            words_model = np.concatenate([runs[n]["model"] for n in names])
-            pieces = [runs[n]["rtl"] for n in names]
-            words_rtl = None if any(p is None for p in pieces) else np.concatenate(pieces)
-            p, f = mmse_figures(name, label, h, gain, mmse_lambdas[name], direct[(gain, name)], words_model,
-                                words_rtl, len(names))
-            passed += p
-            failed += f
+    for nt in nts:
+        for gain in gains:
+            label = "Nt %d gain %.2f" % (nt, fp.to_float(gain))
+            for name, h, cond, _ in sets[nt]:
+                names, words_model, words_rtl = collect((nt, "plain", gain, name))
+                p, f = figures(name, label, h, cond, leakages[(nt, gain, name)], words_model, words_rtl, len(names),
+                               nt)
+                passed += p
+                failed += f
+
+        for gain in mmse_gains:
+            label = "Nt %d gain %.2f" % (nt, fp.to_float(gain))
+            for name, h, cond, _ in sets[nt]:
+                names, words_model, words_rtl = collect((nt, "mmse", gain, name))
+                p, f = mmse_figures(name, label, h, gain, mmse_lambdas[(nt, name)], direct[(nt, gain, name)],
+                                    words_model, words_rtl, len(names), nt)
+                passed += p
+                failed += f
 
     print("every probe tone checked and bit-exact in the testbench: %s" % ("yes" if tones_exact else "no"))
     print("run time %.0f s" % (time.time() - started))

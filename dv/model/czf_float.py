@@ -314,6 +314,41 @@ def cdot8(a, b, conj_b=False):
     return total, o1.any(axis=-1) | o2
 
 
+def sum16(terms):
+    """T16 = add(T8(t0..t7), T8(t8..t15)) over the last axis, absent terms +0."""
+    terms = as_int(terms)
+    missing = 16 - terms.shape[-1]
+    if missing < 0:
+        raise ValueError("more than sixteen terms")
+    terms = np.pad(terms, [(0, 0)] * (terms.ndim - 1) + [(0, missing)])
+    low, o1 = sum8(terms[..., :8])
+    high, o2 = sum8(terms[..., 8:])
+    total, o3 = add(low, high)
+    return total, o1 | o2 | o3
+
+
+def frame_sum(terms, frame):
+    """Sum over the antennas of a job: T8 at frame 8, T16 at frame 16."""
+    if frame == 8:
+        return sum8(terms)
+    if frame == 16:
+        return sum16(terms)
+    raise ValueError("frame is 8 or 16")
+
+
+def cframe_sum(terms, frame):
+    re, o1 = frame_sum(terms[0], frame)
+    im, o2 = frame_sum(terms[1], frame)
+    return (re, im), o1 | o2
+
+
+def cdot_frame(a, b, frame, conj_b=False):
+    """Sum over the antennas (last axis) of a[a] * b[a] or a[a] * conj(b[a]) on the frame's tree."""
+    product, o1 = cmul((as_int(a[0]), as_int(a[1])), (as_int(b[0]), as_int(b[1])), conj_b)
+    total, o2 = cframe_sum(product, frame)
+    return total, o1.any(axis=-1) | o2
+
+
 def to_complex(z):
     return to_float(z[0]) + 1j * to_float(z[1])
 

@@ -1,7 +1,9 @@
 from collections import deque
 from dataclasses import dataclass, field
 from fractions import Fraction
+from pathlib import Path
 import math
+import re
 
 import numpy as np
 
@@ -9,8 +11,22 @@ import czf_float as fp
 
 # SIZES
 NANT = 16  # physical transmit chains
-NLANE = 8  # active rows of a job, the lanes of the sounding datapath
-SOUND_ANT_MAX = 8  # antennas a job may use
+NLANE = 8  # lanes of the sounding datapath, one beat of a vector over antennas
+FRAME_NARROW = 8  # F of a job of up to eight antennas
+FRAME_WIDE = 16  # F of a job of 9 to 16 antennas
+
+
+def package_constant(name):
+    """A localparam int of rtl/czf_pkg.sv, so that the model follows the package."""
+    path = Path(__file__).resolve().parents[2] / "rtl" / "czf_pkg.sv"
+    found = re.search(r"localparam\s+int\s+%s\s*=\s*(\d+)\s*;" % name, path.read_text())
+    if found is None:
+        raise RuntimeError("%s not found in %s" % (name, path))
+    return int(found.group(1))
+
+
+# Antennas a job may use. The dispatch check refuses more with BAD_MODE.
+SOUND_ANT_MAX = package_constant("SOUND_ANT_MAX")
 NSTREAM = 8
 NUSER = 8
 MAX_GROUPS = 1024
@@ -28,12 +44,15 @@ TONE_SHIFT_RESET = 11
 RESET_LAG = 2  # rst_n is registered twice before it reaches the units
 
 # JOB TIME
-# From the specification's job-time table.
+# From the specification's job-time table. T0 and T_PIPE are those of F = 8, and the tables give both
+# frames.
 T_GRANT = 7
 T0 = 640
 T_PIPE_A = 353
 T_PIPE_B = 10
 T_DONE = 3
+T0_OF_FRAME = {8: T0, 16: 896}
+T_PIPE_OF_FRAME = {8: (T_PIPE_A, T_PIPE_B), 16: (452, 8)}  # T_PIPE = A + B P
 
 
 # The largest sum T_GRANT + T_PIPE + T_DONE that still meets the 72,000-cycle bound of the
@@ -56,18 +75,33 @@ ERR_LAT = 3
 PUSH_TO_IRQ = 2
 
 
-def group_period(k):
-    return 8 * k
+def job_frame(nt):
+    """F of a job of nt antennas: 8 up to eight antennas, 16 from 9 to 16."""
+    return FRAME_WIDE if nt > NLANE else FRAME_NARROW
 
 
-def job_time(k, ngroups, skipped=0):
-    period = group_period(k)
-    t_pipe = T_PIPE_A + T_PIPE_B * period
-    return T_GRANT + T0 + (ngroups - 1 + skipped) * period + t_pipe + T_DONE
+def group_period(k, frame=FRAME_NARROW):
+    return frame * k
 
 
-def dispatch_time(k, ngroups, skipped=0):
-    return job_time(k, ngroups, skipped) - T_GRANT
+def start_time(frame=FRAME_NARROW):
+    """T0, the grant to the start of group 0."""
+    return T0_OF_FRAME[frame]
+
+
+def pipe_time(period, frame=FRAME_NARROW):
+    """T_PIPE, the start of the last group to the write of its word."""
+    base, per_period = T_PIPE_OF_FRAME[frame]
+    return base + per_period * period
+
+
+def job_time(k, ngroups, skipped=0, frame=FRAME_NARROW):
+    period = group_period(k, frame)
+    return T_GRANT + start_time(frame) + (ngroups - 1 + skipped) * period + pipe_time(period, frame) + T_DONE
+
+
+def dispatch_time(k, ngroups, skipped=0, frame=FRAME_NARROW):
+    return job_time(k, ngroups, skipped, frame) - T_GRANT
 
 
 # REPORT BUFFER
@@ -95,14 +129,22 @@ def report_shares(period, group_bits):
     return [REPORT_BUFFER_BEATS >> (users - 1).bit_length()] * users
 
 
-def meets_job_time_conditions(period, layouts):
-    return (sum(layout.group_bits for layout in layouts) <= 24 * period
-            and all(layout.header_bits + 3 * layout.group_bits <= 2048 for layout in layouts))
+def meets_job_time_conditions(period, layouts, frame=FRAME_NARROW):
+    """The layout conditions under which the job-time formula holds. At F = 16 only the shares count."""
+    if sum(layout.group_bits for layout in layouts) > 24 * period:
+        return False
+    return frame == FRAME_WIDE or all(layout.header_bits + 3 * layout.group_bits <= 2048 for layout in layouts)
 
 
-def job_time_bound(k, ngroups):
-    """Latest doorbell-to-irq count the specification allows a job with no skipped slot."""
-    return T0 + (ngroups - 1) * group_period(k) + JOB_OVERHEAD_MAX
+def job_time_bound(k, ngroups, frame=FRAME_NARROW):
+    """Latest doorbell-to-irq count the specification allows a job with no skipped slot.
+
+    At F = 8 it is the 72,000-cycle bound's margin on top of the slots. F = 16 has no such bound, so
+    it is the formula itself.
+    """
+    if frame == FRAME_WIDE:
+        return job_time(k, ngroups, frame=frame)
+    return T0 + (ngroups - 1) * group_period(k, frame) + JOB_OVERHEAD_MAX
 
 
 def check_fail_time():
@@ -110,12 +152,12 @@ def check_fail_time():
     return TAKE_LAT + CHECK_LAT + PUSH_TO_IRQ
 
 
-def error_bound(k, group):
+def error_bound(k, group, frame=FRAME_NARROW):
     """Latest irq after the doorbell of a job whose first error beat belongs to group `group`.
 
     Within the memory contract the beat has arrived by the start of that group.
     """
-    return T_GRANT + T0 + group * group_period(k) + ERR_LAT + PUSH_TO_IRQ
+    return T_GRANT + start_time(frame) + group * group_period(k, frame) + ERR_LAT + PUSH_TO_IRQ
 
 
 # ENCODINGS
@@ -190,12 +232,13 @@ def psi_index(code, width):
 
 
 def angle_indices(phi_code, psi_code, nt, nc, codebook):
-    """Index arrays (groups, 8, 8) of quantised angles, codebook given as (b_psi, b_phi)."""
+    """Index arrays (groups, F, 8) of quantised angles, codebook given as (b_psi, b_phi)."""
     b_psi, b_phi = codebook
     groups = phi_code.shape[0]
     m = min(nc, nt - 1)
-    phi_idx = np.zeros((groups, 8, 8), dtype=np.int64)
-    psi_idx = np.zeros((groups, 8, 8), dtype=np.int64)
+    rows = job_frame(nt)
+    phi_idx = np.zeros((groups, rows, 8), dtype=np.int64)
+    psi_idx = np.zeros((groups, rows, 8), dtype=np.int64)
     phi_idx[:, :nt - 1, :m] = phi_index(phi_code[:, :nt - 1, :m], b_phi)
     psi_idx[:, :nt, :m] = psi_index(psi_code[:, :nt, :m], b_psi)
     return phi_idx, psi_idx
@@ -315,14 +358,38 @@ def row_lambdas(lam, k=NSTREAM):
     return np.pad(lam, [(0, 0)] * (lam.ndim - 1) + [(0, NSTREAM - rows)])
 
 
-def gram(h, k, nt, lam):
-    """G = H H^H + diag(lambda_r) on the K x K block, H padded to (groups, 8, 8).
+def antenna_frame(width, nt, frame=None):
+    """Tree of the sums over antennas for vectors of `width` entries.
 
-    lam is one lambda for every row or one per row (see row_lambdas).
+    The frame is the job's unless given. Entries at and above Nt are +0, and T16 over a vector
+    whose beat 1 is +0 equals T8 over beat 0 bit for bit, so a vector wider than an F = 8 frame is
+    summed with T16.
     """
+    frame = job_frame(nt) if frame is None else frame
+    assert frame in (FRAME_NARROW, FRAME_WIDE) and nt <= max(width, frame) <= NANT
+    return max(width, frame)
+
+
+def pad_antennas(x, width):
+    """(re, im) padded with +0 on the antenna axis (-1) to `width` entries."""
+    missing = width - x[0].shape[-1]
+    if missing == 0:
+        return x
+    pad = [(0, 0)] * (x[0].ndim - 1) + [(0, missing)]
+    return np.pad(x[0], pad), np.pad(x[1], pad)
+
+
+def gram(h, k, nt, lam, frame=None):
+    """G = H H^H + diag(lambda_r) on the K x K block, H padded to (groups, 8, F).
+
+    lam is one lambda for every row or one per row (see row_lambdas). H may have 8 or 16 antenna
+    columns, +0 from Nt up; the sums run on the job's frame unless one is given.
+    """
+    frame = antenna_frame(h[0].shape[-1], nt, frame)
+    h = pad_antennas(h, frame)
     rows = (h[0][:, :, None, :], h[1][:, :, None, :])
     cols = (h[0][:, None, :, :], h[1][:, None, :, :])
-    g, overflow = fp.cdot8(rows, cols, conj_b=True)
+    g, overflow = fp.cdot_frame(rows, cols, frame, conj_b=True)
     g = (g[0][:, :k, :k].copy(), g[1][:, :k, :k].copy())
     overflow = overflow[:, :k, :k]
     upper = np.triu(np.ones((k, k), dtype=bool))
@@ -394,7 +461,7 @@ def pad_square(x, size=8):
 
 @dataclass
 class WeightResult:
-    q11: np.ndarray  # (groups, 8 active antennas, 8 columns, 2) Q1.11 I and Q
+    q11: np.ndarray  # (groups, F active antennas, 8 columns, 2) Q1.11 I and Q
     w: tuple  # corrected W before scaling, floats
     scale: np.ndarray  # s_c per group and column
     x: tuple
@@ -413,16 +480,17 @@ class WeightResult:
 
 
 def weights(h, k, nt, lam=0, threshold=0, gain=fp.FP_ONE, su=False, frobenius=False, limit=False,
-            row_limits=None):
-    """Steps 1 to 7 of the weight computation for H of shape (groups, 8, 8).
+            row_limits=None, frame=None):
+    """Steps 1 to 7 of the weight computation for H of shape (groups, 8, F).
 
     lam is one lambda for every row or one per row (see row_lambdas). row_limits gives the
-    JOB_ANT_LIMIT of each active row's physical antenna, in active-row order (see limit_step).
+    JOB_ANT_LIMIT of each active row's physical antenna, in active-row order (see limit_step). The
+    sums over antennas run on the job's frame unless one is given.
     """
     groups = h[0].shape[0]
 
     # G and its inverse
-    g, overflow = gram(h, k, nt, lam)
+    g, overflow = gram(h, k, nt, lam, frame)
     x, flagged, o, _ = gauss_jordan(g, threshold)
     overflow = overflow | o
     if su:
@@ -434,7 +502,7 @@ def weights(h, k, nt, lam=0, threshold=0, gain=fp.FP_ONE, su=False, frobenius=Fa
     x = (np.where(use_identity[:, None, None], eye[0], x[0]),
          np.where(use_identity[:, None, None], eye[1], x[1]))
 
-    result = weight_product(h, x, use_identity, k, nt, lam, gain, frobenius, limit, row_limits)
+    result = weight_product(h, x, use_identity, k, nt, lam, gain, frobenius, limit, row_limits, frame)
     result.flagged = flagged
     result.overflow = result.overflow | overflow
     return result
@@ -466,8 +534,11 @@ OPERATION_SOURCES = {
 
 
 def weight_product(h, x, use_identity, k, nt, lam=0, gain=fp.FP_ONE, frobenius=False, limit=False,
-                   row_limits=None):
-    """Steps 3 to 7 for H (groups, 8, 8) and X (groups, k, k) with use_identity per group.
+                   row_limits=None, frame=None):
+    """Steps 3 to 7 for H (groups, 8, F) and X (groups, k, k) with use_identity per group.
+
+    W, the corrected W and the words have F antenna rows. The residual products T and the column
+    powers n_c sum over antennas on the job's frame unless one is given, and every other sum is T8.
 
     The overflow of each group is also split by source: the W products, the residual, the
     correction, the powers, norms, roots and gain multiplies, the limit step, and the scaling of
@@ -477,6 +548,8 @@ def weight_product(h, x, use_identity, k, nt, lam=0, gain=fp.FP_ONE, frobenius=F
     and r(a), and one flag a group for the Frobenius sum and rsqrt(m).
     """
     groups = h[0].shape[0]
+    frame = antenna_frame(h[0].shape[-1], nt, frame)
+    h = pad_antennas(h, frame)
     x8 = pad_square(x)
     sources = {name: np.zeros(groups, dtype=bool) for name in OVERFLOW_SOURCES}
 
@@ -484,13 +557,13 @@ def weight_product(h, x, use_identity, k, nt, lam=0, gain=fp.FP_ONE, frobenius=F
     hh = (h[0].transpose(0, 2, 1)[:, :, None, :], h[1].transpose(0, 2, 1)[:, :, None, :])
     xt = (x8[0].transpose(0, 2, 1)[:, None, :, :], x8[1].transpose(0, 2, 1)[:, None, :, :])
     w, o = fp.cdot8(xt, hh, conj_b=True)
-    active = np.zeros((8, 8), dtype=bool)
+    active = np.zeros((frame, 8), dtype=bool)
     active[:nt, :k] = True
     operations = {"product": o & active}
 
     # residual correction
-    t, o1 = fp.cdot8((h[0][:, :, None, :], h[1][:, :, None, :]),
-                     (w[0].transpose(0, 2, 1)[:, None, :, :], w[1].transpose(0, 2, 1)[:, None, :, :]))
+    t, o1 = fp.cdot_frame((h[0][:, :, None, :], h[1][:, :, None, :]),
+                          (w[0].transpose(0, 2, 1)[:, None, :, :], w[1].transpose(0, 2, 1)[:, None, :, :]), frame)
     xl, o2 = fp.cscale(x8, row_lambdas(lam, k)[..., :, None])
     s, o3 = fp.cadd(t, xl)
     delta = np.zeros((8, 8), dtype=np.int64)
@@ -515,7 +588,7 @@ def weight_product(h, x, use_identity, k, nt, lam=0, gain=fp.FP_ONE, frobenius=F
     rr, o1 = fp.mul(w[0], w[0])
     ii, o2 = fp.mul(w[1], w[1])
     power, o3 = fp.add(rr, ii)
-    norm, o4 = fp.sum8(power.transpose(0, 2, 1))
+    norm, o4 = fp.frame_sum(power.transpose(0, 2, 1), frame)
     used = np.arange(8) < k
     operations["power"] = (o1 | o2 | o3) & active
     operations["norm"] = o4 & used
@@ -555,10 +628,10 @@ def weight_product(h, x, use_identity, k, nt, lam=0, gain=fp.FP_ONE, frobenius=F
 def output_q11(w, scale, k, nt):
     """Step 7: each part of W[a][c] s_c in Q1.11 on the active entries.
 
-    Returns the words (groups, 8, 8, 2), the saturated parts of each group and the overflow of each
-    entry's multiply.
+    W has 8 or 16 antenna rows. Returns the words (groups, rows, 8, 2), the saturated parts of each
+    group and the overflow of each entry's multiply.
     """
-    active = np.zeros((8, 8), dtype=bool)
+    active = np.zeros((w[0].shape[1], 8), dtype=bool)
     active[:nt, :k] = True
     scaled, o = fp.cscale(w, scale[:, None, :])
     qi, sat_i = fp.to_q11(scaled[0])
@@ -594,27 +667,32 @@ class LimitStep:
         return np.any(flags, axis=0)
 
 
-def limit_row_values(row_limits, nt):
-    """JOB_ANT_LIMIT of each active row padded to the eight active rows with 1.0, the reset value.
+def limit_row_values(row_limits, nt, rows=None):
+    """JOB_ANT_LIMIT of each active row padded to the job's frame with 1.0, the reset value.
 
     row_limits holds Nt encodings, or Nt a group as (groups, Nt). None gives 1.0 on every row.
+    rows is the padded length, the job's frame unless given.
     """
+    rows = job_frame(nt) if rows is None else rows
     if row_limits is None:
-        return np.full(NLANE, fp.FP_ONE, dtype=np.int64)
+        return np.full(rows, fp.FP_ONE, dtype=np.int64)
     values = np.asarray(row_limits, dtype=np.int64) & fp.FP_MASK
     assert values.shape[-1] == nt, "a limit for every active row"
-    pad = [(0, 0)] * (values.ndim - 1) + [(0, NLANE - nt)]
+    pad = [(0, 0)] * (values.ndim - 1) + [(0, rows - nt)]
     return np.pad(values, pad, constant_values=fp.FP_ONE)
 
 
 def limit_step(w, scale, k, nt, row_limits=None, limit=True):
-    """s'_c of every group from W after step 4 (re, im of shape (groups, 8, 8)) and s_c (groups, 8).
+    """s'_c of every group from W after step 4 (re, im of shape (groups, F, 8)) and s_c (groups, 8).
 
     Every value of the step is formed whatever the limit bit, so m and r(a) can be read for any
-    job. Only a job with the bit set is limited or counts the step's overflow.
+    job. Only a job with the bit set is limited or counts the step's overflow. The row powers p(a)
+    sum over columns with T8 at either frame.
     """
     groups = scale.shape[0]
-    rows = np.arange(NLANE) < nt
+    width = w[0].shape[1]
+    assert nt <= width
+    rows = np.arange(width) < nt
     columns = np.arange(NSTREAM) < k
     active = rows[:, None] & columns[None, :]
     counted = bool(limit)
@@ -632,8 +710,8 @@ def limit_step(w, scale, k, nt, row_limits=None, limit=True):
     row_sum = np.where(rows, row_sum, 0)
 
     # r(a) against each row's limit
-    recips, o_recip = fp.recip(limit_row_values(row_limits, nt))
-    recips = np.broadcast_to(np.where(rows, recips, 0), (groups, NLANE))
+    recips, o_recip = fp.recip(limit_row_values(row_limits, nt, width))
+    recips = np.broadcast_to(np.where(rows, recips, 0), (groups, width))
     ratio, o_ratio = fp.mul(row_sum, recips)
     ratio = np.where(rows, ratio, 0)
 
@@ -659,7 +737,7 @@ def limit_step(w, scale, k, nt, row_limits=None, limit=True):
     underflow &= rows
 
     operations = {
-        "limit_recip": np.broadcast_to(o_recip & rows, (groups, NLANE)) & counted,
+        "limit_recip": np.broadcast_to(o_recip & rows, (groups, width)) & counted,
         "limit_square": o_square & columns & counted,
         "limit_product": o_terms & active & counted,
         "limit_sum": o_sum & rows & counted,
@@ -698,10 +776,11 @@ def row_powers(words, k=NSTREAM):
 
 
 def stack_h(vs):
-    """H (groups, 8, 8) from each user's bit-true V (re, im) of shape (groups, nt, nc)."""
+    """H (groups, 8, F) from each user's bit-true V (re, im) of shape (groups, nt, nc)."""
     groups = vs[0][0].shape[0]
-    re = np.zeros((groups, 8, 8), dtype=np.int64)
-    im = np.zeros((groups, 8, 8), dtype=np.int64)
+    width = job_frame(max(v[0].shape[1] for v in vs))
+    re = np.zeros((groups, 8, width), dtype=np.int64)
+    im = np.zeros((groups, 8, width), dtype=np.int64)
     row = 0
     for v in vs:
         nt, nc = v[0].shape[1:]
@@ -713,10 +792,12 @@ def stack_h(vs):
 
 
 def to_words(q11, ant_mask):
-    """Place active antenna rows (groups, 8, 8, 2) at their physical antennas (groups, 16, 8, 2)."""
+    """Place active antenna rows (groups, 8 or 16, 8, 2) at their physical antennas (groups, 16, 8, 2)."""
     q11 = np.asarray(q11)
     words = np.zeros((q11.shape[0], NANT) + q11.shape[2:], dtype=q11.dtype)
-    for a, p in enumerate(active_antennas(ant_mask)[:NLANE]):
+    physical = active_antennas(ant_mask)
+    assert len(physical) <= q11.shape[1], "a row for every antenna"
+    for a, p in enumerate(physical):
         words[:, p] = q11[:, a]
     return words
 
@@ -887,8 +968,13 @@ class Job:
         return sum(u.nc for u in self.users)
 
     @property
+    def frame(self):
+        """F: 8 up to eight antennas, 16 from 9 to 16."""
+        return job_frame(self.nt)
+
+    @property
     def period(self):
-        return group_period(self.k)
+        return group_period(self.k, self.frame)
 
     @property
     def row_limits(self):
@@ -920,7 +1006,7 @@ class JobResult:
     overflow: bool = False
     singular: int = 0
     weight_sat: int = 0
-    words: np.ndarray = None  # (groups, 8, 8, 2)
+    words: np.ndarray = None  # (groups, 16 physical antennas, 8, 2)
     v: list = None
     h: tuple = None
     detail: WeightResult = None
@@ -980,7 +1066,7 @@ def unpack_angles(data, layout, ngroups, nt, nc):
     """Angle indices of one user from its report bytes, and whether every angle was named."""
     bits = np.unpackbits(np.frombuffer(data, dtype=np.uint8), bitorder="little").astype(np.int64)
     m = min(nc, nt - 1)
-    # Rows 8 to 15 are read like any row at or above Nt and never used.
+    # Rows at or above Nt are read like any other and never used.
     phi = np.zeros((ngroups, DESC_ROWS, 8), dtype=np.int64)
     psi = np.zeros((ngroups, DESC_ROWS, 8), dtype=np.int64)
     named = set()
@@ -1001,7 +1087,8 @@ def unpack_angles(data, layout, ngroups, nt, nc):
     for i in range(m):
         needed |= {(FIELD_PHI, kk, i) for kk in range(i, nt - 1)}
         needed |= {(FIELD_PSI, l, i) for l in range(i + 1, nt)}
-    return phi[:, :NLANE], psi[:, :NLANE], needed <= named
+    rows = job_frame(nt)
+    return phi[:, :rows], psi[:, :rows], needed <= named
 
 
 def read_snr_codes(data, layout, nc):
@@ -1270,7 +1357,7 @@ TMAP_ALPHA_LSB = 16
 ALPHA_W = 8
 ALPHA_MASK = (1 << ALPHA_W) - 1
 TMAP_STORED_MASK = (ALPHA_MASK << TMAP_ALPHA_LSB) | (1 << TMAP_OCCUPIED_BIT) | TMAP_GROUP_MASK
-VERSION_VALUE = 0x00010500
+VERSION_VALUE = 0x00020000
 
 
 def tmap_value(occupied, group, alpha=0):

@@ -23,6 +23,11 @@ METRIC_BASE = 64
 ARGMAX_BASE = 8
 NORM_BASE = 64
 PROJECTION_BASE = 64
+# At F = 16 a row takes two cycles in the steps that read rows, and each step has its own fixed
+# part (B_STORE, B_METRIC, B_NORM and B_PROJ of the specification).
+ROW_CYCLES = {8: 1, 16: 2}
+STEP_BASES = {8: dict(store=SEL_STORE_BASE, metric=METRIC_BASE, norm=NORM_BASE, projection=PROJECTION_BASE),
+              16: dict(store=153, metric=72, norm=64, projection=72)}
 
 # RULE
 ALPHA2_RESET = 126 << fp.FRAC_BITS  # 0.5
@@ -181,7 +186,7 @@ class SelPass:
     candidates: list  # candidate indices in order
     first_stream: int  # global stream of the pass's first stream
     k: int  # streams of the pass
-    period: int  # P = 8K
+    period: int  # P = F K
 
 
 @dataclass
@@ -224,9 +229,9 @@ class SelResult:
     iterations: list = field(default_factory=list)
     passes: list = field(default_factory=list)
     skipped: list = field(default_factory=list)  # skipped slots of each pass
-    cycles_doorbell: int = 0  # T_sel, or the refusal time
+    cycles_doorbell: int = 0  # T_sel, or the refusal time; None at a frame whose step times are not given
     cycles_dispatch: int = 0
-    rows: tuple = None  # r(c, j, s) as (re, im) of shape (C, 4, S, 8)
+    rows: tuple = None  # r(c, j, s) as (re, im) of shape (C, 4, S, F)
     codes: list = None  # SNR code of each stream of each candidate, with SNR weighting
     weights: np.ndarray = None  # (C, 4) w(c, j) encodings
     e0: np.ndarray = None
@@ -306,7 +311,8 @@ def check_selection(job, table, layouts, tsf=0, csi_max_age=0xFFFFFFFF):
 
 
 def passes(job, table):
-    """Passes of the job's candidates as SelPass, packed in index order."""
+    """Passes of the job's candidates as SelPass, packed in index order, with P = F K."""
+    frame = model.job_frame(job.nt)
     result = []
     members = []
     k = 0
@@ -314,13 +320,13 @@ def passes(job, table):
     for c, nc in enumerate(candidate_streams(job, table)):
         assert 1 <= nc <= MAX_CANDIDATE_STREAMS
         if members and (len(members) >= PASS_CANDIDATES or k + nc > PASS_STREAMS):
-            result.append(SelPass(members, first, k, model.group_period(k)))
+            result.append(SelPass(members, first, k, model.group_period(k, frame)))
             first += k
             members = []
             k = 0
         members.append(c)
         k += nc
-    result.append(SelPass(members, first, k, model.group_period(k)))
+    result.append(SelPass(members, first, k, model.group_period(k, frame)))
     assert len(result) <= MAX_PASSES
     return result
 
@@ -328,25 +334,36 @@ def passes(job, table):
 # TIME
 
 
-def pass_time(period, s_last, skipped=0):
-    """Cycles of one pass, T0 + (s_last + d) P + SEL_STORE."""
-    return model.T0 + (s_last + skipped) * period + SEL_STORE_BASE + SEL_STORE_PER_PERIOD * period
+def time_known(frame):
+    return None not in STEP_BASES[frame].values()
 
 
-def sel_time(c, s, n, periods, s_last, argmaxes, rows, skipped=None):
+def pass_time(period, s_last, skipped=0, frame=model.FRAME_NARROW):
+    """Cycles of one pass, T0 + (s_last + d) P + SEL_STORE, or None while SEL_STORE is not given."""
+    if STEP_BASES[frame]["store"] is None:
+        return None
+    store = STEP_BASES[frame]["store"] + SEL_STORE_PER_PERIOD * period
+    return model.start_time(frame) + (s_last + skipped) * period + store
+
+
+def sel_time(c, s, n, periods, s_last, argmaxes, rows, skipped=None, frame=model.FRAME_NARROW):
     """T_sel, doorbell access to the first cycle of irq, of a job that passes its checks.
 
     periods: P of each pass. argmaxes: argmax steps A. rows: R_j of every projection, one entry a
     stream of each chosen candidate whose iteration went on past its argmax. skipped: slots skipped
-    in each pass, none if not given.
+    in each pass, none if not given. None at a frame whose step times are not given.
     """
     skipped = [0] * len(periods) if skipped is None else list(skipped)
     assert len(skipped) == len(periods)
+    if not time_known(frame):
+        return None
+    bases = STEP_BASES[frame]
+    row = ROW_CYCLES[frame]
     total = model.TAKE_LAT + SEL_CHECK_BASE + c
-    total += sum(pass_time(period, s_last, d) for period, d in zip(periods, skipped))
-    total += s * n + METRIC_BASE
+    total += sum(pass_time(period, s_last, d, frame) for period, d in zip(periods, skipped))
+    total += row * s * n + bases["metric"]
     total += argmaxes * (c + ARGMAX_BASE)
-    total += sum((s + NORM_BASE) + (s * r + PROJECTION_BASE) for r in rows)
+    total += sum((row * s + bases["norm"]) + (row * s * r + bases["projection"]) for r in rows)
     return total + model.PUSH_TO_IRQ
 
 
@@ -358,27 +375,40 @@ def refused_time(c):
 # RULE
 
 
-def row_norms(rows):
-    """n(x) of rows (re, im) with eight entries on the last axis, and the overflow of each."""
-    re = fp.as_int(rows[0])
-    im = fp.as_int(rows[1])
+def row_frame(rows, frame=None):
+    """Tree of the sums over antennas for rows (re, im) of 8 or 16 entries on the last axis.
+
+    Rows of an F = 8 job may be given with 16 entries, the upper eight +0, because T16 over them
+    equals T8 over the lower eight bit for bit.
+    """
+    width = rows[0].shape[-1]
+    assert width in (model.FRAME_NARROW, model.FRAME_WIDE)
+    return width if frame is None else max(width, frame)
+
+
+def widen(rows, frame):
+    missing = frame - rows[0].shape[-1]
+    pad = [(0, 0)] * (rows[0].ndim - 1) + [(0, missing)]
+    return np.pad(fp.as_int(rows[0]), pad), np.pad(fp.as_int(rows[1]), pad)
+
+
+def row_norms(rows, frame=None):
+    """n(x) of rows (re, im) with 8 or 16 entries on the last axis, and the overflow of each.
+
+    The sum runs on the tree of the frame, T8 or T16, taken from the rows unless given.
+    """
+    frame = row_frame(rows, frame)
+    re, im = widen(rows, frame)
     real_square, o1 = fp.mul(re, re)
     imag_square, o2 = fp.mul(im, im)
     power, o3 = fp.add(real_square, imag_square)
-    norm, o4 = fp.sum8(power)
+    norm, o4 = fp.frame_sum(power, frame)
     return norm, (o1 | o2 | o3).any(axis=-1) | o4
 
 
 def t16(terms):
     """T16 over the last axis, up to 16 terms, absent ones +0. Returns the sum and overflow."""
-    terms = fp.as_int(terms)
-    missing = 2 * 8 - terms.shape[-1]
-    assert missing >= 0, "more than sixteen terms"
-    terms = np.pad(terms, [(0, 0)] * (terms.ndim - 1) + [(0, missing)])
-    low, o1 = fp.sum8(terms[..., :8])
-    high, o2 = fp.sum8(terms[..., 8:])
-    total, o3 = fp.add(low, high)
-    return total, o1 | o2 | o3
+    return fp.sum16(terms)
 
 
 def cut(x):
@@ -386,9 +416,9 @@ def cut(x):
     return fp.as_int(x) & CUT_MASK
 
 
-def stream_metrics(rows, weights):
-    """M(c, j) = mul(w(c, j), T16 over s of n(g(c, j, s))) of rows (C, 4, S, 8), and the overflow."""
-    norms, o1 = row_norms(rows)
+def stream_metrics(rows, weights, frame=None):
+    """M(c, j) = mul(w(c, j), T16 over s of n(g(c, j, s))) of rows (C, 4, S, F), and the overflow."""
+    norms, o1 = row_norms(rows, frame)
     total, o2 = t16(norms)
     metric, o3 = fp.mul(weights, total)
     return metric, o1.any(axis=-1) | o2 | o3
@@ -402,12 +432,14 @@ def candidate_metric(metric):
     return total, o1 | o2 | o3
 
 
-def normalized(row):
-    """q(s) of one stream's rows (S, 8): x rsqrt(n(x)), or +0 where n(x) is below 2^-20.
+def normalized(row, frame=None):
+    """q(s) of one stream's rows (S, F): x rsqrt(n(x)), or +0 where n(x) is below 2^-20.
 
     Returns q, the samples below the floor and the overflow of the counted operations.
     """
-    norm, overflow = row_norms(row)
+    frame = row_frame(row, frame)
+    row = widen(row, frame)
+    norm, overflow = row_norms(row, frame)
     floored = fp.fields(norm)[1] < FLOOR_EXPONENT
     root, o1 = fp.rsqrt(norm)
     scaled, o2 = fp.cscale(row, root[:, None])
@@ -416,23 +448,32 @@ def normalized(row):
     return q, floored, overflow
 
 
-def project(rows, q):
-    """x - (T8 over a of x[a] conj(q[a])) q of rows (R, S, 8) against q (S, 8), and the overflow."""
+def project(rows, q, frame=None):
+    """x - (sum over a of x[a] conj(q[a])) q of rows (R, S, F) against q (S, F), and the overflow.
+
+    The sum is T8 or T16 by the frame, taken from the rows unless given.
+    """
+    frame = row_frame(rows, frame)
+    rows = widen(rows, frame)
+    q = widen(q, frame)
     qb = (q[0][None], q[1][None])
-    d, o1 = fp.cdot8(rows, qb, conj_b=True)
+    d, o1 = fp.cdot_frame(rows, qb, frame, conj_b=True)
     product, o2 = fp.cmul((d[0][..., None], d[1][..., None]), qb)
     result, o3 = fp.cadd(rows, product, subtract=True)
     return result, o1 | (o2 | o3).any(axis=-1)
 
 
-def select_rows(rows, nc, weights, u_limit, k_limit, alpha2, min_metric):
-    """The rule on rows r(c, j, s) given as (re, im) of shape (C, 4, S, 8).
+def select_rows(rows, nc, weights, u_limit, k_limit, alpha2, min_metric, frame=None):
+    """The rule on rows r(c, j, s) given as (re, im) of shape (C, 4, S, F).
 
     nc: Nc(c) of each candidate. weights: (C, 4) w(c, j) encodings. Rows of streams j >= Nc(c) are
-    not read. Returns a SelOutcome with the order of choice and the trace of every iteration.
+    not read. The sums over antennas run on the frame, F of the rows unless given. Returns a
+    SelOutcome with the order of choice and the trace of every iteration.
     """
-    re = fp.as_int(rows[0]).copy()
-    im = fp.as_int(rows[1]).copy()
+    frame = row_frame(rows, frame)
+    re, im = widen(rows, frame)
+    re = re.copy()
+    im = im.copy()
     count, streams_max, samples, _ = re.shape
     assert streams_max == MAX_CANDIDATE_STREAMS and samples <= MAX_SAMPLES
     nc = [int(n) for n in nc]
@@ -444,7 +485,7 @@ def select_rows(rows, nc, weights, u_limit, k_limit, alpha2, min_metric):
     floor_value = fp.to_float(np.int64(min_metric))
 
     # metric pass
-    metric, o = stream_metrics((re, im), weights)
+    metric, o = stream_metrics((re, im), weights, frame)
     overflow = bool((o & live).any())
     metric = np.where(live, metric, 0)
     e0 = metric.copy()
@@ -483,20 +524,20 @@ def select_rows(rows, nc, weights, u_limit, k_limit, alpha2, min_metric):
 
         # projection, one stream of c* after the other
         for j in range(nc[best]):
-            q, floored, o = normalized((re[best, j], im[best, j]))
+            q, floored, o = normalized((re[best, j], im[best, j]), frame)
             overflow |= bool(o.any())
             targets = [(c, i) for c in active for i in range(nc[c])]
             targets += [(best, i) for i in range(j + 1, nc[best])]
             step.projections.append(SelProjection(j, len(targets), [int(s) for s in np.flatnonzero(floored)]))
             which = tuple(np.array(targets).T)
-            result, o = project((re[which], im[which]), q)
+            result, o = project((re[which], im[which]), q, frame)
             overflow |= bool(o.any())
             re[which] = result[0]
             im[which] = result[1]
 
         # drop test
         chosen_rows = np.array(active)
-        after, o = stream_metrics((re[chosen_rows], im[chosen_rows]), weights[chosen_rows])
+        after, o = stream_metrics((re[chosen_rows], im[chosen_rows]), weights[chosen_rows], frame)
         mask = live[chosen_rows]
         after = np.where(mask, after, 0)
         before = metric[chosen_rows]
@@ -526,7 +567,7 @@ def candidate_rows(job, table, layouts, memory):
     nt = job.nt
     samples = list(table.samples[:job.s])
     groups = samples[-1] + 1
-    shape = (job.c, MAX_CANDIDATE_STREAMS, job.s, model.NLANE)
+    shape = (job.c, MAX_CANDIDATE_STREAMS, job.s, model.job_frame(nt))
     re = np.zeros(shape, dtype=np.int64)
     im = np.zeros(shape, dtype=np.int64)
     codes = [] if job.snr else None
@@ -571,7 +612,7 @@ def run_selection(job, table, layouts, memory, tsf=0, csi_max_age=0xFFFFFFFF, sk
     projected = [p.rows for step in outcome.iterations for p in step.projections]
     s_last = table.samples[job.s - 1]
     total = sel_time(job.c, job.s, sum(ncs), [run.period for run in runs], s_last, len(outcome.iterations),
-                     projected, skipped)
+                     projected, skipped, model.job_frame(job.nt))
     return SelResult(
         status=model.JOB_OK,
         users=len(outcome.order),
@@ -583,7 +624,7 @@ def run_selection(job, table, layouts, memory, tsf=0, csi_max_age=0xFFFFFFFF, sk
         passes=runs,
         skipped=skipped,
         cycles_doorbell=total,
-        cycles_dispatch=total - model.TAKE_LAT - SEL_CHECK_BASE - job.c,
+        cycles_dispatch=None if total is None else total - model.TAKE_LAT - SEL_CHECK_BASE - job.c,
         rows=rows,
         codes=codes,
         weights=weights,

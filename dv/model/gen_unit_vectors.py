@@ -17,14 +17,14 @@ def hex_float(x):
 # GIVENS
 
 
-def shapes():
-    return [(nt, nc) for nt in range(2, 9) for nc in range(1, min(4, nt) + 1)]
+def shapes(low=2, high=8):
+    return [(nt, nc) for nt in range(low, high + 1) for nc in range(1, min(4, nt) + 1)]
 
 
 def random_indices(rng, nt, nc):
     """Angle indices from legal codes of random widths."""
-    phi_idx = np.zeros((1, 8, 8), dtype=np.int64)
-    psi_idx = np.zeros((1, 8, 8), dtype=np.int64)
+    phi_idx = np.zeros((1, model.NANT, model.NANT), dtype=np.int64)
+    psi_idx = np.zeros((1, model.NANT, model.NANT), dtype=np.int64)
     for kind, row, col in ch.angle_order(nt, nc):
         if kind == ch.FIELD_PHI:
             width = int(rng.integers(1, 10))
@@ -44,9 +44,13 @@ def channel_indices(rng, nt, nc, correlated):
     return model.angle_indices(phi_code, psi_code, nt, nc, codebook)
 
 
-def givens_block(nt, nc, phi_idx, psi_idx):
-    lines = ["case %d %d" % (nt, nc)]
-    for kind, row, col in ch.angle_order(nt, nc):
+def givens_block(nt, nc, phi_idx, psi_idx, first=()):
+    """One case. Angles named in `first` lead, in that order, and the case is marked to be sent
+    with two angles in every beat, so that they share a beat."""
+    order = ch.angle_order(nt, nc)
+    order = list(first) + [angle for angle in order if angle not in first]
+    lines = ["case %d %d %d" % (nt, nc, int(len(first) > 0))]
+    for kind, row, col in order:
         index = phi_idx[0, row, col] if kind == ch.FIELD_PHI else psi_idx[0, row, col]
         lines.append("angle %d %d %d %d" % (int(kind == ch.FIELD_PSI), row, col, index))
     v, _ = model.rebuild_v(phi_idx, psi_idx, nt, nc)
@@ -57,9 +61,8 @@ def givens_block(nt, nc, phi_idx, psi_idx):
     return lines
 
 
-def givens_lines(rng, count):
+def givens_cases(rng, count, every):
     lines = []
-    every = shapes()
     for case in range(count):
         nt, nc = every[case % len(every)]
         kind = (case // len(every)) % 3
@@ -68,6 +71,23 @@ def givens_lines(rng, count):
         else:
             phi_idx, psi_idx = channel_indices(rng, nt, nc, kind == 2)
         lines += givens_block(nt, nc, phi_idx, psi_idx)
+    return lines
+
+
+def givens_lines(rng, count):
+    """`count` cases of up to eight antennas, then three of each shape of 9 to 16 antennas and
+    two at 16 antennas and four streams whose phi(14, 3) and psi(15, 3) share a beat."""
+    lines = givens_cases(rng, count, shapes())
+    wide = shapes(model.NLANE + 1, model.NANT)
+    lines += givens_cases(rng, 3 * len(wide), wide)
+    pair = ((ch.FIELD_PHI, 14, 3), (ch.FIELD_PSI, 15, 3))
+    for kind in range(2):
+        nt, nc = model.NANT, 4
+        if kind == 0:
+            phi_idx, psi_idx = random_indices(rng, nt, nc)
+        else:
+            phi_idx, psi_idx = channel_indices(rng, nt, nc, False)
+        lines += givens_block(nt, nc, phi_idx, psi_idx, first=pair)
     return lines
 
 
@@ -155,33 +175,50 @@ def gj_lines(rng, count):
 # czf_wprod (section Ports, overflow timing). Entries are numbered in the order of their stage.
 
 LIMIT_LAT = 48  # LIMIT_LAT of czf_pkg, the limit step between the scales and the scaling
+# At F = 16 the residual carries each entry on its second beat and adds the two trees of T, the
+# column norms add their two trees, and the limit step reads up to 16 rows.
+WIDE_TERM_LAG = 3  # FADD_LAT
+WIDE_LIMIT_LAG = 8  # rows 8 to 15
 
 
-def overflow_cycles(operations, group, k, nt, frobenius):
+def overflow_cycles(operations, group, k, nt, frobenius, frame=model.FRAME_NARROW):
     """Every cycle at which an operation of the group raises wprod_overflow."""
-    p = model.group_period(k)
+    p = model.group_period(k, frame)
+    wide = frame == model.FRAME_WIDE
+    beats = 2 if wide else 1
+    term = WIDE_TERM_LAG + 1 if wide else 0  # the entry's beat 1 and the add of the trees
+    norm = WIDE_TERM_LAG if wide else 0
+    limit = norm + (WIDE_LIMIT_LAG if wide else 0)
     cycles = []
 
     def entries(name, base, order):
         for a, b in zip(*np.nonzero(operations[name][group])):
             cycles.append(base + order(int(a), int(b)))
 
+    def unresolved(name):
+        # At F = 16 the model gives one flag for the two trees and their add, which the unit
+        # raises in different cycles, so such groups are kept out of the vectors.
+        if wide and operations[name][group].any():
+            raise ValueError("%s overflows at F = 16, where its cycle is not resolved" % name)
+
     entries("product", 25, lambda a, kk: kk * nt + a)
+    unresolved("residual_product")
     entries("residual_product", 41 + p, lambda kk, c: c * k + kk)
-    entries("residual_sum", 44 + p, lambda kk, c: c * k + kk)
-    entries("residual_difference", 47 + p, lambda kk, c: c * k + kk)
+    entries("residual_sum", 44 + term + p, lambda kk, c: beats * (c * k + kk))
+    entries("residual_difference", 47 + term + p, lambda kk, c: beats * (c * k + kk))
     entries("correction_product", 63 + 2 * p, lambda a, c: c * nt + a)
     entries("correction_sum", 66 + 2 * p, lambda a, c: c * nt + a)
     entries("power", 71 + 2 * p, lambda a, c: c * nt + a)
-    entries("output", 112 + LIMIT_LAT + 3 * p, lambda a, c: c * nt + a)
+    entries("output", 112 + LIMIT_LAT + limit + 3 * p, lambda a, c: c * nt + a)
+    unresolved("norm")
     for c in np.nonzero(operations["norm"][group])[0]:
         cycles.append(80 + 2 * p + (int(c) + 1) * nt)
     if operations["total"][group]:
-        cycles.append(91 + 3 * p)
+        cycles.append(91 + norm + 3 * p)
     for c in np.nonzero(operations["root"][group])[0]:
-        cycles.append(99 + 3 * p + int(c))
+        cycles.append(99 + norm + 3 * p + int(c))
     for c in np.nonzero(operations["gain"][group])[0]:
-        cycles.append(101 + 3 * p + int(c))
+        cycles.append(101 + norm + 3 * p + int(c))
 
     # limit step
     # R is formed from the start, not from the group, and never overflows in a job that passed
@@ -189,26 +226,27 @@ def overflow_cycles(operations, group, k, nt, frobenius):
     if operations["limit_recip"][group].any():
         raise ValueError("a limit reciprocal overflows")
     for c in np.nonzero(operations["limit_square"][group])[0]:
-        cycles.append(103 + 3 * p + int(c))
+        cycles.append(103 + norm + 3 * p + int(c))
     for a in np.nonzero(operations["limit_product"][group].any(axis=1))[0]:
-        cycles.append(115 + 3 * p + int(a))
+        cycles.append(115 + norm + 3 * p + int(a))
     for a in np.nonzero(operations["limit_sum"][group])[0]:
-        cycles.append(124 + 3 * p + int(a))
+        cycles.append(124 + norm + 3 * p + int(a))
     for a in np.nonzero(operations["limit_ratio"][group])[0]:
-        cycles.append(126 + 3 * p + int(a))
+        cycles.append(126 + norm + 3 * p + int(a))
     if operations["limit_root"][group]:
-        cycles.append(146 + 3 * p)
+        cycles.append(146 + limit + 3 * p)
     for c in np.nonzero(operations["limit_scale"][group])[0]:
-        cycles.append(149 + 3 * p + int(c))
+        cycles.append(149 + limit + 3 * p + int(c))
     return cycles
 
 
 def h_matrix(values):
-    """H (1, 8, 8) from complex values of K rows and Nt antennas."""
+    """H (1, 8, F) from complex values of K rows and Nt antennas."""
     values = np.asarray(values, dtype=complex)
-    re = np.zeros((1, 8, 8), dtype=np.int64)
-    im = np.zeros((1, 8, 8), dtype=np.int64)
     k, nt = values.shape
+    frame = model.job_frame(nt)
+    re = np.zeros((1, 8, frame), dtype=np.int64)
+    im = np.zeros((1, 8, frame), dtype=np.int64)
     re[0, :k, :nt] = fp.from_float(values.real)
     im[0, :k, :nt] = fp.from_float(values.imag)
     return re, im
@@ -356,7 +394,8 @@ class WprodJob:
                 raise ValueError("group raises %s, expected %s" % (raised, wanted))
             if bool(result.overflow[n]) != bool(raised):
                 raise ValueError("group overflow %d with sources %s" % (result.overflow[n], raised))
-            cycles = overflow_cycles(result.operations, n, self.k, self.nt, self.frobenius)
+            cycles = overflow_cycles(result.operations, n, self.k, self.nt, self.frobenius,
+                                     model.job_frame(self.nt))
             self.groups.append(((h[0][n:n + 1], h[1][n:n + 1]), (x[0][n:n + 1], x[1][n:n + 1]),
                                 bool(use_identity[n]), min(cycles, default=-1),
                                 halves, int(result.saturated[n]),
@@ -729,6 +768,89 @@ def upper_jobs(rng):
     return jobs
 
 
+FULL_MASK = 0xFFFF
+
+
+def binding_job(rng, k, nt, groups, mask=None):
+    """Many groups at the shortest period, every one of them limited, each with its own m."""
+    if mask is None:
+        mask = random_mask(rng, nt, model.NANT)
+    while True:
+        job = channel_job(rng, k, nt, groups, per_row=bool(rng.integers(0, 2)), limits="tight",
+                          mask=mask, gain=1.0)
+        m = [value for value, _, _ in job.results]
+        if all(limited for _, limited, _ in job.results) and len(set(m)) == len(m):
+            return job
+
+
+# Overflow cases of 9 to 16 antennas, each on a source whose cycle the model resolves at F = 16.
+WIDE_OVERFLOW_CASES = (
+    # the scaling, as the last case of OVERFLOW_CASES, with the row in beat 1
+    dict(source="output", k=1, nt=12, identity=True, gain="max",
+         h=[[0] * 10 + [1 + 107 / 2.0 ** 16, 0]]),
+    # the gain multiply of a tiny column
+    dict(source="norm", k=2, nt=9, identity=True, gain=2.0 ** 70,
+         h=[[1] + [0] * 8, [0] * 8 + [2.0 ** -63]]),
+)
+
+WIDE_LIMIT_OVERFLOW_CASES = (
+    # r(a) of a row in beat 1, one stream strong on one antenna, with gain 4
+    dict(k=1, nt=16, gain=4.0, row=12, value=TINY, h=[[0] * 12 + [1, 0.25, 0, 0]]),
+)
+
+
+def wide_jobs(rng):
+    """Jobs of 9 to 16 antennas, at F = 16."""
+    jobs = []
+    # Nt = 9 and 16 at K = 1, 4 and 8, mixed modes, limited and not
+    for nt in (9, 16):
+        for k in (1, 4, 8):
+            for limits in ("tight", None):
+                jobs.append(channel_job(rng, k, nt, int(rng.integers(3, 6)),
+                                        per_row=rng.random() < 1 / 3, limits=limits,
+                                        mask=random_mask(rng, nt, model.NANT)))
+    # every mode once more on random masks of 9 to 16 antennas
+    for nt in range(9, 17):
+        k = int(rng.integers(1, 9))
+        jobs.append(channel_job(rng, k, nt, int(rng.integers(3, 7)), per_row=nt % 2 == 0,
+                                frobenius=nt % 3 == 0, mask=random_mask(rng, nt, model.NANT),
+                                limits=("tight", "spread", "loose", None)[nt % 4]))
+    # SU, identity groups, MMSE rows and Frobenius normalization
+    for nt, k in ((9, 1), (16, 4)):
+        jobs.append(channel_job(rng, k, nt, 4, su=True, mask=random_mask(rng, nt, model.NANT)))
+        jobs.append(channel_job(rng, k, nt, 6, identity_share=0.5, limits="spread",
+                                mask=random_mask(rng, nt, model.NANT)))
+    for k in (2, 8):
+        jobs.append(channel_job(rng, k, 16, 4, per_row=True, frobenius=True, limits="tight",
+                                mask=FULL_MASK))
+        jobs.append(channel_job(rng, k, 13, 4, per_row=True, frobenius=False,
+                                mask=random_mask(rng, 13, model.NANT)))
+    # limits that never bind, and m exactly 1.0 and the next float above it
+    jobs.append(channel_job(rng, 4, 16, 4, limits="huge", mask=FULL_MASK))
+    jobs.append(channel_job(rng, 8, 11, 4, limits="loose", mask=random_mask(rng, 11, model.NANT)))
+    jobs += boundary_jobs(rng, 3, 12, mask=random_mask(rng, 12, model.NANT))
+    jobs += boundary_jobs(rng, 8, 16, frobenius=True, mask=FULL_MASK)
+    # long runs at the shortest period
+    for k in (1, 8):
+        jobs.append(channel_job(rng, k, 16, 24, mask=FULL_MASK))
+    # at 16 antennas and K = 6 to 8 every group limited, over many groups
+    for k in (6, 7, 8):
+        jobs.append(binding_job(rng, k, 16, 24, mask=FULL_MASK))
+    jobs.append(binding_job(rng, 1, 10, 32))
+    # a flush in the middle of a group, then an exact group
+    for k, nt in ((4, 12), (8, 16)):
+        mask = random_mask(rng, nt, model.NANT)
+        jobs.append(channel_job(rng, k, nt, 6, flush=True, mask=mask, limits="tight"))
+        jobs.append(channel_job(rng, k, nt, 1, mask=mask, limits="tight"))
+    # overflows of the scaling, the gain multiply and r(a), and r(a) without the limit bit
+    for case in WIDE_OVERFLOW_CASES:
+        jobs.append(overflow_job(rng, case, mask=random_mask(rng, case["nt"], model.NANT)))
+    for case in WIDE_LIMIT_OVERFLOW_CASES:
+        jobs.append(limit_overflow_job(rng, case, True, mask=FULL_MASK))
+        jobs.append(limit_overflow_job(rng, case, False, mask=FULL_MASK))
+    return jobs
+
+
 def wprod_lines(rng, count):
     """Jobs of count groups or more, then the overflow cases, then jobs of the upper antennas."""
     global UPPER_RNG
@@ -796,16 +918,19 @@ def wprod_lines(rng, count):
             job.flush_row = 1
             jobs.append(job)
     jobs += upper_jobs(rng)
+    # Jobs of 9 to 16 antennas draw from a stream of their own, after every job of release 1.5.
+    jobs += wide_jobs(rng.spawn(1)[0])
     limited_results = [result for job in jobs if job.limit for result in job.results]
     print("wprod: %d jobs, %d groups, %d jobs with the limit bit, %d of their groups, %d limited, "
           "%d at m = 1.0, %d at the next float, %d with an overflow of the limit step, "
-          "%d jobs on antennas 8 to 15" % (
+          "%d jobs on antennas 8 to 15, %d at F = 16" % (
               len(jobs), sum(len(job.groups) for job in jobs), sum(job.limit for job in jobs),
               len(limited_results), sum(limited for _, limited, _ in limited_results),
               sum(m == fp.FP_ONE for m, _, _ in limited_results),
               sum(m == fp.FP_ONE + 1 for m, _, _ in limited_results),
               sum(overflow for _, _, overflow in limited_results),
-              sum(last_half(job.mask) for job in jobs)))
+              sum(last_half(job.mask) for job in jobs),
+              sum(job.nt > model.NLANE for job in jobs)))
     lines = []
     for job in jobs:
         lines += job.lines()

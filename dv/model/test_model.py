@@ -452,7 +452,7 @@ def test_tmap_fields_and_stored_bits():
     assert model.tmap_value(0, 5, 0x80) == 0x00800005
     occupied, group, alpha = model.tmap_fields([0xFFFFFFFF, 0x00010805])
     assert list(occupied) == [True, True] and list(group) == [1023, 5] and list(alpha) == [255, 1]
-    assert model.VERSION_VALUE == 0x00010500
+    assert model.VERSION_VALUE == 0x00020000
 
 
 def random_bank(rng, ngroups, size=None):
@@ -1457,14 +1457,15 @@ def test_unit_vectors_consistent(tmp_path):
                         "--count", "60"], check=True, cwd=here, capture_output=True)
 
     # V against a float64 rebuild of the same angle indices
-    blocks = 0
+    blocks = wide = 0
     with open(tmp_path / "givens.txt") as f:
         for line in f:
             words = line.split()
             if words[0] == "case":
                 nt, nc = int(words[1]), int(words[2])
-                phi = np.zeros((1, 8, 8))
-                psi = np.zeros((1, 8, 8))
+                reordered = len(words) > 3 and int(words[3]) == 1
+                phi = np.zeros((1, 16, 8))
+                psi = np.zeros((1, 16, 8))
                 v = np.zeros((nt, nc), dtype=complex)
                 angles = []
             elif words[0] == "angle":
@@ -1474,10 +1475,16 @@ def test_unit_vectors_consistent(tmp_path):
             elif words[0] == "v":
                 v[int(words[1]), int(words[2])] = fp.to_float(int(words[3], 16)) + 1j * fp.to_float(int(words[4], 16))
             elif words[0] == "end":
-                assert angles == [(int(kind == ch.FIELD_PSI), r, c) for kind, r, c in ch.angle_order(nt, nc)]
+                order = [(int(kind == ch.FIELD_PSI), r, c) for kind, r, c in ch.angle_order(nt, nc)]
+                # a case marked as reordered sends some angles first, each angle still once
+                if reordered:
+                    assert sorted(angles) == sorted(order) and angles != order
+                else:
+                    assert angles == order
                 assert np.abs(ch.rebuild(phi, psi, nt, nc)[0] - v).max() < 2 ** -12
                 blocks += 1
-    assert blocks == 60
+                wide += nt > 8
+    assert blocks >= 60 and (wide == 0 or wide >= 8)
 
     # X against the float64 inverse of G
     flagged = 0
@@ -1744,7 +1751,9 @@ def test_limits_by_physical_antenna_above_seven():
     assert short.ant_limit == [5] * 8 + [fp.FP_ONE] * 8 and short.row_limits == [5, fp.FP_ONE]
 
 
-def test_more_than_eight_antennas_refused():
+def test_more_than_eight_antennas_refused(monkeypatch):
+    # while the package's SOUND_ANT_MAX is 8
+    monkeypatch.setattr(model, "SOUND_ANT_MAX", 8)
     layouts = [model.LayoutRegs([0] * 14, 16, 120)] * 8
     user = model.UserCfg(0, 1000, 0, 1)
     for mask in (0xFF00, 0x00FF, 0xAAAA, 0x8001):
@@ -1874,3 +1883,411 @@ def test_staging_of_the_upper_antennas():
     assert "write 240 2" in seen[4]
     case.reset_model()
     assert case.staged_ant_hi == 0 and case.staged_limits == [fp.FP_ONE] * 16
+
+
+# SUMS OVER SIXTEEN ANTENNAS
+# A scalar reimplementation of the sums over antennas: every add and multiply is rounded from the
+# exact rational by exact_round, and the trees are written out term by term.
+
+
+class Exact:
+    """Scalar float operations on encodings that keep the overflow of every operation."""
+
+    def __init__(self):
+        self.overflow = False
+
+    def add(self, a, b):
+        value, flag = exact_round(exact_value(a) + exact_value(b))
+        self.overflow |= flag
+        return value
+
+    def mul(self, a, b):
+        value, flag = exact_round(exact_value(a) * exact_value(b))
+        self.overflow |= flag
+        return value
+
+    @staticmethod
+    def neg(a):
+        return 0 if (int(a) >> 16) & 0xFF == 0 else int(a) ^ fp.SIGN_BIT
+
+    def cmul(self, x, y, conj_y=False):
+        yr, yi = int(y[0]), (self.neg(y[1]) if conj_y else int(y[1]))
+        re = self.add(self.mul(x[0], yr), self.neg(self.mul(x[1], yi)))
+        im = self.add(self.mul(x[0], yi), self.mul(x[1], yr))
+        return re, im
+
+    def tree8(self, terms):
+        terms = [int(t) for t in terms] + [0] * (8 - len(terms))
+        assert len(terms) == 8
+        t = terms
+        return self.add(self.add(self.add(t[0], t[1]), self.add(t[2], t[3])),
+                        self.add(self.add(t[4], t[5]), self.add(t[6], t[7])))
+
+    def tree16(self, terms):
+        terms = [int(t) for t in terms] + [0] * (16 - len(terms))
+        assert len(terms) == 16
+        return self.add(self.tree8(terms[:8]), self.tree8(terms[8:]))
+
+    def antenna_sum(self, terms, nt):
+        return self.tree16(terms) if nt > 8 else self.tree8(terms)
+
+    def cantenna_sum(self, terms, nt):
+        return (self.antenna_sum([t[0] for t in terms], nt), self.antenna_sum([t[1] for t in terms], nt))
+
+    def ctree8(self, terms):
+        return self.tree8([t[0] for t in terms]), self.tree8([t[1] for t in terms])
+
+
+def exact_q11(x):
+    """Q1.11 of an encoding: nearest integer of x 2^11, ties to even, saturated."""
+    value = round(exact_value(x) * 2048)
+    return min(max(value, -2048), 2047)
+
+
+def exact_weights(h, x, use_identity, k, nt, lam, gain, frobenius=False):
+    """Steps 1 and 3 to 7 of one group with the limit bit clear, from H (8, F) and X (k, k).
+
+    Returns G, the corrected W (nt x k), n_c, s_c and the Q1.11 words (nt, k, 2).
+    """
+    ops = Exact()
+    hv = [[(int(h[0][r, a]), int(h[1][r, a])) for a in range(nt)] for r in range(k)]
+    xv = [[(int(x[0][r, c]), int(x[1][r, c])) for c in range(k)] for r in range(k)]
+
+    # G over the antennas
+    g = {}
+    for r in range(k):
+        for c in range(r, k):
+            g[r, c] = ops.cantenna_sum([ops.cmul(hv[r][a], hv[c][a], conj_y=True) for a in range(nt)], nt)
+        g[r, r] = (ops.add(g[r, r][0], lam[r]), g[r, r][1])
+
+    # W over the streams
+    w = [[ops.ctree8([ops.cmul(xv[m][c], hv[m][a], conj_y=True) for m in range(k)]) for c in range(k)]
+         for a in range(nt)]
+
+    # residual T over the antennas, correction over the streams
+    if not use_identity:
+        e = [[None] * k for _ in range(k)]
+        for r in range(k):
+            for c in range(k):
+                t = ops.cantenna_sum([ops.cmul(hv[r][a], w[a][c]) for a in range(nt)], nt)
+                xl = (ops.mul(xv[r][c][0], lam[r]), ops.mul(xv[r][c][1], lam[r]))
+                s = (ops.add(t[0], xl[0]), ops.add(t[1], xl[1]))
+                delta = fp.FP_ONE if r == c else 0
+                e[r][c] = (ops.add(delta, ops.neg(s[0])), ops.add(0, ops.neg(s[1])))
+        corrected = []
+        for a in range(nt):
+            row = []
+            for c in range(k):
+                d = ops.ctree8([ops.cmul(w[a][m], e[m][c]) for m in range(k)])
+                row.append((ops.add(w[a][c][0], d[0]), ops.add(w[a][c][1], d[1])))
+            corrected.append(row)
+        w = corrected
+
+    # column powers over the antennas
+    norms = []
+    for c in range(k):
+        powers = [ops.add(ops.mul(w[a][c][0], w[a][c][0]), ops.mul(w[a][c][1], w[a][c][1])) for a in range(nt)]
+        norms.append(ops.antenna_sum(powers, nt))
+    if frobenius:
+        root = int(fp.rsqrt(ops.tree8(norms))[0])
+        scales = [ops.mul(root, gain)] * k
+    else:
+        scales = [ops.mul(int(fp.rsqrt(n)[0]), gain) for n in norms]
+    words = [[(exact_q11(ops.mul(w[a][c][0], scales[c])), exact_q11(ops.mul(w[a][c][1], scales[c])))
+              for c in range(k)] for a in range(nt)]
+    return g, w, norms, scales, words
+
+
+def test_t16_against_fractions():
+    rng = np.random.default_rng(81)
+    ops = Exact()
+    for count in (9, 12, 16):
+        terms = fp.from_float(rng.standard_normal((60, count)) * 2.0 ** rng.integers(-20, 20, (60, count)))
+        total, _ = fp.sum16(terms)
+        for row in range(60):
+            assert int(total[row]) == ops.tree16(list(terms[row]))
+    # Each beat loses its 1.0 against 2^30 before the beats meet, so T16 gives +0. Pairing antenna
+    # a with antenna a + 8 first would give 2.0.
+    big = int(fp.from_float(2.0 ** 30))
+    terms = np.array([big, fp.FP_ONE] + [0] * 6 + [fp.neg(big), fp.FP_ONE] + [0] * 6)
+    assert int(fp.sum16(terms)[0]) == 0
+    assert int(fp.sum8(terms[:8])[0]) == big
+    # the overflow of the joining add
+    top = np.array([fp.FP_MAX] + [0] * 7 + [fp.FP_MAX] + [0] * 7)
+    assert bool(fp.sum16(top)[1]) and not fp.sum8(top[:8])[1]
+    with pytest.raises(ValueError):
+        fp.frame_sum(terms, 8)
+
+
+def test_t16_over_a_zero_beat_is_t8():
+    rng = np.random.default_rng(82)
+    terms = fp.from_float(rng.standard_normal((3000, 8)) * 2.0 ** rng.integers(-60, 60, (3000, 8)))
+    terms[:100] = fp.neg(terms[:100])
+    eight, o8 = fp.sum8(terms)
+    sixteen, o16 = fp.sum16(np.pad(terms, [(0, 0), (0, 8)]))
+    assert np.array_equal(eight, sixteen) and np.array_equal(o8, o16)
+
+
+@pytest.mark.parametrize("nt", range(9, 17))
+def test_bit_true_v_at_sixteen(nt):
+    rng = np.random.default_rng(200 + nt)
+    for nc in range(1, 5):
+        channel = ch.rayleigh(rng, 100, nc, nt)
+        v = ch.steering(channel, nc)
+        phi, psi = ch.decompose(v)
+        phi_code, psi_code = ch.quantise(phi, psi, (7, 9))
+        phi_idx, psi_idx = model.angle_indices(phi_code, psi_code, nt, nc, (7, 9))
+        assert phi_idx.shape == (100, 16, 8)
+        bit_true, overflow = model.rebuild_v(phi_idx, psi_idx, nt, nc)
+        assert not overflow.any() and bit_true[0].shape == (100, nt, nc)
+        vq = fp.to_complex(bit_true)
+        gram = np.conj(vq).transpose(0, 2, 1) @ vq
+        assert np.abs(gram - np.eye(nc)).max() < 2 ** -10
+        rebuilt = ch.rebuild(*ch.dequantise(phi_code, psi_code, (7, 9)), nt, nc)
+        assert np.abs(vq - rebuilt).max() < 2 ** -12
+        # the quantised angles describe the channel's own steering vectors
+        assert np.abs(np.abs(np.conj(rebuilt).transpose(0, 2, 1) @ v) - np.eye(nc)).max() < 0.05
+
+
+def test_report_round_trip_with_four_bit_rows():
+    rng = np.random.default_rng(83)
+    for nt, nc, codebook in ((16, 4, (7, 9)), (9, 1, (5, 7)), (13, 3, (7, 9))):
+        groups = 7
+        layout = ch.make_layout(nt, nc, codebook, header_bits=21, skip_before=[5], pad_bits=3)
+        phi_code, psi_code = ch.quantise(*ch.decompose(ch.random_unitary(rng, groups, nt, nc)), codebook)
+        data = ch.pack_report(rng, layout, phi_code, psi_code)
+        regs = model.LayoutRegs(layout.entries(), layout.header_bits, layout.group_bits)
+        rows = [model.entry_fields(entry)[2] for entry in regs.entries]
+        assert max(rows) == nt - 1 and all(model.entry_valid(entry) for entry in regs.entries)
+        phi_idx, psi_idx, complete = model.unpack_angles(data, regs, groups, nt, nc)
+        assert complete and phi_idx.shape == (groups, 16, 8)
+        b_psi, b_phi = codebook
+        for i in range(min(nc, nt - 1)):
+            for k in range(i, nt - 1):
+                assert np.array_equal(phi_idx[:, k, i], model.phi_index(phi_code[:, k, i], b_phi)), (k, i)
+            for l in range(i + 1, nt):
+                assert np.array_equal(psi_idx[:, l, i], model.psi_index(psi_code[:, l, i], b_psi)), (l, i)
+        # without psi(nt - 1, 0) the user is not complete
+        short = model.LayoutRegs([e for e in regs.entries if model.entry_fields(e)[1:] != (b_psi, nt - 1, 0)
+                                  or model.entry_fields(e)[0] != model.FIELD_PSI], layout.header_bits,
+                                 layout.group_bits)
+        assert len(short.entries) == len(regs.entries) - 1
+        assert not model.unpack_angles(data, short, groups, nt, nc)[2]
+        # phi(14, 3) and psi(15, 3) decode from entry bit 3
+        if nt == 16:
+            assert (model.FIELD_PHI, b_phi, 14, 3) in [model.entry_fields(e) for e in regs.entries]
+            assert (model.FIELD_PSI, b_psi, 15, 3) in [model.entry_fields(e) for e in regs.entries]
+
+
+def sixteen_h(rng, groups, nt, ncs, correlated=False):
+    h = random_h(rng, groups, nt, ncs, correlated)
+    assert h[0].shape == (groups, 8, 16)
+    return h
+
+
+@pytest.mark.parametrize("nt, ncs", [(9, [1, 1, 1]), (12, [2, 2, 1, 1]), (16, [1] * 8), (16, [4, 4])])
+def test_gram_at_sixteen_against_scalar(nt, ncs):
+    rng = np.random.default_rng(84 + nt)
+    k = sum(ncs)
+    h = sixteen_h(rng, 3, nt, ncs)
+    lam = fp.from_float(rng.uniform(0, 0.1, k))
+    g, overflow = model.gram(h, k, nt, lam)
+    assert not overflow.any()
+    for group in range(3):
+        eye = model.identity(1, k)
+        expect = exact_weights((h[0][group], h[1][group]), (eye[0][0], eye[1][0]), True, k, nt, lam, fp.FP_ONE)[0]
+        for (r, c), (re, im) in expect.items():
+            assert (int(g[0][group, r, c]), int(g[1][group, r, c])) == (re, im), (group, r, c)
+            assert (int(g[0][group, c, r]), int(g[1][group, c, r])) == (re, Exact.neg(im))
+
+
+@pytest.mark.parametrize("nt, ncs, frobenius", [(9, [2, 1], False), (16, [1] * 8, False), (13, [3, 3], True),
+                                                (16, [2, 2, 2, 2], True)])
+def test_weights_at_sixteen_against_scalar(nt, ncs, frobenius):
+    rng = np.random.default_rng(90 + nt)
+    k = sum(ncs)
+    groups = 3
+    h = sixteen_h(rng, groups, nt, ncs, correlated=True)
+    lam = fp.from_float(rng.uniform(0, 0.05, k))
+    gain = fp.from_float(1.25)
+    result = model.weights(h, k, nt, lam, gain=gain, frobenius=frobenius)
+    assert result.q11.shape == (groups, 16, 8, 2) and not result.flagged.any()
+    g, _ = model.gram(h, k, nt, lam)
+    x, _, _, _ = model.gauss_jordan(g, 0)
+    # the last group again with X = I, as a flagged group has it
+    plain = model.weight_product(h, model.identity(groups, k), np.ones(groups, dtype=bool), k, nt, lam, gain,
+                                 frobenius)
+    for group in range(groups):
+        eye = model.identity(1, k)
+        for use_identity, run, xg in ((False, result, (x[0][group], x[1][group])),
+                                      (True, plain, (eye[0][0], eye[1][0]))):
+            _, w, _, scales, words = exact_weights((h[0][group], h[1][group]), xg, use_identity, k, nt, lam,
+                                                       gain, frobenius)
+            assert [[(int(run.w[0][group, a, c]), int(run.w[1][group, a, c])) for c in range(k)]
+                    for a in range(nt)] == w
+            assert [int(s) for s in run.scale[group, :k]] == scales
+            assert run.q11[group, :nt, :k].tolist() == [[list(word) for word in row] for row in words]
+            assert not run.q11[group, nt:].any() and not run.q11[group, :, k:].any()
+
+
+def test_f8_weights_unchanged_by_a_zero_beat():
+    rng = np.random.default_rng(86)
+    for nt, ncs, options in ((8, [1] * 8, {}), (5, [2, 2], dict(frobenius=True)), (3, [1, 1], dict(su=True))):
+        k = sum(ncs)
+        h = random_h(rng, 50, nt, ncs)
+        assert h[0].shape == (50, 8, 8)
+        wide = (np.pad(h[0], [(0, 0), (0, 0), (0, 8)]), np.pad(h[1], [(0, 0), (0, 0), (0, 8)]))
+        limits = fp.from_float(rng.uniform(0.05, 1, nt))
+        narrow = model.weights(h, k, nt, fp.from_float(0.01), gain=fp.from_float(1.5), limit=True,
+                               row_limits=limits, **options)
+        for frame in (None, 16):
+            padded = model.weights(wide, k, nt, fp.from_float(0.01), gain=fp.from_float(1.5), limit=True,
+                                   row_limits=limits, frame=frame, **options)
+            assert np.array_equal(padded.q11[:, :8], narrow.q11) and not padded.q11[:, 8:].any()
+            for name in ("scale", "scale_limited", "m", "flagged", "overflow", "saturated", "limited"):
+                assert np.array_equal(getattr(padded, name), getattr(narrow, name)), name
+
+
+@pytest.mark.parametrize("nt", [9, 12, 16])
+def test_weights_at_sixteen_against_float64(nt):
+    rng = np.random.default_rng(87 + nt)
+    ncs = [1] * 8 if nt > 10 else [2, 1, 1, 2]
+    k = sum(ncs)
+    h = sixteen_h(rng, 300, nt, ncs, correlated=nt == 12)
+    result = model.weights(h, k, nt, gain=fp.FP_ONE)
+    hc = fp.to_complex(h)[:, :k, :nt]
+    w = fp.to_complex(result.w)[:, :nt, :k]
+    # zero forcing on the model's own H, in float64
+    exact = np.conj(hc).transpose(0, 2, 1) @ np.linalg.inv(hc @ np.conj(hc).transpose(0, 2, 1))
+    error = np.linalg.norm(w - exact, axis=(1, 2)) / np.linalg.norm(exact, axis=(1, 2))
+    cond = ch.condition(hc)
+    assert (error < 2 ** -13 * cond ** 2).all()
+    exact = exact / np.linalg.norm(exact, axis=1, keepdims=True)
+    q = (result.q11[..., 0] + 1j * result.q11[..., 1])[:, :nt, :k] / 2048
+    assert np.abs(q - exact).max() < 2 ** -9
+    product = hc @ w
+    diagonal = np.diagonal(product, axis1=1, axis2=2)
+    leak = (np.abs(product - np.eye(k) * diagonal[:, None, :]) ** 2).sum(axis=1) / np.abs(diagonal) ** 2
+    assert np.percentile(10 * np.log10(leak + 1e-30), 99) < -60
+
+
+def test_limit_step_at_sixteen_against_fractions():
+    rng = np.random.default_rng(88)
+    checked = 0
+    for ncs, nt, frobenius, gain in (([1] * 8, 16, False, 1.25), ([2, 2], 11, True, 1.0), ([4], 9, False, 3.0)):
+        k = sum(ncs)
+        h = sixteen_h(rng, 8, nt, ncs)
+        limits = fp.from_float(k * gain ** 2 / nt * 2.0 ** rng.uniform(-4, 1, size=(8, nt)))
+        for limit in (True, False):
+            result = model.weights(h, k, nt, gain=fp.from_float(gain), frobenius=frobenius, limit=limit,
+                                   row_limits=limits)
+            assert result.ratio.shape == (8, 16) and not result.ratio[:, nt:].any()
+            for group in range(8):
+                w = (result.w[0][group], result.w[1][group])
+                m, limited, scales, overflow = exact_limit_step(w, result.scale[group], k, nt, limits[group], limit)
+                assert int(result.m[group]) == m
+                assert bool(result.limited[group]) == limited
+                assert result.scale_limited[group, :k].tolist() == scales
+                assert bool(result.limit_overflow[group]) == overflow
+                checked += int(limited)
+    assert checked >= 12
+
+
+def test_sound_ant_max_of_the_package():
+    text = (Path(__file__).resolve().parents[2] / "rtl" / "czf_pkg.sv").read_text()
+    assert re.search(r"localparam int SOUND_ANT_MAX = %d;" % model.SOUND_ANT_MAX, text)
+    assert model.SOUND_ANT_MAX in (8, 16)
+
+
+def sixteen_job(rng, nt, ncs, ngroups, mask):
+    layouts = [ch.make_layout(nt, nc, (7, 9), header_bits=8) for nc in ncs]
+    job, regs, memory = report_job(rng, nt, layouts, ncs, ngroups, 0, [None] * len(ncs), mmse=False)
+    job.ant_mask = mask
+    return job, regs, memory
+
+
+def test_checks_of_a_sixteen_antenna_job(monkeypatch):
+    layouts = [model.LayoutRegs([0] * 14, 16, 120)] * 8
+    user = model.UserCfg(0, 1000, 0, 1)
+    job = model.Job(1, 0xFFFF, [model.UserCfg(0, 1000, u, 1) for u in range(8)], 60)
+    assert (job.nt, job.frame, job.period) == (16, 16, 128)
+    assert (model.Job(1, 0x00FF, [user] * 8, 60).frame, model.Job(1, 0x0301, [user] * 8, 60).frame) == (8, 8)
+    expect = model.JOB_OK if model.SOUND_ANT_MAX == 16 else model.JOB_BAD_MODE
+    assert model.check_job(job, layouts) == expect
+    monkeypatch.setattr(model, "SOUND_ANT_MAX", 16)
+    assert model.check_job(job, layouts) == model.JOB_OK
+    # the fields of all users must fit P = 16K: 8 users of 32 fields fill 128, one more field is too many
+    assert model.check_job(job, [model.LayoutRegs([0] * 32, 16, 120)] * 8) == model.JOB_OK
+    assert model.check_job(job, [model.LayoutRegs([0] * 32, 16, 120)] * 7 + [model.LayoutRegs([0] * 33, 16, 120)]
+                           ) == model.JOB_BAD_LAYOUT
+    one = model.Job(1, 0x1FF, [model.UserCfg(0, 1000, 0, 1)], 60)
+    assert one.period == 16
+    assert model.check_job(one, [model.LayoutRegs([0] * 32, 16, 120)] * 8) == model.JOB_OK
+    assert model.check_job(one, [model.LayoutRegs([0] * 33, 16, 120)] * 8) == model.JOB_BAD_LAYOUT
+    # K above Nt, and Nc above Nt, stay refused
+    assert model.check_job(model.Job(1, 0x1FF, [model.UserCfg(0, 1000, 0, 4)] * 3, 60), layouts) == model.JOB_BAD_MODE
+    assert model.check_job(model.Job(1, 0x1FF, [model.UserCfg(0, 1000, 0, 4)] * 2, 60), layouts) == model.JOB_OK
+
+
+@pytest.mark.parametrize("nt, ncs, mask", [(16, [1] * 8, 0xFFFF), (9, [2, 1, 1], 0x80FF), (12, [4, 2], 0xF0FF),
+                                           (10, [1, 3], 0x3FF0)])
+def test_sixteen_antenna_job(monkeypatch, nt, ncs, mask):
+    monkeypatch.setattr(model, "SOUND_ANT_MAX", 16)
+    rng = np.random.default_rng(89 + nt)
+    job, regs, memory = sixteen_job(rng, nt, ncs, 9, mask)
+    assert job.nt == nt
+    result = model.run_job(job, regs, memory)
+    assert result.status == model.JOB_OK and result.complete and not result.overflow
+    assert result.words.shape == (9, 16, 8, 2)
+    physical = model.active_antennas(mask)
+    others = [p for p in range(16) if p not in physical]
+    assert not result.words[:, others].any() and not result.words[:, :, job.k:].any()
+    # each user's V against its float64 rebuild, and H as the conjugate columns of the Vs
+    row = 0
+    hc = fp.to_complex(result.h)
+    for u, v in zip(job.users, result.v):
+        data = memory.read(u.address, u.length)
+        phi_idx, psi_idx, _ = model.unpack_angles(data, regs[job.users.index(u)], 9, nt, u.nc)
+        values = fp.to_complex(v)
+        assert values.shape == (9, nt, u.nc)
+        angles = (2 * np.pi * phi_idx / 1024, 2 * np.pi * psi_idx / 1024)
+        assert np.abs(values - ch.rebuild(*angles, nt, u.nc)).max() < 2 ** -12
+        assert np.array_equal(hc[:, row:row + u.nc, :nt], np.conj(values).transpose(0, 2, 1))
+        row += u.nc
+    assert not hc[:, :, nt:].any()
+    # the words are zero forcing on that H, by active antenna at its physical place
+    k = job.k
+    h = hc[:, :k, :nt]
+    exact = np.conj(h).transpose(0, 2, 1) @ np.linalg.inv(h @ np.conj(h).transpose(0, 2, 1))
+    exact = exact / np.linalg.norm(exact, axis=1, keepdims=True)
+    words = result.words[:, physical, :k]
+    assert np.abs((words[..., 0] + 1j * words[..., 1]) / 2048 - exact).max() < 2 ** -9
+
+
+def test_job_time_of_both_frames():
+    # the specification's worst cases: 67,115 cycles at F = 8 and 133,326 at F = 16
+    assert model.job_time(8, 1024) == 7 + 640 + 1023 * 64 + (353 + 640) + 3 == 67115 < 72000
+    assert model.job_time(8, 1024, frame=16) == 7 + 896 + 1023 * 128 + (452 + 8 * 128) + 3 == 133326
+    assert model.job_time(1, 1, frame=16) == 7 + 896 + 452 + 8 * 16 + 3
+    assert model.job_time(3, 10, 2, frame=16) - model.job_time(3, 10, frame=16) == 2 * 48
+    assert model.dispatch_time(8, 1024, frame=16) == 133326 - 7
+    assert model.error_bound(2, 5, frame=16) - model.error_bound(2, 5) == (896 - 640) + 5 * 16
+    for k in range(1, 9):
+        job = model.Job(1, 0xFFFF, [model.UserCfg(0, 100, 0, 1)] * k, 10)
+        assert job.period == 16 * k and model.job_time(k, 10, frame=job.frame) == model.job_time(
+            k, 10, frame=16)
+
+
+def test_shares_and_conditions_at_sixteen():
+    # P = 128: Q = 6, and eight one-stream users reach equal shares from 683 group bits
+    assert not model.equal_shares(128, [682] * 8) and model.equal_shares(128, [683] * 8)
+    assert model.own_shares(128, [682] * 8) == [64] * 8
+    # one user never reaches them: at P = 16, Q = 39
+    assert model.own_shares(16, [1024]) == [32 + 2 * 156] and not model.equal_shares(16, [1024])
+    # 802.11 layouts of four-stream users at 16 antennas meet the conditions at F = 16
+    layouts = [ch.make_layout(16, 4, (7, 9), header_bits=1024) for _ in range(2)]
+    assert layouts[0].group_bits == (15 + 14 + 13 + 12) * (9 + 7) == 864
+    assert model.meets_job_time_conditions(128, layouts, frame=16)
+    # the first-groups condition applies at F = 8 only
+    assert not model.meets_job_time_conditions(128, layouts)
+    assert not model.meets_job_time_conditions(16, layouts[:1], frame=16)

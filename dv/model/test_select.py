@@ -9,7 +9,7 @@ import czf_channel as ch
 import czf_float as fp
 import czf_model as model
 import czf_select as sel
-from test_model import rtl_snr_table
+from test_model import Exact, rtl_snr_table
 
 HALF = 126 << 16  # 0.5
 ALPHA2_MAX = (126 << 16) | 0xFFFF  # 1 - 2^-17
@@ -103,10 +103,10 @@ def hadamard8():
     return h.astype(float)
 
 
-def pack_rows(streams_of, samples):
-    """Rows (C, 4, S, 8) as encodings from each candidate's list of (S, 8) complex streams."""
+def pack_rows(streams_of, samples, width=8):
+    """Rows (C, 4, S, width) as encodings from each candidate's list of (S, width) complex streams."""
     count = len(streams_of)
-    rows = np.zeros((count, 4, samples, 8), dtype=complex)
+    rows = np.zeros((count, 4, samples, width), dtype=complex)
     for c, streams in enumerate(streams_of):
         for j, row in enumerate(streams):
             rows[c, j] = row
@@ -119,8 +119,8 @@ def unit_weights(count):
     return np.full((count, 4), fp.FP_ONE, dtype=np.int64)
 
 
-def run_both(streams_of, samples=2, u_limit=8, k_limit=8, alpha2=HALF, min_metric=0, weights=None):
-    rows, nc = pack_rows(streams_of, samples)
+def run_both(streams_of, samples=2, u_limit=8, k_limit=8, alpha2=HALF, min_metric=0, weights=None, width=8):
+    rows, nc = pack_rows(streams_of, samples, width)
     weights = unit_weights(len(nc)) if weights is None else weights
     outcome = sel.select_rows(rows, nc, weights, u_limit, k_limit, alpha2, min_metric)
     reference = float_sus(fp.to_complex(rows), nc, fp.to_float(weights), u_limit, k_limit, fp.to_float(alpha2),
@@ -128,9 +128,10 @@ def run_both(streams_of, samples=2, u_limit=8, k_limit=8, alpha2=HALF, min_metri
     return outcome, reference
 
 
-def random_rows(rng, count, samples, scale=1.0):
+def random_rows(rng, count, samples, scale=1.0, width=8):
     """Random complex rows rounded to the format."""
-    values = (rng.standard_normal((count, samples, 8)) + 1j * rng.standard_normal((count, samples, 8))) * scale
+    shape = (count, samples, width)
+    values = (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)) * scale
     return fp.to_complex(fp.from_complex(values))
 
 
@@ -450,7 +451,9 @@ def check_setup(ncs=(1, 1, 1, 1), nt=8, samples=(0, 9, 40), **options):
     return job, table, layouts
 
 
-def test_bad_mode():
+def test_bad_mode(monkeypatch):
+    # while the package's SOUND_ANT_MAX is 8
+    monkeypatch.setattr(model, "SOUND_ANT_MAX", 8)
     job, table, layouts = check_setup()
     assert sel.check_selection(job, table, layouts) == model.JOB_OK
 
@@ -754,3 +757,174 @@ def test_snr_pow_spot_values():
 def test_snr_pow_table_of_the_rtl():
     for code, value in rtl_snr_table("czf_snr_pow_rom").items():
         assert value == int(sel.snr_pow(code)), code
+
+
+# SIXTEEN ANTENNAS
+
+
+def exact_norm(ops, row, nt):
+    return ops.antenna_sum([ops.add(ops.mul(re, re), ops.mul(im, im)) for re, im in row], nt)
+
+
+def exact_project(ops, x, q, nt):
+    """x - d q with d the sum over antennas of x[a] conj(q[a]), one row of encodings."""
+    d = ops.cantenna_sum([ops.cmul(x[a], q[a], conj_y=True) for a in range(len(x))], nt)
+    result = []
+    for a in range(len(x)):
+        p = ops.cmul(d, q[a])
+        result.append((ops.add(x[a][0], ops.neg(p[0])), ops.add(x[a][1], ops.neg(p[1]))))
+    return result
+
+
+@pytest.mark.parametrize("nt", [9, 13, 16])
+def test_rule_sums_at_sixteen_against_scalar(nt):
+    rng = np.random.default_rng(30 + nt)
+    values = random_rows(rng, 6, 3, width=16)
+    values[..., nt:] = 0
+    rows = fp.from_complex(values)
+    ops = Exact()
+    norms, overflow = sel.row_norms(rows)
+    assert not overflow.any()
+    q, floored, _ = sel.normalized((rows[0][0], rows[1][0]))
+    assert not floored.any()
+    projected, _ = sel.project((rows[0][1:], rows[1][1:]), q)
+    for s in range(3):
+        for c in range(6):
+            row = list(zip(rows[0][c, s].tolist(), rows[1][c, s].tolist()))
+            assert int(norms[c, s]) == exact_norm(ops, row, nt), (c, s)
+        qs = list(zip(q[0][s].tolist(), q[1][s].tolist()))
+        root = int(fp.rsqrt(exact_norm(ops, list(zip(rows[0][0, s].tolist(), rows[1][0, s].tolist())), nt))[0])
+        assert qs == [(ops.mul(re, root), ops.mul(im, root)) for re, im in zip(rows[0][0, s].tolist(),
+                                                                              rows[1][0, s].tolist())]
+        for c in range(1, 6):
+            row = list(zip(rows[0][c, s].tolist(), rows[1][c, s].tolist()))
+            got = list(zip(projected[0][c - 1, s].tolist(), projected[1][c - 1, s].tolist()))
+            assert got == exact_project(ops, row, qs, nt), (c, s)
+            # entries at and above Nt stay +0
+            assert not any(re or im for re, im in got[nt:])
+
+
+def test_rows_of_eight_antennas_unchanged_by_a_zero_beat():
+    rng = np.random.default_rng(41)
+    for trial in range(6):
+        count = 10
+        nc = [int(n) for n in rng.integers(1, 4, count)]
+        values = random_rows(rng, count * 4, 3, width=8).reshape(count, 4, 3, 8)
+        values[:, :, :, 6:] *= 2.0 ** -rng.integers(0, 30)
+        rows = fp.from_complex(values)
+        wide = tuple(np.pad(part, [(0, 0)] * 3 + [(0, 8)]) for part in rows)
+        weights = sel.snr_pow(rng.integers(-40, 40, (count, 4)))
+        narrow = sel.select_rows(rows, nc, weights, 8, 8, HALF, 0)
+        for frame in (None, 16):
+            padded = sel.select_rows(wide, nc, weights, 8, 8, HALF, 0, frame=frame)
+            assert padded.order == narrow.order and padded.stop == narrow.stop
+            assert np.array_equal(padded.e0, narrow.e0) and padded.overflow == narrow.overflow
+            for a, b in zip(padded.iterations, narrow.iterations):
+                assert (a.metrics, a.dropped, a.m_after) == (b.metrics, b.dropped, b.m_after)
+                assert [(p.rows, p.floored) for p in a.projections] == [(p.rows, p.floored) for p in b.projections]
+
+
+def hadamard16():
+    h = hadamard8()
+    return np.block([[h, h], [h, -h]])
+
+
+def test_orthogonal_set_at_sixteen_drops_nothing():
+    h = hadamard16()
+    scales = [0.5, 2, 1, 0.25, 1.5, 0.75, 1.25, 0.125, 3, 0.625, 1.75, 0.375, 2.5, 0.875, 1.125, 0.0625]
+    streams_of = [[np.stack([scales[c] * h[c], scales[c] * 1j * h[(c + 5) % 16]])] for c in range(16)]
+    outcome, (order, drops, _) = run_both(streams_of, width=16)
+    expect = sorted(range(16), key=lambda c: -scales[c])[:8]
+    assert outcome.order == expect == order
+    assert outcome.stop == sel.STOP_U_LIMIT and drops == [{}] * 7
+    assert all(not step.dropped for step in outcome.iterations)
+    # a row that only beat 1 tells apart from a chosen one
+    upper = h[0].copy()
+    upper[8:] *= -1  # h[8]
+    twin = [[np.stack([2 * h[0]])], [np.stack([h[8]])], [np.stack([h[0]])]]
+    outcome, (order, drops, _) = run_both(twin, samples=1, width=16, u_limit=3)
+    assert np.array_equal(upper, h[8])
+    assert outcome.order == [0, 1] == order and outcome.iterations[0].dropped == {2: [0]} == drops[0]
+
+
+def report_rows_at_sixteen(rng, nt, trials):
+    compared = agreed = 0
+    for trial in range(trials):
+        ncs = [int(n) for n in rng.integers(1, 3, size=10)]
+        vs = [ch.steering(ch.correlated(rng, 8, nc, nt, 0.4 + 0.05 * trial), nc) for nc in ncs]
+        levels = rng.permutation(10) * 4
+        codes = [[int(levels[c])] * nc for c, nc in enumerate(ncs)]
+        job, table, layouts, memory = report_setup(rng, nt, vs, [0, 3, 7], codes=codes, u_limit=6, snr=True)
+        result = sel.run_selection(job, table, layouts, memory)
+        assert result.status == model.JOB_OK and result.complete
+        assert result.rows[0].shape == (10, 4, 3, 16) and not result.rows[0][..., nt:].any()
+        assert [p.period for p in result.passes] == [16 * p.k for p in result.passes]
+        order, drops, margin = float_sus(fp.to_complex(result.rows), ncs, fp.to_float(result.weights), 6, 8, 0.5,
+                                         0.0)
+        if margin[0] > 2 ** -6 and margin[1] > 1e-4:
+            compared += 1
+            agreed += int(order == result.order and drops == [step.dropped for step in result.iterations
+                                                            if step.projections])
+    return compared, agreed
+
+
+def test_against_float64_on_reports_at_sixteen(monkeypatch):
+    monkeypatch.setattr(model, "SOUND_ANT_MAX", 16)
+    rng = np.random.default_rng(42)
+    compared = agreed = 0
+    for nt in (16, 11):
+        c, a = report_rows_at_sixteen(rng, nt, 6)
+        compared += c
+        agreed += a
+    assert compared >= 6 and agreed == compared
+
+
+def test_rows_from_reports_at_sixteen(monkeypatch):
+    monkeypatch.setattr(model, "SOUND_ANT_MAX", 16)
+    rng = np.random.default_rng(43)
+    nt = 16
+    samples = [0, 2, 9]
+    vs = [ch.steering(ch.rayleigh(rng, 10, nc, nt), nc) for nc in (4, 1, 3)]
+    job, table, layouts, memory = report_setup(rng, nt, vs, samples)
+    assert sel.check_selection(job, table, layouts) == model.JOB_OK
+    rows, codes, overflow, complete = sel.candidate_rows(job, table, layouts, memory)
+    assert complete and not overflow and rows[0].shape == (3, 4, 3, 16)
+    values = fp.to_complex(rows)
+    for c, v in enumerate(vs):
+        nc = v.shape[2]
+        rebuilt = ch.rebuild(*ch.dequantise(*ch.quantise(*ch.decompose(v), (7, 9)), (7, 9)), nt, nc)
+        for s, group in enumerate(samples):
+            assert np.abs(values[c, :nc, s] - np.conj(rebuilt[group].T)).max() < 2 ** -12
+
+
+def test_checks_and_passes_at_sixteen(monkeypatch):
+    job, table, layouts = check_setup((1, 2, 4, 1), nt=12, k_limit=8)
+    expect = model.JOB_OK if model.SOUND_ANT_MAX == 16 else model.JOB_BAD_MODE
+    assert sel.check_selection(job, table, layouts) == expect
+    monkeypatch.setattr(model, "SOUND_ANT_MAX", 16)
+    assert sel.check_selection(job, table, layouts) == model.JOB_OK
+    assert [(p.candidates, p.k, p.period) for p in sel.passes(job, table)] == [([0, 1, 2, 3], 8, 128)]
+    # a pass's fields must fit its own P = 16K
+    job, table, layouts = check_setup((1,), nt=16, k_limit=1)
+    layouts[0] = model.LayoutRegs([0] * 32, 48, 100)
+    assert sel.check_selection(job, table, layouts) == model.JOB_OK
+    layouts[0] = model.LayoutRegs([0] * 33, 48, 100)
+    assert sel.check_selection(job, table, layouts) == model.JOB_BAD_LAYOUT
+    # K_LIMIT up to 8 and Nc up to 4 at Nt = 9
+    job, table, layouts = check_setup((4, 4, 4), nt=9, k_limit=8)
+    assert sel.check_selection(job, table, layouts) == model.JOB_OK
+
+
+def test_time_at_sixteen():
+    # F = 8 unchanged, with the frame given
+    rows = list(range(31, 24, -1))
+    assert sel.sel_time(32, 16, 32, [64] * 4, 1023, 8, rows, frame=8) == sel.sel_time(32, 16, 32, [64] * 4, 1023, 8,
+                                                                                      rows)
+    assert sel.pass_time(64, 1023, frame=8) == 66344
+    if sel.time_known(16):
+        # T0 of F = 16, P = 128 and two cycles a row
+        assert sel.pass_time(128, 1023, frame=16) == 896 + 1023 * 128 + sel.STEP_BASES[16]["store"] + 256
+        assert abs(4 * sel.pass_time(128, 1023, frame=16) - 530000) < 2000
+    else:
+        assert sel.pass_time(128, 1023, frame=16) is None
+        assert sel.sel_time(32, 16, 32, [128] * 4, 1023, 8, rows, frame=16) is None
