@@ -461,8 +461,7 @@ def alternate_case(seed):
 
 def write_cycle(job, group):
     """Cycles from the doorbell access to the write of the group's word."""
-    pipe = model.job_time(job.k, 1) - model.T_GRANT - model.T0 - model.T_DONE
-    return model.T_GRANT + model.T0 + group * job.period + pipe
+    return model.job_time(job.k, group + 1, frame=job.frame) - model.T_DONE
 
 
 def recovery_case(seed):

@@ -112,9 +112,21 @@ def run_train(case, ppdus, lead, gaps, extra_events=None):
 # RANDOM MODES
 
 
+# Counts of 9 to 16 antennas join the draws only once the sounding path takes them, so that the
+# random cases keep their jobs until then.
+WIDE_ANTENNA_COUNTS = [9, 10, 11, 12, 13, 14, 15, 16, 16]
+
+
+def antenna_counts(narrow):
+    """The counts a random case draws Nt from: its own up to 8, and 9 to 16 when jobs may use them."""
+    if model.SOUND_ANT_MAX <= model.NLANE:
+        return narrow
+    return narrow + [n for n in WIDE_ANTENNA_COUNTS if n <= model.SOUND_ANT_MAX]
+
+
 def random_mode(rng, su=False):
     """Antenna mask, streams of each user, and the job options."""
-    nt = int(rng.choice([1, 2, 3, 4, 4, 5, 6, 7, 8, 8, 8]))
+    nt = int(rng.choice(antenna_counts([1, 2, 3, 4, 4, 5, 6, 7, 8, 8, 8])))
     mask = 0
     # any nt of the 16 chains
     for antenna in rng.permutation(model.NANT)[:nt]:
@@ -154,7 +166,8 @@ def random_ppdu(case, plan, rng):
         wrong = list(txv.nss)
         wrong[0] = wrong[0] % 4 + 1
         mismatched = model.TxVector(plan.bank, job.nfft_code, job.ant_mask, users, wrong)
-        refused.append((mismatched, model.TXV_MODE))
+        # A stream sum past 8 is malformed, which the check finds before the mode.
+        refused.append((mismatched, model.TXV_MALFORMED if sum(wrong) > 8 else model.TXV_MODE))
     if rng.integers(0, 25) == 0:
         malformed = model.TxVector(plan.bank, 5, job.ant_mask, users, list(txv.nss))
         refused.append((malformed, model.TXV_MALFORMED))

@@ -7,6 +7,7 @@ import czf_channel as ch
 import czf_float as fp
 import czf_model as model
 import czf_select as sel
+from cases_ppdu import antenna_counts
 from cases_recovery import commit, setup
 from cases_reset import reset_values
 from cases_tables import layout_write
@@ -1440,7 +1441,7 @@ def random_case(seed, count=16):
     n = 0
     while n < count or (len({one.result.stop for one in plans}) < 3 and n < 2 * count):
         reset_layouts(case)
-        nt = int(rng.choice([1, 2, 3, 4, 4, 6, 8, 8]))
+        nt = int(rng.choice(antenna_counts([1, 2, 3, 4, 4, 6, 8, 8])))
         mask = mask_of(nt, rng)
         c = int(rng.integers(1, 13))
         ncs = [int(rng.integers(1, min(4, nt) + 1)) for _ in range(c)]

@@ -16,14 +16,14 @@ from cases_recovery import check_case, commit, setup, variant
 from cases_reset import reset_values
 from cases_sel import (
     begin, check_argmax, drops, failed_sel, idle_status, iid_vs, new_job, new_table, place, predict, read_table,
-    run_sel, spread_samples)
+    run_sel, spread_samples, table_with)
 from make_case import (
     DRAIN, FAULT_APB_DECODE, FAULT_BAD_ENTRY, FAULT_LOCKED_WRITE, ID_VALUE, MODES, REG_FAULT, REG_ID,
     REG_IRQ_ENABLE, REG_JOB_ANT_LIMIT, REG_JOB_ID, REG_JOB_MODE, REG_LAYOUT_BASE, REG_VERSION, Case, Mode, job_case,
     standard_map, with_alpha)
 
 HALF = 8  # first antenna of the upper half
-VERSION_1_5 = 0x00010500
+VERSION_2_0 = 0x00020000
 LIMIT_STORED = (1 << 25) - 1
 SKIP_ONE = ch.Field(ch.FIELD_SKIP, 1).entry()
 SKIP_WIDE = ch.Field(ch.FIELD_SKIP, 16).entry()
@@ -538,8 +538,15 @@ def tail_case(seed):
 NT_ABOVE_8 = [0x01FF, 0xFF80, 0x1FF0, 0xFF01, 0xFFFF]
 
 
+def sounding_wide():
+    """Jobs of more than eight antennas run once the sounding path takes them."""
+    return model.SOUND_ANT_MAX > model.NLANE
+
+
 def bad_mode_case(seed):
     require_wide()
+    if sounding_wide():
+        return running_nt_case(seed)
     plans = []
 
     def failing(case, base):
@@ -558,8 +565,48 @@ def bad_mode_case(seed):
     return case
 
 
+# Jobs of 9 to 16 antennas that run, each with K of 3, and their tone-map slots
+RUNNING_NT = [(0x01FF, 1), (0xFF01, 2), (0xFFFF, 3)]
+
+
+def running_nt_case(seed):
+    case = Case("wide_bad_mode_nt", seed, "c_job_nt_refused: sounding jobs of 9 and 16 antennas (masks 0x01FF, "
+                "0xFF01 and 0xFFFF, each with K of 3) run exact with the formula's time at P = 48; what stays "
+                "refused ends BAD_MODE 9 cycles after the doorbell: nine streams on 16 antennas, three streams "
+                "on two antennas (mask 0x0101), and a limited job on mask 0x03FF with a zero limit on antenna 9; "
+                "the active bank and the jobs after the refusals are exact", [], use_cases=[5])
+    first = case.add_job(0x91, [1, 1, 1], 6, 256, 16, 0, "iid", ant_mask=0x77)
+    running = [case.add_job(0xB0 + n, [2, 1], 5, 256, 16, slot, "correlated", ant_mask=mask)
+               for n, (mask, slot) in enumerate(RUNNING_NT)]
+    for plan in running:
+        assert plan.job.nt > HALF and plan.job.period == 48
+    template = running[-1].job.users[0]
+    nine = [model.UserCfg(template.address, template.length, template.layout, nc) for nc in (2, 2, 2, 2, 1)]
+    zeroed = list(ONES)
+    zeroed[9] = 0
+    refused = [
+        variant(running[-1], 0xB8, users=nine),
+        variant(first, 0xB9, ant_mask=0x0101),
+        variant(running[0], 0xBA, ant_mask=0x03FF, limit=True, ant_limit=zeroed),
+    ]
+    assert refused[0].job.k == 9 and refused[1].job.k > refused[1].job.nt
+
+    setup(case, [first] + running)
+    run_and_commit(case, first, "first")
+    for plan in refused:
+        case.failed_check(plan, model.JOB_BAD_MODE)
+    case.status_fields(queue=0, busy=0, results=0, owed=0)
+    for n, plan in enumerate(running):
+        run_and_commit(case, plan, "wide%d" % n)
+    finish(case)
+    check_staging(case, {p.job.tag: p.job for p in [first] + running + refused})
+    return case
+
+
 def sel_bad_mode_case(seed):
     require_wide()
+    if sounding_wide():
+        return sel_running_nt_case(seed)
     case = Case("wide_sel_bad_mode_nt", seed, "c_sel_nt_refused: a selection job of four candidates on the "
                 "spread mask 0x0FF0 is exact; the same job with 9, 16 and 9 antennas (0x1FF0, 0xFFFF, 0x0FF1) "
                 "is refused BAD_MODE after its checks with no choice, K_LIMIT 8 kept at or below Nt; then the "
@@ -587,6 +634,47 @@ def sel_bad_mode_case(seed):
     read_table(case, len(ncs))
     finish(case)
     check_staging(case, {p.job.tag: p.job for p in [good, again] + refused})
+    return case
+
+
+def sel_running_nt_case(seed):
+    case = Case("wide_sel_bad_mode_nt", seed, "c_sel_nt_refused: a selection job of four candidates on the "
+                "spread mask 0x0FF0 is exact; the same job with 9, 16 and 9 antennas (0x1FF0, 0xFFFF, 0x0FF1) "
+                "on reports of 16 antennas runs exact with K_LIMIT 8; what stays refused ends BAD_MODE after its checks with no choice: the "
+                "16-antenna job with SEL_ALPHA2 of 1.0 and the 9-antenna job with the SU bit; then the first job "
+                "again is exact", [], use_cases=[5])
+    nt = 8
+    mask = 0x0FF0
+    last = 5
+    ncs = [1, 2, 1, 2]
+    vs = iid_vs(case.rng, ncs, nt, last + 1)
+    table = new_table(place(case, vs, nt), spread_samples(case.rng, 3, last))
+    good = predict(case, new_job(0x20, mask, len(ncs), 3, u_limit=3), table)
+
+    # reports of 16 antennas name every angle of nine antennas too
+    wide_vs = iid_vs(case.rng, ncs, 16, last + 1)
+    wide_table = new_table(place(case, wide_vs, 16), table.samples[:3])
+    running = [predict(case, new_job(0x21 + n, wide, len(ncs), 3, u_limit=3, k_limit=8), wide_table)
+               for n, wide in enumerate((0x1FF0, 0xFFFF, 0x0FF1))]
+    alpha_one = table_with(wide_table, alpha2=fp.FP_ONE)
+    refused = [predict(case, new_job(0x25, 0xFFFF, len(ncs), 3, u_limit=3, k_limit=8), alpha_one,
+                       expect=model.JOB_BAD_MODE),
+               predict(case, new_job(0x26, 0x1FF0, len(ncs), 3, u_limit=1, k_limit=8, su=True), wide_table,
+                       expect=model.JOB_BAD_MODE)]
+    again = predict(case, new_job(0x28, mask, len(ncs), 3, u_limit=3), table)
+
+    begin(case)
+    for plan in [good] + running:
+        check_argmax(plan)
+        run_sel(case, plan)
+    for plan in refused:
+        failed_sel(case, plan)
+    idle_status(case)
+    check_argmax(again)
+    run_sel(case, again)
+    read_table(case, len(ncs))
+    finish(case)
+    check_staging(case, {p.job.tag: p.job for p in [good, again] + running + refused})
     return case
 
 
@@ -700,18 +788,18 @@ UNMAPPED_WIDE = (0x244, 0x25C, 0x280, 0x1800)
 
 def registers_case(seed):
     require_wide()
-    case = Case("wide_registers", seed, "VERSION 0x00010500; JOB_ANT_HI and JOB_ANT_LIMIT of antennas 0 to 15 at "
+    case = Case("wide_registers", seed, "VERSION 0x00020000; JOB_ANT_HI and JOB_ANT_LIMIT of antennas 0 to 15 at "
                 "their reset values (0 and 1.0), written and read back with the unlisted bits at zero; 0x244, "
                 "0x25C, 0x280 and 0x1800 unmapped; a limited job on mask 0x0C03 is queued by its doorbell with "
                 "JOB_ANT_HI and its upper limits, which are then rewritten to 0 and to zero limits while the job "
                 "runs: the job keeps its queued mask and limits, its words and RESULT_LIMITED are exact, and the "
                 "staging registers read what was written last", [])
-    assert model.VERSION_VALUE == VERSION_1_5
+    assert model.VERSION_VALUE == VERSION_2_0
     base = case.add_job(0x91, [1, 2], 10, 256, 16, 0, "iid", ant_mask=0x0C03, record=False)
     plan = limited(case, base, 0x92, share_limits(base))
     assert 0 < plan.result.limited
     case.preamble()
-    case.read(REG_VERSION, VERSION_1_5)
+    case.read(REG_VERSION, VERSION_2_0)
 
     # reset values
     case.read(mc.REG_JOB_ANT_HI, 0)

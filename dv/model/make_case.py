@@ -106,6 +106,15 @@ def hex_lanes(values):
     return [row[::-1].tobytes().hex() for row in data]
 
 
+def job_cycles(job, skipped=0):
+    """Doorbell to irq of the job by the formula, on the job's frame."""
+    return model.job_time(job.k, job.ngroups, skipped, frame=job.frame)
+
+
+def dispatch_cycles(job, skipped=0):
+    return model.dispatch_time(job.k, job.ngroups, skipped, frame=job.frame)
+
+
 def register_limit(p):
     """Address of JOB_ANT_LIMIT of physical antenna p."""
     return REG_JOB_ANT_LIMIT + 4 * p if p < 8 else REG_JOB_ANT_LIMIT_HI + 4 * (p - 8)
@@ -130,12 +139,13 @@ Q11_ONE = 2.0 ** 11
 def limit_step(job, detail):
     """m, r, the limited groups and the rows whose step values fell below the float range.
 
-    r is (groups, 8) by active row, +0 past Nt.
+    r is (groups, F) by active row, +0 past Nt.
     """
     groups = detail.scale.shape[0]
-    active = np.arange(model.NLANE) < job.nt
-    used = np.arange(model.NSTREAM) < job.k
     re, im = detail.w
+    rows_count = re.shape[-2]
+    active = np.arange(rows_count) < job.nt
+    used = np.arange(model.NSTREAM) < job.k
     rr, _ = fp.mul(re, re)
     ii, _ = fp.mul(im, im)
     power, _ = fp.add(rr, ii)
@@ -143,7 +153,7 @@ def limit_step(job, detail):
     terms, _ = fp.mul(power, q[:, None, :])
     terms = np.where(used, terms, 0)
     rows, _ = fp.sum8(terms)
-    limits = np.zeros(model.NLANE, dtype=np.int64)
+    limits = np.zeros(rows_count, dtype=np.int64)
     for a, p in enumerate(model.active_antennas(job.ant_mask)):
         limits[a] = job.ant_limit[p]
     reciprocal, _ = fp.recip(np.where(active, limits, fp.FP_ONE))
@@ -164,7 +174,7 @@ def limit_step(job, detail):
 
 
 def row_powers(q11):
-    """P(a) of each row of Q1.11 words (..., 8 antennas, 8 columns, 2)."""
+    """P(a) of each row of Q1.11 words (..., antennas, 8 columns, 2)."""
     parts = np.asarray(q11, dtype=np.float64) / Q11_ONE
     return (parts ** 2).sum(axis=(-1, -2))
 
@@ -479,7 +489,7 @@ class Case:
         self.faults |= (result.singular > 0) << FAULT_SINGULAR
 
     def timeout(self, plan):
-        return model.job_time(plan.job.k, plan.job.ngroups) + IRQ_MARGIN
+        return job_cycles(plan.job) + IRQ_MARGIN
 
     def wait_job(self, plan, formula=True, last_doorbell=True, extra_timeout=0):
         """Wait for the job's interrupt, check its result and pop it.
@@ -491,7 +501,7 @@ class Case:
         result = plan.result
         self.fw("wait_irq %d" % (self.timeout(plan) + extra_timeout))
         self.finish(plan)
-        cycles = model.job_time(job.k, job.ngroups)
+        cycles = job_cycles(job)
         if formula and last_doorbell:
             self.fw("expect_job_cycles %d" % cycles)
         self.read(REG_IRQ_STATUS, 1, 1)
@@ -499,7 +509,7 @@ class Case:
         self.read(REG_RESULT_WEIGHT_SAT, result.weight_sat)
         if formula:
             self.read(REG_RESULT_CYCLES_DOORBELL, cycles)
-        self.read(REG_RESULT_CYCLES_DISPATCH, model.dispatch_time(job.k, job.ngroups))
+        self.read(REG_RESULT_CYCLES_DISPATCH, dispatch_cycles(job))
         self.read(REG_RESULT_SLOT_DELAY, 0)
         self.read(REG_RESULT_LIMITED, result.limited)
         self.write(REG_IRQ_STATUS, 1)
@@ -545,7 +555,7 @@ class Case:
         """The model's result of a completed job."""
         job = plan.job
         result = plan.result
-        fields.setdefault("cycles_dispatch", model.dispatch_time(job.k, job.ngroups))
+        fields.setdefault("cycles_dispatch", dispatch_cycles(job))
         fields.setdefault("limited", result.limited)
         self.result_read(job.tag, model.JOB_OK, plan.bank, result.singular, result.overflow,
                          result.weight_sat, pop=pop, **fields)
@@ -586,15 +596,14 @@ class Case:
         cleared afterwards.
         """
         job = plan.job
-        cycles = model.job_time(job.k, job.ngroups)
+        cycles = job_cycles(job)
         self.finish(plan)
         self.read(REG_IRQ_STATUS, 1, 1)
         self.read(REG_RESULT_SLOT_DELAY, 0, 0)
         if formula:
             self.fw("expect_job_cycles_slots %d %d%s" % (cycles, job.period, "" if skipped else " 0"))
             self.fw("read_slots %x %x %d" % (REG_RESULT_CYCLES_DOORBELL, cycles, job.period))
-        self.fw("read_slots %x %x %d" % (REG_RESULT_CYCLES_DISPATCH, model.dispatch_time(job.k, job.ngroups),
-                                         job.period))
+        self.fw("read_slots %x %x %d" % (REG_RESULT_CYCLES_DISPATCH, dispatch_cycles(job), job.period))
         self.fw("read_slots %x 0 1" % REG_COUNT_SLOT_DELAY)
         if skipped:
             self.read(REG_FAULT, 1 << FAULT_SLOT_DELAY, 1 << FAULT_SLOT_DELAY)
@@ -1371,6 +1380,7 @@ def registry():
     import cases_apb
     import cases_cover
     import cases_edges
+    import cases_frame16
     import cases_interp
     import cases_limit
     import cases_mmse
@@ -1393,6 +1403,9 @@ def registry():
     cases.update(cases_limit.cases())
     cases.update(cases_sel.cases())
     cases.update(cases_wide.cases())
+    # Jobs of more than eight antennas run once the sounding path takes them.
+    if model.SOUND_ANT_MAX > model.NLANE:
+        cases.update(cases_frame16.cases())
     return cases
 
 

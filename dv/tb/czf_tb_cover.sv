@@ -132,12 +132,12 @@ module czf_tb_cover
     input logic           sel_iterate,
     input logic           sel_done,
     input logic           sel_flush,
-    input logic     [1:0] sel_stop_reason,     // valid with sel_done
-    input logic           sel_floor,           // a normalization gave q = +0
-    input logic           sel_tie,             // a later active candidate tied at the argmax
-    input logic           sel_cut_tie,         // a tie whose uncut metrics differ
-    input logic           sel_drop,            // a candidate was dropped
-    input logic           sel_drop_partial     // some but not all of its streams met the test
+    input logic     [1:0] sel_stop_reason,  // valid with sel_done
+    input logic           sel_floor,        // a normalization gave q = +0
+    input logic           sel_tie,          // a later active candidate tied at the argmax
+    input logic           sel_cut_tie,      // a tie whose uncut metrics differ
+    input logic           sel_drop,         // a candidate was dropped
+    input logic           sel_drop_partial  // some but not all of its streams met the test
 );
 
   default clocking cb @(posedge clk);
@@ -1004,7 +1004,7 @@ module czf_tb_cover
   logic [NANT-1:0] named_mask;  // mask of the bank it names
   logic txv_upper_only;  // the two masks differ in the upper half alone
   logic desc_high;  // an access to the second descriptor window
-  logic job_nt_wide;  // the job in the engine has more antennas than the sounding path
+  logic job_nt_wide;  // the job in the engine has more antennas than one beat, so F = 16
 
   always_ff @(posedge clk) begin
     mask_history <= {mask_history[TXV_LAT-2:0], txv_ant_mask};
@@ -1028,7 +1028,7 @@ module czf_tb_cover
       && nfft_history[TXV_LAT-1] == bank_nfft[bank_history[TXV_LAT-1]];
   assign desc_high = paddr >= DESC_WINDOW_HI_BASE
       && paddr < DESC_WINDOW_HI_BASE + APB_ADDR_W'(DESC_WINDOW_BYTES);
-  assign job_nt_wide = job.nt > ANT_COUNT_W'(SOUND_ANT_MAX);
+  assign job_nt_wide = job.nt > ANT_COUNT_W'(NLANE);
 
   // JOB_ANT_HI and the upper limits as firmware last wrote them, followed from the APB writes
   logic [HALF-1:0] staged_ant_hi;
@@ -1110,6 +1110,52 @@ module czf_tb_cover
   c_reset_upper_staged :
   cover property ($fell(rst_n) && running && busy && upper_staged);
 
+  // FRAME OF 16
+  logic wide_done;  // a job at F = 16 ends OK
+  logic ppdu_wide;  // the current PPDU serves a bank of more than eight antennas
+  logic tone_counted;
+  logic last_tone_wide;  // the PPDU of the previous weighted tone was at F = 16
+  logic last_tone_valid;
+
+  assign wide_done = running && result_push && result_status == JOB_OK && job_nt_wide;
+  assign ppdu_wide = $countones(ppdu_ant_mask) > NLANE;
+  assign tone_counted = running && tone_valid && tone_weighted && !tone_muted;
+
+  always_ff @(posedge clk) begin
+    if (!running) begin
+      last_tone_wide  <= 1'b0;
+      last_tone_valid <= 1'b0;
+    end else if (tone_counted) begin
+      last_tone_wide  <= ppdu_wide;
+      last_tone_valid <= 1'b1;
+    end
+  end
+
+  c_f16_plain :
+  cover property (wide_done && !job.sel && !job.su && !job.mmse && !job.limit);
+
+  c_f16_su :
+  cover property (wide_done && !job.sel && job.su);
+
+  c_f16_mmse :
+  cover property (wide_done && !job.sel && job.mmse && !job.su);
+
+  c_f16_limit :
+  cover property (wide_done && !job.sel && job.limit);
+
+  c_f16_sel :
+  cover property (wide_done && job.sel);
+
+  c_f16_nt9 :
+  cover property (wide_done && !job.sel && job.nt == ANT_COUNT_W'(NLANE + 1));
+
+  c_f16_nt16 :
+  cover property (wide_done && !job.sel && job.nt == ANT_COUNT_W'(NANT));
+
+  // The first weighted tone of a PPDU at F = 16 whose previous PPDU was at F = 8
+  c_f16_after_f8 :
+  cover property (tone_counted && ppdu_wide && last_tone_valid && !last_tone_wide);
+
   // RESET
   c_reset_mid_job :
   cover property ($fell(rst_n) && busy && running);
@@ -1135,124 +1181,124 @@ module czf_tb_cover
 endmodule
 
 bind czf_top czf_tb_cover u_tb_cover (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .paddr            (paddr),
-    .unit_rst_n       (u_regs.rst_n),
-    .psel             (psel),
-    .penable          (penable),
-    .pwrite           (pwrite),
-    .pready           (pready),
-    .pslverr          (pslverr),
-    .apb_decode_error (u_regs.decode_error),
-    .apb_locked       (u_regs.locked),
-    .apb_bad_entry    (u_regs.bad_entry),
-    .apb_refused      (u_regs.refused),
-    .apb_layout       (u_regs.layout_area),
-    .apb_desc         (u_regs.desc_area),
-    .apb_tmap         (u_regs.tmap_area),
-    .job_queue_count  (u_regs.queue_count),
-    .result_count     (u_regs.result_count),
-    .csr_write        (u_regs.csr_write),
-    .csr_offset       (u_regs.offset),
-    .pwdata           (pwdata),
-    .counter_select   (u_regs.counter_sel),
-    .counter_event    (u_regs.counter_event),
-    .fault_event      (u_regs.fault_event),
-    .irq              (irq),
-    .arvalid          (m_axi_arvalid),
-    .arready          (m_axi_arready),
-    .araddr           (m_axi_araddr),
-    .arlen            (m_axi_arlen),
-    .rvalid           (m_axi_rvalid),
-    .rready           (m_axi_rready),
-    .rresp            (m_axi_rresp),
+    .clk(clk),
+    .rst_n(rst_n),
+    .paddr(paddr),
+    .unit_rst_n(u_regs.rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .pready(pready),
+    .pslverr(pslverr),
+    .apb_decode_error(u_regs.decode_error),
+    .apb_locked(u_regs.locked),
+    .apb_bad_entry(u_regs.bad_entry),
+    .apb_refused(u_regs.refused),
+    .apb_layout(u_regs.layout_area),
+    .apb_desc(u_regs.desc_area),
+    .apb_tmap(u_regs.tmap_area),
+    .job_queue_count(u_regs.queue_count),
+    .result_count(u_regs.result_count),
+    .csr_write(u_regs.csr_write),
+    .csr_offset(u_regs.offset),
+    .pwdata(pwdata),
+    .counter_select(u_regs.counter_sel),
+    .counter_event(u_regs.counter_event),
+    .fault_event(u_regs.fault_event),
+    .irq(irq),
+    .arvalid(m_axi_arvalid),
+    .arready(m_axi_arready),
+    .araddr(m_axi_araddr),
+    .arlen(m_axi_arlen),
+    .rvalid(m_axi_rvalid),
+    .rready(m_axi_rready),
+    .rresp(m_axi_rresp),
     .reads_outstanding(u_rdma.outstanding),
-    .s_axis_tvalid    (s_axis_tvalid),
-    .s_axis_tuser     (s_axis_tuser),
-    .m_axis_tvalid    (m_axis_tvalid),
-    .tone_valid       (tone.valid),
-    .tone_muted       (u_seq.u_bank.current.muted),
-    .tone_range       (seqctl.tone_range),
-    .tone_lookup      (u_seq.u_tone.ctl[u_seq.SEQ_STAGES].lookup),
-    .tone_occupied    (u_seq.u_tone.ctl[u_seq.SEQ_STAGES].entry.occupied),
-    .tone_weighted    (u_seq.u_tone.ctl[u_seq.SEQ_STAGES].need),
-    .tone_group       (u_seq.u_tone.ctl[u_seq.SEQ_STAGES].entry.group),
-    .tone_ngroups     (u_seq.u_tone.ctl[u_seq.SEQ_STAGES].ngroups),
-    .tone_entry_alpha (u_seq.u_tone.ctl[u_seq.SEQ_STAGES].entry.alpha),
-    .tone_alpha       (u_seq.u_tone.ctl[u_seq.SEQ_STAGES].alpha),
-    .tone_sat         (seqctl.tone_sat),
-    .txv_valid        (txv_valid),
-    .txv_bank         (txv_bank),
-    .txv_nfft         (txv_nfft),
-    .txv_ant_mask     (txv_ant_mask),
-    .txv_users        (txv_users),
-    .txv_resp_valid   (txv_resp_valid),
-    .txv_resp_accept  (txv_resp_accept),
-    .txv_resp_code    (txv_resp_code),
-    .txv_check_valid  (u_seq.u_txv.lane_valid),
-    .bank_state       (seqctl.bank_state),
-    .active_bank      (seqctl.active_bank),
-    .pending_count    (seqctl.pending_count),
-    .commit           (u_seq.u_bank.commit),
-    .commit_take      (u_seq.u_bank.commit_take),
-    .swap             (u_seq.u_bank.swap),
-    .ppdu_muted       (seqctl.ppdu_muted),
-    .cancel_commit    (seqctl.cancel_commit),
-    .release_bank     (seqctl.release_bank),
-    .release_ok       (u_seq.u_bank.release_ok),
-    .swap_hold        (u_seq.u_bank.swap_hold),
-    .named_pending    (u_seq.u_bank.named_pending),
-    .named_flight     (u_seq.u_bank.named_flight),
-    .tone_shift       (seqctl.tone_shift),
-    .ppdu_ant_mask    (u_seq.u_bank.current.ant_mask),
-    .job              (u_jobctl.job),
-    .disp_req         (bank.disp_req),
-    .disp_grant       (bank.disp_grant),
-    .job_end          (bank.job_end),
-    .busy             (jobq.busy),
-    .take             (jobq.pop),
-    .take_flushed     (u_jobctl.flushed_take),
-    .granted          (u_jobctl.granted),
-    .abort_job        (jobq.abort_job),
-    .run_abort        (u_jobctl.run_abort),
-    .run_error        (u_jobctl.run_error),
-    .last_write       (u_jobctl.last_write),
-    .flush            (u_regs.flush),
-    .result_push      (jobq.result_push),
-    .result_status    (jobq.result_status),
-    .result_overflow  (jobq.result_overflow),
-    .result_space     (jobq.result_space),
-    .reads_owed       (jobq.reads_owed),
-    .slot_skipped     (jobq.slot_skipped),
-    .group_singular   (jobq.group_singular),
-    .weight_saturated (jobq.weight_saturated),
-    .weight_word      (jobcfg.weight_sat_valid),
-    .weight_limited   (jobcfg.weight_limited),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tuser(s_axis_tuser),
+    .m_axis_tvalid(m_axis_tvalid),
+    .tone_valid(tone.valid),
+    .tone_muted(u_seq.u_bank.current.muted),
+    .tone_range(seqctl.tone_range),
+    .tone_lookup(u_seq.u_tone.ctl[u_seq.SEQ_STAGES].lookup),
+    .tone_occupied(u_seq.u_tone.ctl[u_seq.SEQ_STAGES].entry.occupied),
+    .tone_weighted(u_seq.u_tone.ctl[u_seq.SEQ_STAGES].need),
+    .tone_group(u_seq.u_tone.ctl[u_seq.SEQ_STAGES].entry.group),
+    .tone_ngroups(u_seq.u_tone.ctl[u_seq.SEQ_STAGES].ngroups),
+    .tone_entry_alpha(u_seq.u_tone.ctl[u_seq.SEQ_STAGES].entry.alpha),
+    .tone_alpha(u_seq.u_tone.ctl[u_seq.SEQ_STAGES].alpha),
+    .tone_sat(seqctl.tone_sat),
+    .txv_valid(txv_valid),
+    .txv_bank(txv_bank),
+    .txv_nfft(txv_nfft),
+    .txv_ant_mask(txv_ant_mask),
+    .txv_users(txv_users),
+    .txv_resp_valid(txv_resp_valid),
+    .txv_resp_accept(txv_resp_accept),
+    .txv_resp_code(txv_resp_code),
+    .txv_check_valid(u_seq.u_txv.lane_valid),
+    .bank_state(seqctl.bank_state),
+    .active_bank(seqctl.active_bank),
+    .pending_count(seqctl.pending_count),
+    .commit(u_seq.u_bank.commit),
+    .commit_take(u_seq.u_bank.commit_take),
+    .swap(u_seq.u_bank.swap),
+    .ppdu_muted(seqctl.ppdu_muted),
+    .cancel_commit(seqctl.cancel_commit),
+    .release_bank(seqctl.release_bank),
+    .release_ok(u_seq.u_bank.release_ok),
+    .swap_hold(u_seq.u_bank.swap_hold),
+    .named_pending(u_seq.u_bank.named_pending),
+    .named_flight(u_seq.u_bank.named_flight),
+    .tone_shift(seqctl.tone_shift),
+    .ppdu_ant_mask(u_seq.u_bank.current.ant_mask),
+    .job(u_jobctl.job),
+    .disp_req(bank.disp_req),
+    .disp_grant(bank.disp_grant),
+    .job_end(bank.job_end),
+    .busy(jobq.busy),
+    .take(jobq.pop),
+    .take_flushed(u_jobctl.flushed_take),
+    .granted(u_jobctl.granted),
+    .abort_job(jobq.abort_job),
+    .run_abort(u_jobctl.run_abort),
+    .run_error(u_jobctl.run_error),
+    .last_write(u_jobctl.last_write),
+    .flush(u_regs.flush),
+    .result_push(jobq.result_push),
+    .result_status(jobq.result_status),
+    .result_overflow(jobq.result_overflow),
+    .result_space(jobq.result_space),
+    .reads_owed(jobq.reads_owed),
+    .slot_skipped(jobq.slot_skipped),
+    .group_singular(jobq.group_singular),
+    .weight_saturated(jobq.weight_saturated),
+    .weight_word(jobcfg.weight_sat_valid),
+    .weight_limited(jobcfg.weight_limited),
     .limit_m_one      (u_wprod.u_limit.root_issue && u_wprod.u_limit.limit
                        && (u_wprod.u_limit.peak_held == FP_ONE)),
-    .ginv_valid       (ginv.valid),
-    .ginv_row         (ginv.row),
-    .layout_cfg       (desc.layout_cfg),
-    .hdr_valid        (jobcfg.hdr_valid),
-    .hdr_done         (jobcfg.hdr_done),
-    .gram_overflow    (jobcfg.gram_overflow),
-    .snr_valid        (snr_codes.valid),
-    .snr_row          (snr_codes.row),
-    .snr_count        (snr_codes.count),
-    .snr_code         (snr_codes.code),
-    .lambda           (row_lambda.lambda),
-    .lambda_valid     (row_lambda.valid),
-    .sel_job          (sel_ctl.job),
-    .sel_start        (sel_ctl.start),
-    .sel_pass_start   (sel_ctl.pass_start),
-    .sel_iterate      (sel_ctl.iterate),
-    .sel_done         (sel_ctl.done),
-    .sel_flush        (sel_ctl.flush),
-    .sel_stop_reason  (u_sel.u_ctl.stop_reason),
-    .sel_floor        (u_sel.u_ctl.event_floor),
-    .sel_tie          (u_sel.u_ctl.event_tie),
-    .sel_cut_tie      (u_sel.u_ctl.event_cut_tie),
-    .sel_drop         (u_sel.u_ctl.event_drop),
-    .sel_drop_partial (u_sel.u_ctl.event_drop_partial)
+    .ginv_valid(ginv.valid),
+    .ginv_row(ginv.row),
+    .layout_cfg(desc.layout_cfg),
+    .hdr_valid(jobcfg.hdr_valid),
+    .hdr_done(jobcfg.hdr_done),
+    .gram_overflow(jobcfg.gram_overflow),
+    .snr_valid(snr_codes.valid),
+    .snr_row(snr_codes.row),
+    .snr_count(snr_codes.count),
+    .snr_code(snr_codes.code),
+    .lambda(row_lambda.lambda),
+    .lambda_valid(row_lambda.valid),
+    .sel_job(sel_ctl.job),
+    .sel_start(sel_ctl.start),
+    .sel_pass_start(sel_ctl.pass_start),
+    .sel_iterate(sel_ctl.iterate),
+    .sel_done(sel_ctl.done),
+    .sel_flush(sel_ctl.flush),
+    .sel_stop_reason(u_sel.u_ctl.stop_reason),
+    .sel_floor(u_sel.u_ctl.event_floor),
+    .sel_tie(u_sel.u_ctl.event_tie),
+    .sel_cut_tie(u_sel.u_ctl.event_cut_tie),
+    .sel_drop(u_sel.u_ctl.event_drop),
+    .sel_drop_partial(u_sel.u_ctl.event_drop_partial)
 );
