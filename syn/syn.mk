@@ -89,10 +89,10 @@ PNR_VARS_czf_sel_rows := POST_CTS_TCL=$(abspath syn/hold_repair.tcl)
 # between them for the 7,711 ports and the macro pins.
 PNR_VARS_czf_wmem_layout := POST_CTS_TCL=$(abspath syn/hold_repair.tcl) MACRO_PLACE_HALO='10 10' \
 	CORE_UTILIZATION=30
-# czf_jobctl takes the job word in and gives it out, 3,494 pins, more than the edge of a die at
+# czf_jobctl takes the job word in and gives it out, 3,498 pins, more than the edge of a die at
 # 40% takes.
 PNR_VARS_czf_jobctl := CORE_UTILIZATION=30
-# czf_unpack has 2,662 pins with the job word and the report, descriptor and angle ports, a few
+# czf_unpack has 2,666 pins with the job word and the report, descriptor and angle ports, a few
 # more than the edge of a die at 40% takes.
 PNR_VARS_czf_unpack := CORE_UTILIZATION=30
 
