@@ -705,9 +705,11 @@ stays unhit until one is written.
      - ``wide_txv_mode_upper``
      - ``c_txv_mode_upper``
    * - chains
-     - A job of more than 8 antennas is refused ``BAD_MODE`` ``CHECK_LAT`` after the take, and a
-       selection job of more than 8 antennas likewise, in this release only (the rows change when
-       the sounding path takes 16 antennas)
+     - While ``SOUND_ANT_MAX`` is 8, a job of more than 8 antennas is refused ``BAD_MODE``
+       ``CHECK_LAT`` after the take, and a selection job of more than 8 antennas likewise. Once it is
+       16, the same cases run jobs of 9 and 16 antennas exact and keep the refusals that stay: nine
+       streams on 16 antennas, K above Nt, a zero limit on an upper antenna of the mask, and a
+       selection job with ``SEL_ALPHA2`` of 1.0 or the SU bit
      - ``wide_bad_mode_nt``, ``wide_sel_bad_mode_nt``
      - ``c_job_nt_refused``, ``c_sel_nt_refused``
    * - chains
@@ -763,6 +765,76 @@ stays unhit until one is written.
        127 are reached by APB writes and reads alone
      - ``wide_layout_tail``, ``wide_desc_entries``
      - ``c_sel_layout_tail``, ``c_desc_high_read``
+   * - frame
+     - A job of 9 antennas, whose beat 1 holds one row, and jobs of 16 antennas with one stream, with
+       two four-stream users, and in SU on 14 antennas run exact at ``P = 16K`` with the formula's
+       time, and their PPDUs are exact on all 16 outputs
+     - ``f16_nt9``, ``f16_u1s1_g64``, ``f16_u2s4``, ``f16_su``
+     - ``c_f16_nt9``, ``c_f16_nt16``, ``c_f16_plain``, ``c_f16_su``
+   * - frame
+     - Descriptor rows 8 to 15 reach the weights: φ(14,3), ψ(15,3) and ψ(15,1) in a 16-antenna job
+       are bit-exact, and the model gives other words when row bit 3 is dropped
+     - ``f16_desc_rows``
+     - ``c_f16_nt16``
+   * - frame
+     - Limited jobs on 16 antennas at K = 6, 7 and 8 over 96 groups, with the limit binding in every
+       group, and an MMSE job and a K = 8 job whose tight antenna is in the upper half: every group
+       limited, words and ``RESULT_LIMITED`` exact
+     - ``f16_limit_k678``, ``f16_limit_upper``
+     - ``c_f16_limit``, ``c_f16_mmse``, ``c_limit_group_limited``
+   * - frame
+     - Singular groups of a 16-antenna job are flagged exactly, and interpolated tones of jobs on 16
+       and 12 antennas are exact
+     - ``f16_singular``, ``f16_interp``
+     - ``c_group_singular``, ``c_interp_even``, ``c_interp_odd``
+   * - frame
+     - Selection jobs on 16 and 12 antennas: a twin dropped, a normalization below the floor giving
+       q = +0, and candidates of mixed streams, choice, counts and time exact
+     - ``f16_sel``, ``wide_sel_bad_mode_nt``
+     - ``c_f16_sel``, ``c_sel_drop``, ``c_sel_floor``
+   * - frame
+     - The worst job at F = 16 (eight one-stream users on 16 antennas, 1,024 groups) and then at
+       F = 8, with reads at the 256-cycle limit and reports just below a 4 KB boundary, each equal to
+       the formula (133,326 and 67,115 cycles)
+     - ``f16_job_u8s1_g1024``
+     - ``cg_job.groups``, ``c_f16_nt16``
+   * - frame
+     - The layout check counts field pairs against ``P = F K``: 32 pairs at ``P = 32`` on 16
+       antennas run and 33 are refused ``BAD_LAYOUT``, and a layout refused there runs on 8
+       antennas at ``P = 40`` with 40 pairs, where 41 are refused
+     - ``f16_bad_layout``
+     - ``cg_result.status``
+   * - frame
+     - A 16-antenna PPDU, an 8-antenna one and a 16-antenna one at the minimum gap are exact at their
+       input cycle plus L
+     - ``f16_ppdu_switch``
+     - ``c_f16_after_f8``
+   * - frame
+     - SLVERR, abort and reset in a 16-antenna job, each followed by an exact 16-antenna job; the
+       error ends within the bound of its group at ``P = 16K`` and the abort 3 cycles after its
+       write
+     - ``f16_err_slverr``, ``f16_abort``, ``f16_reset_mid_job``
+     - ``cg_result.status``, ``c_reset_mid_job``
+   * - frame
+     - The random PPDU, MMSE, limit and selection cases draw 1 to 16 antennas
+     - ``ppdu_random_200``, ``ppdu_random_alpha_200``, ``mmse_random_16``, ``limit_random_16``,
+       ``sel_random_16``
+     - ``cg_job.antennas``
+
+The ``f16_`` cases are listed by ``make_case.py`` once ``SOUND_ANT_MAX`` in ``czf_pkg`` is 16, and
+from then on the random cases draw Nt of 9 to 16 as well. While it is 8, every other case generates
+the files of release 1.5.
+
+Frame cover points
+~~~~~~~~~~~~~~~~~~
+
+The job points of the frame of 16 are sampled on the result push of a job that ends ``OK`` with
+more than eight antennas, on the job of czf_jobctl: ``c_f16_plain`` (SU, MMSE and limit bits
+clear), ``c_f16_su``, ``c_f16_mmse`` (MMSE without SU), ``c_f16_limit``, ``c_f16_sel``, and
+``c_f16_nt9`` and ``c_f16_nt16`` for Nt of 9 and of 16. ``c_f16_after_f8`` is the first weighted tone of a
+PPDU whose bank has more than eight antennas when the previous weighted tone was of a PPDU with
+eight or fewer. ``c_job_nt_refused`` and ``c_sel_nt_refused`` count refusals of jobs of more than
+eight antennas for any cause, so they stay reachable once such jobs run.
 
 Interpolation cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1278,9 +1350,11 @@ Code is never excluded only because no test reaches it.
 Results
 -------
 
-The figures below come from ``make coverage`` with seed 1 over the 143 top-level cases and the five
-unit testbenches, in the two-core ``.ci/run`` of revision e040f0a of release 1.5.0. The data of
-148 runs was merged.
+The figures below come from ``make coverage`` with seed 1 over the 159 top-level cases and the five
+unit testbenches of release 2.0.0. They were taken in a ``.ci/run`` on six cores of a fresh clone of
+revision 4ca8d8a, whose coverage step then failed on three exclusions that still named the old
+text of czf_rdma_plan and on a cover-point prefix in this plan; with both corrected as committed,
+``make coverage`` was run again on that run's data. The data of 164 runs was merged.
 
 .. list-table::
    :header-rows: 1
@@ -1290,13 +1364,13 @@ unit testbenches, in the two-core ``.ci/run`` of revision e040f0a of release 1.5
      - result
      - limit
    * - line coverage of the RTL
-     - 100% (2,157 of 2,157 points)
+     - 100% (2,193 of 2,193 points)
      - 90%
    * - branch coverage of the RTL
-     - 99.5% (1,213 of 1,219 points)
+     - 99.5% (1,305 of 1,311 points)
      - 90%
    * - cover points of this plan
-     - 165 of 165 hit, none open
+     - 173 of 173 hit, none open
      - all
 
 The six missed branch points are the ``if`` arms of ``response_code`` in czf_seq_txv, each of
@@ -1315,7 +1389,7 @@ whose notes in ``dv/mutants`` give the details). Each row of ``dv/mutants/mutant
 the fault and the test that must fail. The runner applies the row to a copy of the RTL, builds the
 test from that copy and runs it, and never changes the RTL itself.
 
-The table holds 52 rows, 27 in control logic and 25 in the datapath. The lines are drawn by
+The table holds 58 rows, 30 in control logic and 28 in the datapath. The lines are drawn by
 ``draw.py`` with a seeded shuffle, and each fault comes from a fixed list of operators. Draws only
 append rows, the table is committed before its new rows run, and a row leaves the table only when
 it no longer builds or its line is gone.
@@ -1362,6 +1436,16 @@ only with a valid write. In the two-core ``.ci/run`` of revision e040f0a the tab
 five proved equivalent (m009, m038, m039, m048 and m063), two waived and none open. m061 is
 caught by a bound checker of czf_regs, and no case has a layout of more than 16 fields that
 exceeds its group bits by one, which would make the refusal visible at the ports.
+
+The sounding path at 16 antennas moved the lines of m050 and m055, whose rows follow them, and
+six rows, m064 to m069, three from each class, were drawn from its lines (czf_givens, czf_sel_ctl,
+czf_sel_load and czf_wprod_resid). ``dv/mutants/run.py`` on those six rows killed m064 to m066
+with ``unit:givens`` and ``unit:sel``, and m067 and m068 with their drawn case
+``job_u4s2_g1024``, where m069 survived. That case runs at ``F = 8`` with λ = 0, and the three
+rows of czf_wprod now name ``unit:wprod``, where all three are killed. In the six-core ``.ci/run``
+of revision 4ca8d8a, before the six rows, m050 and m055 did not find their lines, and the
+equivalence proofs of m038, m048 and m063 no longer passed on harnesses that mirror the old ports
+of czf_regs_jobs and czf_wprod_ctl (see the known issues).
 
 Continuous integration
 ----------------------
