@@ -27,18 +27,19 @@ cycle.
 Sixteen transmit chains
 -----------------------
 
-The block drives sixteen transmit chains, and a job uses up to eight of them, any eight. The tone
-path and the weight memory are built for sixteen. A weight word is 3,072 bits, eight columns for
+The block drives sixteen transmit chains, and a job uses any 1 to 16 of them. The tone path and
+the weight memory are built for sixteen. A weight word is 3,072 bits, eight columns for
 each of the 16 physical antennas, and ``m_axis_tdata`` is 512 bits, antenna ``p`` in bits
 ``32p + 31`` to ``32p``. ``L`` stays 16.
 
-The sounding units carry ``NLANE`` = 8 lanes. A column of V, a row of H or W and a selection row
-are the job's active antennas in mask order, and the physical antennas appear only in the limits
-and where czf_wprod places the coefficients in the word. czf_jobctl refuses a job of more than
-eight antennas with ``BAD_MODE``, and a selection job on more than eight likewise, until the
-sounding path takes sixteen. A job on any eight antennas runs as a job of release 1.4.0 on
-antennas 0 to 7 did, with the same ``P``, schedule and job time, and its word is the same once its
-rows are placed.
+The sounding units carry ``NLANE`` = 8 lanes. A job's frame ``F`` is 8 when it uses up to eight
+antennas and 16 when it uses 9 to 16, and its group period is ``P = F K``. A column of V, a row of
+H or W and a selection row are the job's active antennas in mask order, one beat of eight lanes at
+``F = 8`` and two beats in consecutive cycles at ``F = 16``. A sum over the antennas at ``F = 16``
+adds the trees of the two beats, as the specification's section "Float format" defines it. The
+physical antennas appear only in the limits and where czf_wprod places the coefficients in the
+word. A job on up to eight antennas runs as a job of release 1.5.0 did, with the same ``P``,
+schedule and job time, and its word is the same once its rows are placed.
 
 .. list-table::
    :header-rows: 1
@@ -47,17 +48,29 @@ rows are placed.
      - at sixteen chains
    * - czf_regs
      - ``JOB_ANT_HI`` and the limits of antennas 8 to 15, layouts of 128 entries with a second
-       descriptor window, the 4-bit row of an entry, and a read port of the selection table for
-       czf_jobctl
+       descriptor window, the 4-bit row of an entry, a read port of the selection table for
+       czf_jobctl, and the job's frame and ``P`` staged with the job word
    * - czf_jobctl
-     - the 16-bit mask and its count in the checks, more than eight antennas refused, the
+     - the 16-bit mask and its count in the checks, the frame's ``T0`` (640 or 896) and ``P``, the
        selection table read through czf_regs
+   * - czf_rdma
+     - slice leads ``Q(P)`` for ``P`` of 8 to 128
    * - czf_unpack
-     - up to 64 pairs a layout, bit 3 of the row dropped on the 3-bit lane row of czf_angle_if
-   * - czf_givens, czf_gram, czf_sel, czf_gj
-     - unchanged on their eight lanes
+     - up to 64 pairs a layout, the 4-bit row of an entry on czf_angle_if
+   * - czf_givens
+     - frames of 8 or 16 cycles, angle banks of two words a set, columns of two beats at
+       ``F = 16``
+   * - czf_gram
+     - rows of two beats, one entry every two cycles at ``F = 16``, an H buffer of 16 groups of
+       two-beat rows, a 128-entry output ring
+   * - czf_sel
+     - sample rows as two half-rows at ``F = 16``, with the sums of the two beats for ``d`` and
+       ``n(x)``
+   * - czf_gj
+     - the same schedule at both frames, its release timed from K
    * - czf_wprod
-     - sixteen limit reciprocals, the word written as two half-words, the half that holds the
+     - rows of W for 16 antennas, two-beat sums of ``T`` and ``n_c``, a limit step of up to 16
+       rows, sixteen limit reciprocals, the word written as two half-words, the half that holds the
        group's last entry second
    * - czf_wmem
      - eight arrays of 512 x 1,536 bits, 96 macros, read four at a time
@@ -70,12 +83,13 @@ rows are placed.
 Sounding schedule
 -----------------
 
-Every sounding unit has a fixed latency and takes one group every ``P = 8K`` cycles. czf_jobctl
+Every sounding unit has a fixed latency and takes one group every ``P = F K`` cycles. czf_jobctl
 issues group ``g`` at ``T0 + g * P`` cycles after the grant, and nothing downstream of czf_unpack
 stalls. When the memory is slower than its contract, czf_jobctl skips a whole slot, so the grid
 moves by ``P`` and every unit keeps its timing. The units follow the mapping rules of System-on-Chip
 Architectures, 11 Systolic arrays (sections 11.3.1 and 11.3.5): the short matrix dimension
-(antennas and streams, at most eight) is unrolled across eight complex MACs, the long one (groups,
+(antennas and streams, at most eight, or sixteen antennas in two beats) is unrolled across eight
+complex MACs, the long one (groups,
 tones) streams through, values between iterations stay in registers, the schedule follows from
 one group every ``P`` cycles, and every skew and interleave buffer is sized by
 ``Q = (t2 - t1 + τ) / α`` with ``α = P``. Each unit note gives its figure.
@@ -84,20 +98,30 @@ one group every ``P`` cycles, and every skew and interleave buffer is sized by
    :header-rows: 1
 
    * - span
-     - cycles
+     - ``F = 8``
+     - ``F = 16``
    * - grant to group 0 token (``T0``)
      - 640
+     - 896
    * - token to first angle beat (czf_unpack)
+     - 10
      - 10
    * - first angle beat to last G entry (czf_givens, czf_gram)
      - ``2P + 149``
-   * - last G entry to word write (czf_gj ``4P + 32``, czf_wprod ``4P + 162``)
-     - ``8P + 194``
+     - ``2P + 237``
+   * - last G entry to first X row (czf_gj)
+     - ``4P + 32``
+     - ``2P + 32``
+   * - first X row to word write (czf_wprod)
+     - ``4P + 162``
+     - ``4P + 173``
    * - token of the last group to its word write (``T_PIPE``)
      - ``10P + 353``
+     - ``8P + 452``
 
-The worst job (eight antennas, eight one-stream users, 1,024 groups) takes
-``7 + 640 + 1,023 * 64 + 993 + 3 = 67,115`` cycles from the doorbell to ``irq``.
+The worst job at eight antennas (eight one-stream users, 1,024 groups) takes
+``7 + 640 + 1,023 * 64 + 993 + 3 = 67,115`` cycles from the doorbell to ``irq``, and the same job
+at sixteen antennas ``7 + 896 + 1,023 * 128 + 1,476 + 3 = 133,326``.
 
 Unit notes
 ----------

@@ -99,18 +99,18 @@ same unit routes clean on them.
      - czf_rdma
      - czf_ram_1r1w
      - 8 fakeram7_128x64 each (2 rows, 2 columns, two copies)
-   * - H-row buffer, 128 x 400
+   * - H-row buffer, 256 x 400
      - czf_gram
      - czf_ram_1r1w
-     - 14 fakeram7_128x64 (7 columns, two copies)
-   * - Gram ring, 64 x 70
+     - 4 fakeram7_256x256 (2 columns, two copies)
+   * - Gram ring, 128 x 70
      - czf_gram
      - czf_ram_1r1w
-     - 6 fakeram7_64x25 (3 columns, two copies)
-   * - angle bank of stage 0, 32 x 140
+     - 12 fakeram7_64x25 (2 rows, 3 columns, two copies)
+   * - angle bank, 64 x 160, four
      - czf_givens
      - czf_ram_1r1w
-     - 10 fakeram7_64x28 (5 columns, two copies)
+     - 12 fakeram7_64x28 each (6 columns, two copies)
    * - run store, 32 x 400
      - czf_gj
      - czf_ram_1r1w
@@ -119,7 +119,11 @@ same unit routes clean on them.
      - czf_gj
      - czf_ram_1r1w
      - 32 fakeram7_64x25 (16 columns, two copies)
-   * - output delay, 256 x 57
+   * - row and column stores, five of 64 x 400 and three of 32 x 400
+     - czf_wprod
+     - czf_ram_1r1w
+     - 32 fakeram7_64x25 each (16 columns, two copies)
+   * - output delay, 256 x 58
      - czf_wprod
      - czf_ram_1r1w
      - 4 fakeram7_128x64 (2 rows, two copies)

@@ -12,14 +12,17 @@ Rolling schedule
 
 Time is cut into 32-cycle frames of four 8-cycle slices. The group in grid position ``n`` of the
 job takes interleave slot ``n mod 4`` and runs one pivot step in slice ``n mod 4`` of each of K
-consecutive frames, so its steps are 32 cycles apart and its K steps take ``32K = 4P`` cycles.
-The group four positions later enters the same slot exactly when the earlier one has finished.
+consecutive frames, so its steps are 32 cycles apart and its K steps take ``32K`` cycles. The
+schedule does not depend on the job's frame ``F`` (section "Flow" of the specification). At
+``F = 8`` the K steps take ``4P`` cycles, and the group four positions later enters the same slot
+exactly when the earlier one has finished. At ``F = 16`` they take ``2P`` cycles, and each slot is
+idle for half of the time.
 
 The grid is anchored when the job's first group arrives. Later groups must arrive a whole number of
 periods after it; a slot that czf_jobctl skips is simply an empty slot, carries no token and
-flags nothing. Groups arrive 8K cycles apart, which lands on slice n mod 4 only when K mod 4 = 1,
-so a group waits ``w = 8 * ((n(1 - K)) mod 4)`` cycles (0, 8, 16 or 24) for its slice. The
-drain buffer evens this out, so every group leaves at the same latency.
+flags nothing. Groups arrive ``P = F K`` cycles apart, which lands on slice n mod 4 only when
+``P/8 mod 4 = 1``, so a group waits ``w = 8 * ((n(1 - P/8)) mod 4)`` cycles (0, 8, 16 or 24) for
+its slice. The drain buffer evens this out, so every group leaves at the same latency.
 
 In step ``p`` the slot's rows are issued at slice cycles 0 to K-1 in the order ``p+1, ..., K-1, 0,
 ..., p``. Row ``p+1`` comes first because it becomes the next pivot row, and row ``p`` comes last
@@ -78,7 +81,8 @@ Buffers
 -------
 
 Buffer depths follow ``Q = (t2 - t1 + τ) / α`` from "System-on-Chip Architectures", chapter 11,
-section 11.3.5 (Queues), with ``α = P``.
+section 11.3.5 (Queues), with ``α = P``. A group's work takes the same cycles at both frames, and
+its period doubles at ``F = 16``, so ``F = 8`` sets every depth.
 
 .. list-table::
    :header-rows: 1
@@ -93,13 +97,13 @@ section 11.3.5 (Queues), with ``α = P``.
        21 rows (K = 7).
    * - run store
      - 32 x 400 bits, one 8-row region a slot
-     - a group stays ``4P`` cycles, ``Q = 4``
+     - a group stays ``32K`` cycles, one region for each of the four slots
    * - drain buffer
      - 16 x 400 bits, ring of rows
      - a row stays at most 25 cycles, at most 8 rows in flight (one group at K = 8)
    * - release queue
      - 16 entries
-     - ``(L - 3) / P + 1``, at most 9 groups (K = 1)
+     - ``(L - 3) / P + 1``, at most 9 groups (K = 1, ``F = 8``) and 5 at ``F = 16``
 
 G arrives in row-major order of the upper triangle. Entry ``(r, c)`` is written into bank ``c`` at
 row ``r`` and its conjugate into bank ``r`` at row ``c``, so each bank takes at most one write a
@@ -117,7 +121,8 @@ Latency and release
      - value
      - derivation
    * - last G entry to first X row
-     - ``32 + 4P`` (``GINV_LAT_CYCLES + GINV_LAT_PERIODS * P``)
+     - ``32 + 32K`` (``GINV_LAT_CYCLES + GINV_LAT_PERIODS * 8K``), ``32 + 4P`` at ``F = 8`` and
+       ``32 + 2P`` at ``F = 16``
      - arrival register 1, row 0 read at the earliest 1 later, first step 25 after that plus the
        slice wait (at most 24), last step ``32(K-1)`` later, its last row written 10 later; the
        release reads each row one cycle after its write at the largest wait
@@ -129,7 +134,8 @@ Latency and release
      -
 
 A group is released from the drain buffer at a fixed time after its arrival, independent of its
-wait. Columns at and above K are sent as +0.
+wait. The release delay is computed from K, not from the job's P, because the pivot steps take
+``32K`` cycles at both frames. Columns at and above K are sent as +0.
 
 Special cases
 -------------
@@ -168,8 +174,8 @@ Unit test
 
 The testbench in ``dv/unit/gj`` reads vectors of the reference model
 (``gen_unit_vectors.py --unit gj``), groups the cases that share K, SU and threshold into jobs of
-up to 48 groups, and sends them at the full group rate with random entry gaps and random empty
-slots. It checks every entry of X, the identity flag, the singular pulse, the group tags and the
-latency of every group, and now and then runs a job that is flushed part way before running it
-again. ``make test-gj`` runs it in Verilator (``make test-gj-verilator``) and in the event
-simulator (``make test-gj-sim``).
+up to 48 groups, and runs each job once at each frame (``P = 8K`` and ``P = 16K``). It sends the
+groups at the full group rate with random entry gaps and random empty slots. It checks every entry
+of X, the identity flag, the singular pulse, the group tags and the latency of every group, and
+now and then runs a job that is flushed part way before running it again. ``make test-gj`` runs it
+in Verilator (``make test-gj-verilator``) and in the event simulator (``make test-gj-sim``).

@@ -3,24 +3,26 @@ czf_gram
 
 czf_gram turns the columns of V that czf_givens sends into the rows of H, forms the upper triangle
 of ``G = HH^H + diag(λ_k)`` for each group as the specification's section "Weights", step 1, says,
-and keeps H for czf_wprod. It also holds the job's per-row λ, which czf_wprod reads as well. Row ``k`` of H is the conjugate of stream ``k``'s column, streams in user
-order, with antennas at and above Nt set to zero. G takes one dot product of length 8 a cycle on
-czf_cdot8 (eight complex MACs), ``K(K+1)/2`` entries a group, sent on czf_gmat_if in row-major
-order of the upper triangle.
+and keeps H for czf_wprod. It also holds the job's per-row λ, which czf_wprod reads as well. Row
+``k`` of H is the conjugate of stream ``k``'s column, streams in user order, with antennas at and
+above Nt set to zero. G takes one dot product of length 8 a cycle on czf_cdot8 (eight complex
+MACs), ``K(K+1)/2`` entries a group, sent on czf_gmat_if in row-major order of the upper triangle.
 
-A row of H has ``NLANE`` = 8 lanes, the job's active antennas in mask order. The physical antenna
-of a lane matters only where czf_wprod places the coefficients in the weight word. czf_jobctl
-refuses a job of more than eight antennas, so the unit keeps the widths of release 1.4.0, and only
-the compare of a lane with Nt takes the 5-bit count of the 16-bit mask.
+The datapath has ``NLANE`` = 8 lanes. A job's frame ``F`` (section "Flow" of the specification) is
+8 for up to eight antennas and 16 for 9 to 16, and ``cfg.job.wide`` selects it. At ``F = 8`` a row
+of H is one beat of eight lanes, the job's active antennas in mask order. At ``F = 16`` it is two
+beats, compact antennas 0 to 7 in beat 0 and 8 to 15 in beat 1. The physical antenna of a lane
+matters only where czf_wprod places the coefficients in the weight word.
 
 Column input
 ------------
 
-czf_vcol_if carries one column a beat with its group, user and stream tags and first and last
-flags. Columns of a group come in stream order, and two beats are always at least eight cycles
-apart (czf_givens sends one column every eight cycles). Each column is conjugated, masked to Nt
-antennas and registered, then written in the same cycle into the H skew buffer and into a small
-RAM of the current group's rows.
+czf_vcol_if carries one beat of a column a cycle with its group, user, stream and beat tags and
+first and last flags. Columns of a group come in stream order. At ``F = 8`` two columns are always
+at least eight cycles apart. At ``F = 16`` a column is beat 0 followed by beat 1 in the next
+cycle, and the beats 0 of two columns are at least 16 cycles apart. Each beat is conjugated, its
+lane ``a`` is zeroed when ``8 beat + a`` is at or above Nt, and it is registered, then written in
+the same cycle into the H skew buffer and into the current group's rows of its beat.
 
 While ``cfg.job.sel`` is set, in the passes of a selection job, the unit ignores every column and
 every SNR item. The same beats reach czf_sel, which stores the sample groups. No row is written,
@@ -37,7 +39,7 @@ the gate covers every beat of the pass.
      - meaning
    * - ``valid``
      - 1
-     - one column in this cycle
+     - one beat of a column in this cycle
    * - ``grp``, ``grp_first``, ``grp_last``
      - 10, 1, 1
      - group, and the job's first and last group
@@ -47,57 +49,82 @@ the gate covers every beat of the pass.
    * - ``stream``
      - 3
      - stream index ``k``, the row of H
+   * - ``beat``
+     - 1
+     - compact antennas 8 to 15, only at ``F = 16``
    * - ``first``, ``last``
      - 1, 1
-     - stream 0 and stream ``K-1`` of the group
+     - beat 0 of stream 0, and the last beat of stream ``K-1`` of the group
    * - ``data``
      - 8 x 50
-     - rows of the column for active antennas 0 to Nt-1, zero above, real part in the low half
+     - the beat's active antennas in mask order, zero from Nt, real part in the low half
 
 Entries
 -------
 
-When the group's last column is in, the entries are issued one a cycle in row-major order. Each
-issue reads row ``c`` from the current-group RAM. On a diagonal entry the same read also loads row
-``r`` into a register, which serves the rest of row ``r`` of G, so one read a cycle is enough. The
-dot product is ``H[r] · conj(H[c])``, and ``λ_r`` of the entry's row is then added to the real part
-by one adder. Off the diagonal the adder adds +0, which returns the dot product unchanged, so every
-entry has the same path.
+When the group's last beat is in, the entries are issued in row-major order, one a cycle at
+``F = 8`` and one every two cycles at ``F = 16``. An entry reads row ``c`` of the current group,
+beat 0 and then beat 1 in the next cycle at ``F = 16``. On a diagonal entry the same reads also
+load row ``r`` into the pivot register, which has one 400-bit half a beat and serves the rest of
+row ``r`` of G, so one read a cycle is enough. The dot product is ``H[r] · conj(H[c])``, and
+``λ_r`` of the entry's row is then added to the real part by one adder. Off the diagonal the adder
+adds +0, which returns the dot product unchanged, so every entry has the same path.
+
+At ``F = 16`` czf_cdot8 computes the tree of beat 0 and then that of beat 1 on consecutive
+cycles. The first is held in a register, and one complex add forms
+``T16 = add(T8(beat 0), T8(beat 1))`` before the λ adder, as the specification's section "Float
+format" defines the sums over antennas. Both trees and the beat add count for the overflow flag.
 
 Row ``c`` is conjugated before the operand register and czf_cdot8 runs with ``conj_b`` clear. The
 negation is the same ``fp_neg`` that czf_cmul would apply, so the bits are those of ``conj_b`` set,
 but the multipliers see both operands straight from registers.
 
-The next group's row ``c`` can only arrive eight cycles after its stream ``c-1``, which is after
-the last read of the current group's row ``c`` in every K, so the current-group RAM needs only
-eight rows.
+The current group's rows are kept in two arrays of 8 x 400 bits, one a beat, which the RAM wrapper
+builds from flops. A single array of 16 rows would exceed the flop limit and go to macros. The next
+group's row ``c`` can only arrive ``F`` cycles after its stream ``c-1``, which is after the last
+read of the current group's row ``c`` in every K, so each array needs only eight rows.
 
 Output delay ring
 -----------------
 
-Entries leave through a 64-entry ring that is written every cycle and read a fixed distance
-behind, ``37 - K(K+1)/2`` cycles (36 at K = 1, 1 at K = 8). This puts the last entry of every
-group at the same distance from the last column, whatever K is, so the job time stays linear in
-P. After a reset or a flush the ring output is held off for 64 cycles, until every entry has been
-rewritten.
+Entries leave through a 128-entry ring that is written every cycle and read a fixed distance
+behind. The distance is ``37 - K(K+1)/2`` at ``F = 8`` (36 at K = 1, 1 at K = 8) and
+``2(37 - K(K+1)/2) - 1`` at ``F = 16`` (71 at K = 1, 1 at K = 8), which puts the last entry of
+every group at the same distance from the last column, whatever K is, so the job time stays
+linear in P. The largest distance, 71, sets the depth. After a reset or a flush the ring output is
+held off until all 128 entries have been rewritten.
 
-.. list-table:: Pipeline, last column in cycle t, entry e of E = K(K+1)/2
+.. list-table:: Pipeline, last beat in cycle t, entry e of E = K(K+1)/2
    :header-rows: 1
-   :widths: 22 78
+   :widths: 22 22 56
 
-   * - cycle
+   * - ``F = 8``
+     - ``F = 16``
      - work
    * - t + 1
-     - conjugated row written to the skew buffer and the current-group RAM
+     - t + 1
+     - conjugated row written to the skew buffer and the current group's rows
    * - t + 2 + e
-     - row ``c`` read, row ``r`` register loaded on the diagonal
+     - t + 2 + 2e + b
+     - row ``c`` (beat ``b``) read, pivot register loaded on the diagonal
    * - t + 4 + e
+     - t + 4 + 2e + b
      - operands into czf_cdot8 (row ``c`` conjugated), and ``λ_r`` or +0 into the adder's delay
    * - t + 18 + e
-     - dot product into the λ adder
+     - t + 18 + 2e + b
+     - tree out of czf_cdot8, into the λ adder at ``F = 8``, beat 0 into its hold register at
+       ``F = 16``
+   * -
+     - t + 19 + 2e
+     - held beat 0 and beat 1 into the beat adder
+   * -
+     - t + 22 + 2e
+     - beat sum into the λ adder
    * - t + 21 + e
+     - t + 25 + 2e
      - entry written into the ring
    * - t + 60 - E + e
+     - t + 100 - 2E + 2e
      - entry on czf_gmat_if
 
 Latency and rate
@@ -105,42 +132,55 @@ Latency and rate
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 34 16 16 34
 
    * - span
-     - cycles
+     - ``F = 8``
+     - ``F = 16``
      - derivation
-   * - last column to last G entry
+   * - last beat to last G entry
      - 59
-     - 21 to the ring + (E - 1) + (37 - E) in the ring + 2 (read and output register)
-   * - last column to first G entry
+     - 98
+     - to the ring, ``E - 1`` or ``2(E - 1)`` for the entries, the ring distance, then 2 (read and
+       output register)
+   * - last beat to first G entry
      - ``60 - K(K+1)/2``
-     - the entries of a group leave on consecutive cycles
+     - ``100 - K(K+1)``
+     - entries leave on consecutive cycles, or every other cycle at ``F = 16``
    * - group's first angle beat to last G entry
      - ``2P + 149``
-     - ``2P + 90`` in czf_givens, then 59
+     - ``2P + 237``
+     - ``2P + 90`` or ``2P + 139`` in czf_givens, then 59 or 98
 
-A group needs ``K(K+1)/2`` cycles of the dot product (36 at K = 8), never more than its period
-``P = 8K``, so the unit keeps up with one group every P cycles in every mode.
+A group needs ``K(K+1)/2`` cycles of the dot product at ``F = 8`` and ``K(K+1)`` at ``F = 16``
+(36 and 72 at K = 8), never more than its period ``P = F K``, so the unit keeps up with one group
+every P cycles in every mode.
 
 H skew buffer
 -------------
 
-H stays in a 1R1W RAM of 16 group slots of eight 400-bit rows (128 x 400 bits). Slot
-``grp mod 16`` row ``k`` holds row ``k`` of the group. czf_wprod reads a row by group and row on
-czf_hrow_if and gets it ``HROW_LAT = 2`` cycles later (RAM read and output register). Rows at and
-above Nt antennas read as zero.
+H stays in a 1R1W RAM of 16 group slots of eight rows of two beats (256 x 400 bits). Slot
+``grp mod 16``, row ``k``, beat ``b`` holds that beat of row ``k`` of the group, and a job at
+``F = 8`` uses beat 0 only. czf_wprod reads a beat by group, row and beat (``rd_beat``, 0 at
+``F = 8``) on czf_hrow_if and gets it ``HROW_LAT = 2`` cycles later (RAM read and output
+register). Lanes at and above Nt antennas read as zero.
 
-A group's H must stay readable from its last G entry until 8 group periods later. Following
-"System-on-Chip Architectures, 11 Systolic arrays", section 11.3.5 (Queues), the slot count is
-``Q = (t2 - t1 + τ) / α`` with ``t1`` the write of the group's first row, 8(K-1) - 1 cycles
-before the last column, ``t2`` the last G entry plus 8P, ``τ = HROW_LAT = 2`` and ``α = P``:
+A group's H must stay readable from its last G entry until 8 group periods later, at both frames.
+Following "System-on-Chip Architectures, 11 Systolic arrays", section 11.3.5 (Queues), the slot
+count is ``Q = (t2 - t1 + τ) / α`` with ``t1`` the write of the group's row 0 (beat 0), ``t2`` the
+last G entry plus 8P, ``τ = HROW_LAT = 2`` and ``α = P``. Row 0 is written ``F(K-1) - 1`` cycles
+before the last beat at ``F = 8`` and ``F(K-1)`` at ``F = 16``, so
 
-``Q = (8(K-1) - 1 + 59 + 8P + 2) / P = (9P + 52) / P``
+* at ``F = 8``, ``Q = (P - 9 + 59 + 8P + 2) / P = (9P + 52) / P``, 10 slots at K = 8 and 16 at
+  K = 1 (15.5), and
+* at ``F = 16``, ``Q = (P - 16 + 98 + 8P + 2) / P = (9P + 84) / P``, 10 slots at K = 8 and 15 at
+  K = 1 (14.25),
 
-That is 10 slots at K = 8 and 16 at K = 1 (15.5), so 16 slots cover every mode. In time, a
-group's rows stay for ``15P - 50`` cycles after its last G entry when groups come back to back,
-which is 910 cycles at K = 8 and 70 at K = 1, against 8P = 512 and 64.
+so 16 slots cover every mode. In time, when groups come back to back, a group's row 0 is
+overwritten ``15P - 50`` cycles after its last G entry at ``F = 8`` and ``15P - 82`` at
+``F = 16``. That is 910 and 70 cycles at K = 8 and K = 1 for ``F = 8``, against 8P = 512 and 64,
+and 1,838 and 158 for ``F = 16``, against 1,024 and 128. Beat ``b`` of row ``r`` is written, and
+overwritten, ``F r + b`` cycles after row 0, so it stays that much longer.
 
 Row lambda
 ----------
@@ -188,24 +228,29 @@ still holds the previous job's values, so a copy taken at the start would be wro
 Overflow
 --------
 
-The overflow of czf_cdot8 and of the λ adder, for valid entries only, sets ``cfg.gram_overflow``,
-which is cleared at ``cfg.start``. In an MMSE job that is not SU, the overflow of a row's
-conversion sets it too.
+The overflow of czf_cdot8 (each beat's tree), of the beat add and of the λ adder, for valid entries
+of a job that is not SU, sets ``cfg.gram_overflow``, which is cleared at ``cfg.start``. In an MMSE
+job that is not SU, the overflow of a row's conversion sets it too.
 
 Checker
 -------
 
 czf_gram_check is bound into the unit and asserts:
 
-* columns come at least eight cycles apart, in stream order from 0, with the last flag on stream
-  ``K-1``, and a group's rows are complete only when the previous group has finished issuing;
-* entries leave in row-major order of the upper triangle on consecutive cycles of one group, with
-  the last flag on ``(K-1, K-1)``;
-* the last entry leaves exactly 59 cycles after the group's last column, and never without one,
-  outside the passes of a selection job;
+* columns come in stream order from 0, with the last flag on the last beat of stream ``K-1``, and
+  a group's rows are complete only when the previous group has finished issuing;
+* at ``F = 8`` no beat 1 comes and columns are at least eight cycles apart, and at ``F = 16``
+  every beat 0 is followed in the next cycle by beat 1 of the same stream and group, beat 1 comes
+  only then, and the beats 0 of two columns are at least 16 cycles apart;
+* an entry reads its row in one cycle at ``F = 8``, and beats 0 and 1 on consecutive cycles at
+  ``F = 16``;
+* entries leave in row-major order of the upper triangle, on consecutive cycles of one group at
+  ``F = 8`` and every other cycle at ``F = 16``, with the last flag on ``(K-1, K-1)``;
+* the last entry leaves exactly 59 cycles (``F = 8``) or 98 cycles (``F = 16``) after the group's
+  last beat, and never without one, outside the passes of a selection job;
 * in a selection pass, no column is taken, no G entry leaves and no λ is converted or valid;
 * every czf_hrow_if read names a group whose rows are still in their slot (the checker keeps the
-  group written into each slot), and a row below K;
+  group written into each slot), a row below K, and beat 0 at ``F = 8``;
 * each header-step item has 1 to 4 streams and starts at the row after the previous item's last,
   the last item ends at row K-1, and no item follows it in the job;
 * each row below K is converted once a job, in row order, with the last flag on row K-1;

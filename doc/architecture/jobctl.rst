@@ -89,10 +89,11 @@ held job and are ORed into the mode flag of the first stage, so ``BAD_MODE`` kee
 bit clear is never refused for its limits.
 
 The mode checks take the whole 16-bit mask and its count ``nt`` (0 to 16), and the ``K > Nt`` and
-``Nc(u) > Nt`` tests compare in 5 bits. A job whose mask has more than eight antennas
-(``SOUND_ANT_MAX``) fails ``BAD_MODE``, because the sounding units carry eight lanes. The test sits
-in the first stage with the other mode tests, so ``CHECK_LAT`` stays 6, and any eight of the
-sixteen antennas pass it.
+``Nc(u) > Nt`` tests compare in 5 bits. The count is also compared with ``SOUND_ANT_MAX`` in the
+first stage with the other mode tests. ``SOUND_ANT_MAX`` is 16, so every mask of 1 to 16 antennas
+passes. czf_regs stages the job's frame with its word: ``wide`` (``F = 16``) is set when Nt is
+above 8, and the period is ``P = F K``. The field pairs of the job's users are compared with that
+``P``.
 
 Where the specification is silent we chose the following.
 
@@ -122,12 +123,14 @@ nothing for the next job. czf_unpack then reads one user a cycle and raises ``cf
 Group slots
 -----------
 
-The slot timer is loaded at the grant so that the first slot falls ``T0 = 640`` cycles after the
-grant cycle, and every following slot ``P = 8K`` cycles after the previous one. In a slot cycle the
-token issues if ``cfg.grp_data_ready`` is high in that cycle, and for group 0 only if
+The slot timer is loaded at the grant so that the first slot falls ``T0`` cycles after the grant
+cycle, and every following slot ``P = F K`` cycles after the previous one. ``T0`` is 640 at
+``F = 8`` and ``T0_WIDE`` = 896 at ``F = 16``. The longer wait is one more memory round trip, so
+that every user's third burst is in before the slot of group 1 whatever its group bits. In a slot
+cycle the token issues if ``cfg.grp_data_ready`` is high in that cycle, and for group 0 only if
 ``cfg.hdr_done`` is high as well. Otherwise the slot is skipped, counted in the job and pulsed to
-czf_regs. ``grp_first`` and ``grp_last`` come from the group counter and
-``Ngroups - 1``, and no token issues after the last group.
+czf_regs. ``grp_first`` and ``grp_last`` come from the group counter and ``Ngroups - 1``, and no
+token issues after the last group.
 
 End of a job
 ------------
@@ -231,9 +234,10 @@ the table, as in the sounding checks.
    * - t
      - take
    * - t + 1
-     - walk reads candidate 0, job-wide mode flags registered (SU, mask zero, ``Nt > 8``,
-       ``K_LIMIT > Nt``), and czf_regs registers ``s_last`` and its table flag (samples not
-       increasing, ``SEL_ALPHA2`` and ``SEL_MIN_METRIC``) from the job's sample count
+     - walk reads candidate 0, job-wide mode flags registered (SU, mask zero,
+       ``Nt > SOUND_ANT_MAX``, ``K_LIMIT > Nt``), and czf_regs registers ``s_last`` and its table
+       flag (samples not increasing, ``SEL_ALPHA2`` and ``SEL_MIN_METRIC``) from the job's sample
+       count
    * - t + 2 + c
      - candidate registered, pass packing, stream count, ``Nc(c) > Nt``
    * - t + 3 + c
@@ -273,18 +277,19 @@ fills the next one, at least ``T0`` cycles before it is needed.
    * - ``users``, ``addr``, ``len``, ``layout``, ``nc``, ``first_stream``
      - the pass's candidates in order, streams counted from 0 in the pass
    * - ``k``, ``period``
-     - the pass's streams and ``8K``
+     - the pass's streams and ``P = F K``, with the frame of the selection job
    * - ``ngroups``
      - ``s_last + 1``
    * - ``mmse``
      - the SNR weighting bit
    * - ``su``, ``frobenius``, ``limit``, ``bank``
      - clear
-   * - ``sel``, ``sel_job``, ``ant_mask``, ``nt``, ``tsf``, ``id``
+   * - ``sel``, ``sel_job``, ``ant_mask``, ``nt``, ``wide``, ``tsf``, ``id``
      - those of the selection job
 
 The word is loaded into the job registers in the pass's first cycle, which plays the role of a
-grant. In that cycle the slot timer is loaded with ``T0 - 1`` and the header token is owed, and
+grant. In that cycle the slot timer is loaded with ``T0 - 1``, with the ``T0`` of the job's frame,
+and the header token is owed, and
 ``cfg.start`` follows in the next cycle, exactly as after a grant. Pass 0 starts in GRANT, with
 ``sel.start``, and every later pass in RUN in the cycle after ``sel.pass_stored``. Each pass start
 gives ``sel.pass_start`` with the pass's first candidate, candidate count and first global stream.
@@ -320,9 +325,9 @@ czf_jobctl_check is bound into czf_jobctl. It asserts:
   job every layout of the candidates that its walk has read;
 * a job one of whose users names a layout with ``layout_overlong`` ends ``BAD_LAYOUT`` unless it
   fails ``BAD_MODE``;
-* a job with a zero mask or more than eight antennas ends ``BAD_MODE``, and so does one whose K,
-  the streams of one of its users, or for a selection job ``K_LIMIT``, pass the count of all 16
-  mask bits, and ``nt`` of every job in the engine that was not flushed is that count;
+* a job with a zero mask or more than ``SOUND_ANT_MAX`` antennas ends ``BAD_MODE``, and so does one
+  whose K, the streams of one of its users, or for a selection job ``K_LIMIT``, pass the count of
+  all 16 mask bits, and ``nt`` of every job in the engine that was not flushed is that count;
 * no ``disp_req`` and no push before ``CHECK_LAT``, and at ``CHECK_LAT`` exactly one of them (or a
   full FIFO);
 * a grant only with a request, the request held until grant or abort and dropped after the grant,
@@ -338,7 +343,12 @@ czf_jobctl_check is bound into czf_jobctl. It asserts:
 * the header token once for each grant, never in the start cycle or after the job's end, only with
   group 0 ready, in the first such cycle, and before group 0's token, and a job ending well has had
   it;
-* the first slot ``T0`` after the grant and each later slot ``P`` after the previous one, a token
+* every job in the engine that was not flushed has ``wide`` set exactly when more than eight
+  antennas are masked and, with K of at most 8, ``P = F K``;
+* a job whose field pairs exceed its ``P`` ends ``BAD_LAYOUT`` unless it fails ``BAD_MODE``, and
+  the pairs of every job that starts fit in its ``P``;
+* the first slot ``T0`` of the job's frame after the grant and each later slot ``P`` after the
+  previous one, a token
   exactly in a slot with data ready (and for group 0 the header step done), groups in order with
   correct first and last flags, and no token outside a running job;
 * a slot without a token is counted as skipped in the next cycle, and no other cycle is;
@@ -358,12 +368,12 @@ czf_jobctl_check is bound into czf_jobctl. It asserts:
   table;
 * passes in order, each on an idle reader, at most six, each with the first candidate,
   candidate count and first stream that the checker's own packing of the table gives, and a job
-  word at ``cfg.start`` with those users, ``K``, ``P = 8K``, ``Ngroups = s_last + 1``, MMSE equal
+  word at ``cfg.start`` with those users, ``K``, ``P = F K``, ``Ngroups = s_last + 1``, MMSE equal
   to SNR weighting and SU, Frobenius and limit clear;
-* ``sel.pass_stored`` exactly ``SEL_STORE - 1 = 103 + 2P`` cycles after the slot of the pass's
-  last group, and each later pass, or ``sel.iterate`` after the last, one cycle after it,
-  the job word stable between pass starts, the push with ``OK`` one cycle after ``sel.done``, and
-  ``cfg.flush`` with ``sel.flush`` one cycle after an error beat or an abort in a pass or in the
-  iterations;
+* ``sel.pass_stored`` exactly ``SEL_STORE - 1`` cycles (``103 + 2P`` at ``F = 8``, ``152 + 2P`` at
+  ``F = 16``) after the slot of the pass's last group, and each later pass, or ``sel.iterate`` after
+  the last, one cycle after it, the job word stable between pass starts, the push with ``OK`` one
+  cycle after ``sel.done``, and ``cfg.flush`` with ``sel.flush`` one cycle after an error beat or an
+  abort in a pass or in the iterations;
 * the choice of ``sel`` in the result of a selection job that ends ``OK``, and zero in every other
   result.

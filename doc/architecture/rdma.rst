@@ -77,8 +77,9 @@ at the contract limit, one waiting for an outstanding slot and one for the burst
    * - total, taken as ``t2 - t1 = 600``
      - 565
 
-This gives ``Q(P) = ceil((600 + P) / P)`` groups, that is 76, 39, 26, 20, 16, 14, 12 and 11 groups
-for K = 1 to 8. A user gets
+This gives ``Q(P) = ceil((600 + P) / P)`` groups with ``P = F K``. That is 76, 39, 26, 20, 16, 14,
+12 and 11 groups for K = 1 to 8 at ``F = 8``, and 39, 20, 14, 11, 9, 8, 7 and 6 at ``F = 16``. A
+user gets
 
 ``S(u) = H(u) + 2 * ceil(Q(P) * GROUP_BITS(u) / 256)`` words,
 
@@ -88,7 +89,8 @@ full, so any group of up to ``S - 15`` words is always reached and the reader ne
 slice.
 
 Under the job-time conditions of the specification (``sum of GROUP_BITS <= 24 P``) the slices
-need at most ``8 * 34 + 11 * 1536 / 128 = 404`` words, at K = 8 with eight users. We build 512.
+need at most ``8 * 34 + 11 * 1536 / 128 = 404`` words at ``F = 8`` and
+``8 * 34 + 6 * 3072 / 128 = 416`` at ``F = 16``, at K = 8 with eight users. We build 512.
 Layouts outside those conditions may need more. The plan then falls back to equal slices of 512,
 256, 128 or 64 words for 1, 2, 3 to 4 and 5 to 8 users, which still hold group 0 and a burst. Such
 a job stays exact and may skip group slots.
@@ -96,18 +98,19 @@ a job stays exact and may skip group slots.
 The fallback is reached by jobs that pass every dispatch check. Group 0 never needs more than 17
 words and the plan halves ``group 0 words + 16`` into rows rounding down, so the head part is
 always 16 rows (32 words), and the fallback is taken exactly when the sum over users
-of ``32 + 2 * ceil(Q(P) * GROUP_BITS(u) / 256)`` is above 512. One single-stream user with
-``GROUP_BITS`` of 809 or more reaches it (a group of mostly skipped bits is a legal layout), and
-so do eight single-stream users with ``GROUP_BITS`` of 373 or more each. The specification gives
-this rule, and that such a job ends ``OK`` with a job time of the formula plus ``P`` for each
-skipped slot.
+of ``32 + 2 * ceil(Q(P) * GROUP_BITS(u) / 256)`` is above 512. At ``F = 8`` one single-stream user
+with ``GROUP_BITS`` of 809 or more reaches it (a group of mostly skipped bits is a legal layout),
+and so do eight single-stream users with ``GROUP_BITS`` of 373 or more each. At ``F = 16`` one user
+never reaches it, and eight single-stream users do with ``GROUP_BITS`` of 683 or more each. The
+specification gives this rule, and that such a job ends ``OK`` with a job time of the formula plus
+``P`` for each skipped slot.
 
 Plan
 ----
 
 czf_rdma_plan walks the eight users one a cycle from the cycle after ``cfg.start`` and computes
 the extents above, the lead product ``Q(P) * GROUP_BITS`` and the slice sizes in a three-stage
-pipeline. The slice bases are a running sum. The fit check follows the last user, and
+pipeline. ``Q(P)`` comes from a constant table indexed by ``P / 8``, which covers both frames. The slice bases are a running sum. The fit check follows the last user, and
 ``report.part_valid`` rises 12 cycles after ``cfg.start``.
 
 Burst choice
@@ -230,4 +233,6 @@ czf_rdma_check is bound into czf_rdma and asserts:
 * for every user of a running job, requested words in use never exceed the slice, written words
   never exceed requested words, and released words never exceed written words;
 * slices are even, at least 32 words, in order without overlap, and fit the 512 words, and every
-  write lands inside its slice.
+  write lands inside its slice;
+* each user's slice is ``32 + 2 * ceil(Q(P) * GROUP_BITS(u) / 256)`` words, with ``Q(P)`` worked
+  out by the checker from the job's ``P``, or the equal slice when those sizes do not fit.

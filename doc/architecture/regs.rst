@@ -93,7 +93,8 @@ The staging registers are reset to zero, except ``JOB_GAIN`` and the sixteen ``J
 words, which reset to 1.0. The job's 16-bit antenna mask is ``JOB_ANT_HI`` (7:0) above ``JOB_MODE``
 (7:0), held as one field that each register writes half of. czf_regs_jobs derives the fields of
 ``job_t`` from them one cycle later: ``users``, ``nc`` of every user, ``nt`` as the popcount of the
-16-bit mask (5 bits, 0 to 16), ``k`` as the sum of ``nc`` over the job's users, ``period = 8k`` and
+16-bit mask (5 bits, 0 to 16), ``k`` as the sum of ``nc`` over the job's users, ``wide`` when ``nt``
+is above 8, ``period = F k`` with the frame ``F`` of 16 when ``wide`` is set and 8 otherwise, and
 ``first_stream`` as the running sum of ``nc``. A sum above 15 is held at 15 so that the dispatch
 check still sees it above eight. A doorbell comes at least two cycles after the last staging write
 (setup and access), so it always sees settled values.
@@ -303,8 +304,8 @@ Release 1.5.0 adds ``JOB_ANT_HI`` at 0x240, the limits of antennas 8 to 15 at
   bits.
 * A layout has up to 128 entries (section Descriptor table). The field count is stored in 8 bits,
   so a count above 128 is held as written and refused at dispatch.
-* czf_regs does not judge the antenna count. czf_jobctl refuses a job of more than eight antennas
-  with ``BAD_MODE`` until the sounding path takes sixteen.
+* czf_regs does not judge the antenna count. A job of 9 to 16 antennas is staged with ``wide`` set
+  and ``period = 16k``.
 
 Tone-map slots
 --------------
@@ -400,7 +401,7 @@ czf_regs_check is bound into czf_regs. It asserts:
 * register values: the checker keeps ``JOB_MODE``, the ``JOB_ANT_LIMIT`` words and every layout
   register from the accepted writes, masked to the fields of the register map. Reads of them
   return that copy, ``layout_cfg`` holds its fields, a queued job carries its SU, Frobenius, MMSE
-  and limit bits and the sixteen limits of its doorbell cycle, and ``VERSION`` reads 0x00010500;
+  and limit bits and the sixteen limits of its doorbell cycle, and ``VERSION`` reads 0x00020000;
 * upper antennas: the checker keeps ``JOB_ANT_HI`` and the limits of antennas 8 to 15 from the
   accepted writes, reads return them, every word of 0x240 to 0x27F other than these raises
   ``APB_DECODE``, and a queued job carries ``JOB_ANT_HI`` (7:0) above ``JOB_MODE`` (7:0) of its

@@ -91,11 +91,11 @@ A φ field of width ``b`` and code ``k`` becomes ``(2k + 1) << (9 - b)`` and a �
 9:7. Entry ``2j+1`` of the last pair of a layout with an odd field count is not a field and is
 ignored.
 
-The row on czf_angle_if is 3 bits, a lane of the sounding path, so we drop bit 3 of the entry's
-4-bit row. czf_jobctl refuses every job of more than eight antennas, so an entry with a row of 8
-or above names an angle outside its user's ``(Nt, Nc)``. It lands on the row 8 below, in that
-user's own angle set, and the specification leaves that user's weights undefined and no other
-user's. The row tag grows to 4 bits with the sounding path at sixteen antennas.
+The row on czf_angle_if is the entry's whole 4-bit row, so rows 8 to 15 of a job of 9 to 16
+antennas reach czf_givens unchanged. The descriptor table refuses other rows on write (φ rows
+above 14, a φ column above its row, a ψ column at or above its row). An entry with a row at or
+above Nt names an angle outside its user's ``(Nt, Nc)``, and the specification leaves that user's
+weights undefined and no other user's.
 
 Header step
 -----------
@@ -189,6 +189,7 @@ czf_unpack_check is bound into czf_unpack and asserts:
   and the group's first beat, of user 0, leaves exactly 10 cycles after its token;
 * angle indices are not zero, ψ indices lie in the first quarter, φ codes are at most 9 bits and ψ
   codes at most 7, and no entry of type 3 is used;
+* φ rows are at most 14 with the column at most the row, and ψ columns lie below the row;
 * every descriptor read names a pair whose first entry lies below the field count of its layout,
   which may reach 128;
 * buffer reads stay inside the user's slice;
