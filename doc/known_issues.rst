@@ -1,7 +1,7 @@
 Known issues
 ============
 
-This is the list of release 1.5.0. Every item is a missed target, a check that is not run, a
+This is the list of release 2.0.0. Every item is a missed target, a check that is not run, a
 failing test or a weakness found by review. Each has its reason and its best figure where there is
 one. None of them is a data corruption, a hang or a missing feature.
 
@@ -11,30 +11,19 @@ one. None of them is a data corruption, a hang or a missing feature.
 
    * - item
      - reason and status
-   * - Jobs of more than 8 antennas are refused
-     - The block drives 16 transmit chains, but the sounding path carries eight lanes, so a job uses
-       at most 8 of the chains, any 8 of them. czf_jobctl refuses a weight job whose mask has more
-       than 8 antennas, and a selection job on more than 8, with ``BAD_MODE``
-       (``wide_bad_mode_nt``, ``wide_sel_bad_mode_nt``). The tone path, the weight memory, the
-       registers and the TX-vector checks work on all 16. Jobs of 9 to 16 antennas wait for the
-       sounding path at 16 antennas.
-   * - Review findings 41 and 42 wait for the sounding path
-     - Finding 41: the descriptor row has 4 bits and the write check takes φ rows up to 14 and ψ
-       rows up to 15 (``wide_desc_entries``), but the row tag of czf_angle_if and the angle store
-       of czf_givens keep 3 bits, and czf_unpack drops bit 3 of the row. An entry with a row of 8 or
-       above names an angle outside every job that can run, so it can change only its own user's
-       angles, which the specification leaves undefined, and never another user's or the job time.
-       The 16-antenna job with φ(14,3) and ψ(15,3) has not run. Finding 42: the power ring of
-       czf_wprod_limit keeps 128 entries, enough at up to 8 antennas but not for a limited job at
-       16 antennas and K of 6 or more. Both rows of the design review stay open until the sounding
-       path takes 16 antennas.
-   * - No 16-antenna accuracy sets
-     - ``make accuracy`` and ``make accuracy-rtl`` run their sets on 8 antennas. The 16-antenna sets
-       of the plan need jobs of 16 antennas, so no leakage figure is given for them. The jobs of
-       ``make accuracy-rtl`` use antennas 0 to 7 (mask 0xFF), so the upper half of the tone path and
-       spread masks are checked by the directed ``wide_`` cases only. ``ACCURACY_RTL_JOBS`` sets
-       how many of its runs go at once but not the jobs of its Verilator build, which follow
-       ``JOBS``.
+   * - 16-antenna accuracy sets hold no ill-conditioned group
+     - ``make accuracy`` and ``make accuracy-rtl`` run 16-antenna sets beside the 8-antenna ones:
+       10,000 groups of eight single-stream users on 16 antennas, 5,000 i.i.d. and 5,000 with
+       transmit correlation 0.7, as the 8-antenna sets split their 10,000. Eight streams on 16
+       antennas are well conditioned, and the worst condition number in the sets is 7.0 i.i.d. and
+       13.8 correlated, so they say nothing of groups near the condition number of 100 that the
+       plan names. The measured leakage is far inside the target (-60.7 dB and -56.5 dB at the
+       99th percentile at ``JOB_GAIN`` 1.25).
+   * - Saturation count of a 16-antenna word
+     - The count of saturated parts that czf_wprod gives for each word is 8 bits wide. A word of 16
+       antennas and 8 streams has 256 parts, so a word in which every part saturated would add 0
+       to ``RESULT_WEIGHT_SAT`` instead of 256. No test saturates a whole word, and a gain that
+       does so is far outside any use.
    * - Upper rows of a rewritten bank seen only through the mask
      - ``wide_bank_rewrite`` writes a bank with a job on antennas 8 to 15 and then with a job on 0
        to 7, and reads it. At the ports the upper antennas of the second job are masked, so a
@@ -43,18 +32,17 @@ one. None of them is a data corruption, a hang or a missing feature.
        this case.
    * - Descriptor entries 122 to 127 are reached by no job
      - A weight job of up to 8 antennas reads at most 84 entries of a layout (``wide_layout_tail``
-       reads entry 83), and a selection pass at most 122 (the same case reads entry 113). Entries
-       beyond those are tested by APB writes, reads and locks only.
-   * - Saturation count at 16 antennas
-     - The count of saturated parts of a word is 8 bits wide. A job of up to 8 antennas has at most
-       128 parts a word, so it cannot overflow now, but a word of 16 antennas has 256.
+       reads entry 83), and a selection pass at most 122 (the same case reads entry 113). The
+       ``f16_`` cases use 802.11 layouts, whose highest entry was not counted. Entries beyond
+       those are tested by APB writes, reads and locks only.
    * - Accuracy at the reset gain
      - ``make accuracy`` meets -40 dB at the 99th percentile with ``JOB_GAIN`` = 1.25 (-42.1 dB
-       i.i.d. with 70 saturated parts, -40.6 dB correlated with 25), but misses it at the reset
-       gain of 1.0 (-40.4 dB and -38.8 dB). The margin on the correlated set is under 1 dB.
-       ``make accuracy-rtl`` runs the same 10,000 groups through the RTL at both gains, and the
-       weights that come back through the tone path equal the model's, so its figures are the same
-       and it fails on the correlated set at the reset gain.
+       i.i.d. with 70 saturated parts, -40.6 dB correlated with 25), but misses it on 8 antennas at
+       the reset gain of 1.0 (-40.4 dB and -38.8 dB). The margin on the correlated set is under
+       1 dB. ``make accuracy-rtl`` runs the same 10,000 groups through the RTL at both gains, and
+       the weights that come back through the tone path equal the model's, so its figures are the
+       same and it fails on the correlated 8-antenna set at the reset gain. The 16-antenna sets
+       meet the target at both gains.
    * - Selection with unit weights rarely matches float64
      - The requirements set no target for user selection. ``make accuracy`` runs the bit-true
        selection and a float64 selection on the same reconstructed V over 100 sets of each setting
@@ -65,17 +53,20 @@ one. None of them is a data corruption, a hang or a missing feature.
        tie that the lowest index wins, where float64 picks by reconstruction noise. This is the rule
        as specified (interface specification, section Selection jobs, step 1), not a fault.
    * - Size of czf_sel
-     - czf_sel synthesizes to 208,565 cells inside the block (``make synth``), about 72% of
+     - czf_sel synthesizes to 244,598 cells inside the block (``make synth``), about 72% of
        czf_wprod, where the plan expected a third. Most of it is the row pipeline of czf_sel_dot and
-       czf_sel_update, which holds the 16 q rows and a 19-row delay in flops beside its complex
-       multipliers, and the row store takes eight macros because czf_ram_1r1w keeps two copies.
-       czf_sel is past the layout limit of 150,000 cells and is laid out by its seven parts.
+       czf_sel_update, which holds the q rows of both beats and a 23-row delay in flops beside its
+       complex multipliers (22,000 bits of flops in all, which the selection unit's designer found
+       smaller than the 96 macros that two-port RAMs of the same rows would take), and the row
+       store takes 16 macros because czf_ram_1r1w keeps two copies. czf_sel is past the layout
+       limit of 150,000 cells and is laid out by its seven parts.
    * - Pins of czf_jobctl, czf_unpack and czf_winterp_half
      - czf_jobctl reads the selection table through a registered port of czf_regs, one candidate a
-       cycle. It still takes the job word in and gives it out, 3,494 pins with the 16-bit mask and
-       the sixteen limits, more than the 3,104 places on the edge of a die at 40%, so it is laid out
-       at 30% utilization. czf_unpack, with 2,662 pins for 2,648 places, is laid out at 30% as
-       well. czf_winterp_half fits at 40% with 4,617 pins for 4,664 places, a margin of 47.
+       cycle. It still takes the job word in and gives it out, 3,498 pins with the 16-bit mask, the
+       frame bit and the sixteen limits, more than the 3,104 places on the edge of a die at 40%, so
+       it is laid out at 30% utilization. czf_unpack, with 2,666 pins for 2,648 places, is laid out
+       at 30% as well. czf_winterp_half fits at 40% with 4,617 pins for 4,664 places, a margin of
+       47.
    * - Selection cases rest on drawn channels and on the read order
      - The tie, floor, drop and stop cases of the selection draw channels until one meets the
        case's condition, up to 40 times, and the generator fails when none does, so another case
@@ -91,15 +82,58 @@ one. None of them is a data corruption, a hang or a missing feature.
        m004 changes which of the rotor's product overflow flags reach its output, and none of them
        can be raised by a V built from rotations and unit phases, and m018 changes a reset value that
        only enables a read whose data nothing takes. Neither is killed by a test or proved equivalent.
-   * - CI time on two cores
-     - ``.ci/run`` on a fresh clone of revision e040f0a with an empty ``HOME`` took 53.3 minutes on
-       two pinned cores of the development machine, against the limit of 90, and 16.9 minutes on all
-       eight. Release 1.4.0 took 87.5 minutes on two cores of an earlier machine; on this machine
-       revision 15ba230 of release 1.4.0 took 54.1 minutes and 1514b14 took 60.0, with one core idle
-       for about 26 minutes while a mutant build waited on the job server instead of the runner's
-       own free slot. The wider tone path makes each top-level run slower, and the counted build
-       runs about 2.3 times as slow as the plain one, so the margin on a slower two-core machine
-       is smaller than these figures suggest.
+   * - Equivalence proofs of m038, m048 and m063
+     - The three rows survive their tests and are accepted only when their proofs pass on their
+       copies. The proof harnesses of czf_regs_jobs and of czf_wprod_ctl with czf_wprod_limit
+       mirror the ports of those units, which changed for the frame of 16, and with the old
+       harnesses the proofs of m048 and m063 failed (new inputs left apart in the two copies) and
+       that of m038 was undecided in the six-core run of revision 4ca8d8a.
+   * - czf_gram has no unit testbench
+     - The two-beat entries of czf_gram at ``F = 16`` are checked at the top level by the ``f16_``
+       cases and its checker, and were compared with the model over about 120,000 entries on a
+       bench outside the project, which is not kept. An overflow of the add of the two beats' trees
+       alone, without an overflow in either tree, is raised by no test.
+   * - Overflow of the two-beat sums of czf_wprod
+     - The model gives one overflow flag for each residual entry and column power, covering both
+       trees and their add, while czf_wprod raises them in different cycles. The ``F = 16`` jobs of
+       the czf_wprod unit testbench therefore hold no overflow of those two sums, and the
+       generator refuses a group that would have one.
+   * - Groups of a 16-antenna job before the first three bursts
+     - At ``F = 16`` the job-time conditions drop the 8-antenna rule that a user's header and first
+       three groups fit two bursts (an 802.11 four-stream user on 16 antennas has 864 bits a
+       group), and ``T0`` grows to 896 so that a third round of reads lands before group 1's slot.
+       That the formula then holds for every layout under the conditions rests on that reasoning
+       and on runs with 256-cycle reads (``f16_job_u8s1_g1024``, and 12 jobs with four-stream
+       users, 1,024-bit headers and group bits at the limit, run outside the project while the
+       timing was designed), not on a proof over all layouts.
+   * - A malformed single-beat user at F = 16
+     - czf_givens writes rows 8 to 15 of a user's angle bank one cycle after rows 0 to 7. A user
+       whose report gives a single beat of angles, too few for any user on more than 8 antennas,
+       that ends right after the previous user, has its rows 0 to 7 write dropped so that the
+       previous user keeps its rows 8 to 15. Only that user's weights, which the specification
+       leaves undefined, are affected. The unit testbench tests it, no top-level case does.
+   * - F does not change a value of a job of up to 8 antennas
+     - ``T16`` over an all-zero second beat equals ``T8`` bit for bit, so the frame never changes a
+       word of a job of up to 8 antennas, and the 8-antenna cases cannot tell a wrong frame from a
+       right one by value. The ``f16_`` cases, the unit testbenches at ``F = 16`` and the model's
+       tests against a scalar reimplementation of ``T16`` are what check the frame.
+   * - Hold repair at its cap
+     - In the layouts of czf_sel_dot, czf_sel_rows, czf_jobctl, czf_rdma, czf_wprod_ctl and
+       czf_wprod_store the hold repair after clock tree synthesis stopped at its buffer cap. The
+       repair after global routing closed hold in each, with the smallest margins at the fast
+       corner in czf_wprod_limit (+17.5 ps) and czf_wprod_ctl (+22.1 ps).
+   * - CI time of release 2.0.0 on two and eight cores
+     - The timings of ``.ci/run`` on two and on eight cores of a fresh clone with an empty ``HOME``
+       were not taken on a revision of release 2.0.0 that passes. A fresh clone of revision
+       4ca8d8a ran on six cores of the development machine (``taskset -c 2-7``), with other work
+       on the machine, in 30.8 minutes (test 20.9, mutants 19.4, coverage 1.7), and failed only
+       on the stale coverage inputs and mutant rows that later commits correct. Release 1.5.0 took
+       53.3 minutes on two pinned cores and 16.9 on eight, and on this machine its revision 934329c
+       took 61.0 minutes on two cores while the machine was loaded. Release 2.0.0 adds 16
+       top-level cases (about two minutes of Verilator time in all, most of it in
+       ``f16_job_u8s1_g1024``) and six mutant rows on unit testbenches, and doubles the sounding
+       time of jobs of 9 to 16 antennas in the random cases, so its two-core time is expected
+       above that of release 1.5.0 but has not been measured.
    * - Mutant m061 is caught by a checker only
      - m061 swaps an add in the field-bit sum of czf_regs_tables. Its test ``err_bad_layout``
        fails through a bound checker of czf_regs, not at the ports: no case writes a layout of more
@@ -121,24 +155,22 @@ one. None of them is a data corruption, a hang or a missing feature.
        three is raised by any test. The unit testbench raises ``q(c)``, a row product, ``p(a)`` and
        ``r(a)`` each on its own.
    * - Ideal-clock slack of the float multiplier
-     - In the synthesized block (``make synth``) the second stage of czf_fmul shows negative slack
-       with ideal clocks and no buffering: -75 ps in czf_givens, -154 ps in czf_gram, -217 ps in
-       czf_wprod (in czf_wprod_fix) and -65 ps in czf_sel (in czf_sel_dot), while the worst such
-       path of czf_gj now ends at a RAM enable with +182 ps. None of these multipliers changed in
-       release 1.5.0, and the figures move from one synthesis to the next (-146, -119, -161, -139
-       and -157 ps in release 1.4.0). Every one of them meets both corners after layout (``make
-       pnr-UNIT``), so the figure is the pessimism of the ideal model on wide nets. No timing
-       exception is set.
+     - In the synthesized block (``make synth``) paths inside the multipliers show negative slack
+       with ideal clocks and no buffering: -51.5 ps in czf_wprod, -51.1 ps in czf_givens and
+       -17.3 ps in czf_gj. The figures move from one synthesis to the next (-75 ps in czf_givens,
+       -154 ps in czf_gram, -217 ps in czf_wprod and -65 ps in czf_sel in release 1.5.0). Every unit
+       meets both corners after layout (``make pnr-UNIT``), so the figure is the pessimism of the
+       ideal model on wide nets. No timing exception is set.
    * - Whole-block margin rests on the synthesis aim
-     - ``make synth`` meets 3,125 ps by 61 ps by its estimate of the layout. Synthesis sizes the
+     - ``make synth`` meets 3,125 ps by 59.9 ps by its estimate of the layout. Synthesis sizes the
        gates for 98.5% of the period (tool notes, section Synthesis and layout). With the RTL of
        release 1.2.0 and the whole period as the aim, the estimate was +3 ps, and the same path,
        from the column register of czf_seq into the products of czf_tone, came out between +3 and
        +32 ps from run to run, because synthesis trades spare time on that path for area. A copy
        of the column register for each antenna of czf_tone was tried and gave +4 ps, so it was not
-       kept. Release 1.5.0 keeps one copy for each antenna half of czf_tone, so that a column bit
-       drives the products of eight antennas as before, and the worst path is still this one. The layouts of units whose RTL did not change were synthesized before the aim was
-       set.
+       kept. One copy is kept for each antenna half of czf_tone, so that a column bit drives the
+       products of eight antennas, and the worst path is still this one. The layouts of units
+       whose RTL did not change were synthesized before the aim was set.
    * - Layout of czf_wmem
      - The weight memory is laid out as ``czf_wmem_layout`` with 64-word banks, 48 macros of the 96
        at full depth (one row of six in each of the eight arrays, by bank, group parity and antenna
@@ -151,15 +183,15 @@ one. None of them is a data corruption, a hang or a missing feature.
        and saturation OR of czf_tone are in no layout.
    * - Netlist runs
      - The netlist of ``make synth`` runs one top-level case (``interp_ng1`` by default) from a
-       random and from an unknown start, and the reset check. For release 1.3.0 the netlist also
-       ran ``limit_alternate_banks`` from both starts, for release 1.4.0 it ran ``sel_banks`` and
-       ``sel_alternate``, for release 1.5.0 it ran ``wide_interp_spread`` (masks 0x3C3C and 0xC003),
-       and earlier netlists ran ``mmse_alternate_banks``,
+       random and from an unknown start, and the reset check. For release 2.0.0 it ran
+       ``f16_interp`` (interpolated tones of a 16-antenna job) from both starts, for release 1.5.0
+       ``wide_interp_spread``, for release 1.4.0 ``sel_banks`` and ``sel_alternate``, for release
+       1.3.0 ``limit_alternate_banks``, and earlier netlists ran ``mmse_alternate_banks``,
        ``apb_read_timing``, ``interp_unwritten_next`` and ``job_u2s4_g1``. No other case has run
-       on a netlist, and no routed netlist has run a test. The two copies of the descriptor table keep their copy
-       tables across reset by design, so a netlist started from unknown values reads unknown
-       descriptor words until firmware writes them. These cases write the entries of the layouts
-       they use before their jobs.
+       on a netlist, and no routed netlist has run a test. The two copies of the descriptor table
+       keep their copy tables across reset by design, so a netlist started from unknown values
+       reads unknown descriptor words until firmware writes them. These cases write the entries of
+       the layouts they use before their jobs.
    * - One-cycle reset at power-up
      - The reset copies in czf_top start random in the random-start runs, so a unit whose copy is
        low in cycle 0 and high in cycle 1 is judged by its checker in cycle 1, before the reset has
