@@ -82,12 +82,14 @@ one. None of them is a data corruption, a hang or a missing feature.
        m004 changes which of the rotor's product overflow flags reach its output, and none of them
        can be raised by a V built from rotations and unit phases, and m018 changes a reset value that
        only enables a read whose data nothing takes. Neither is killed by a test or proved equivalent.
-   * - Equivalence proofs of m038, m048 and m063
-     - The three rows survive their tests and are accepted only when their proofs pass on their
-       copies. The proof harnesses of czf_regs_jobs and of czf_wprod_ctl with czf_wprod_limit
-       mirror the ports of those units, which changed for the frame of 16, and with the old
-       harnesses the proofs of m048 and m063 failed (new inputs left apart in the two copies) and
-       that of m038 was undecided in the six-core run of revision 4ca8d8a.
+   * - Equivalence harnesses follow the units by hand
+     - The proofs of m038, m048 and m063 run on harnesses that mirror the ports of czf_regs_jobs
+       and of czf_wprod_ctl with czf_wprod_limit, and the invariants of m038 name bit offsets of
+       the job word. The frame of 16 changed both, and the proofs failed (m048, m063) or were
+       undecided (m038) in the six-core run of revision 4ca8d8a until the harnesses were brought
+       to the new ports and offsets. A harness that misses a new input of its unit still
+       elaborates, so the next such change will again show as a failed or undecided proof rather
+       than as an error that names the port.
    * - czf_gram has no unit testbench
      - The two-beat entries of czf_gram at ``F = 16`` are checked at the top level by the ``f16_``
        cases and its checker, and were compared with the model over about 120,000 entries on a

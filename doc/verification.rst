@@ -1444,8 +1444,10 @@ with ``unit:givens`` and ``unit:sel``, and m067 and m068 with their drawn case
 ``job_u4s2_g1024``, where m069 survived. That case runs at ``F = 8`` with λ = 0, and the three
 rows of czf_wprod now name ``unit:wprod``, where all three are killed. In the six-core ``.ci/run``
 of revision 4ca8d8a, before the six rows, m050 and m055 did not find their lines, and the
-equivalence proofs of m038, m048 and m063 no longer passed on harnesses that mirror the old ports
-of czf_regs_jobs and czf_wprod_ctl (see the known issues).
+equivalence proofs of m038, m048 and m063 no longer passed on harnesses that mirrored the old
+ports of czf_regs_jobs and czf_wprod_ctl. With the harnesses brought to the new ports and the
+job word's new offsets, ``dv/mutants/equiv/equiv.py`` passes all three on the copies of that run
+(m048 and m063 in 36 and 37 s, m038 in 95 s), and m009 and m039 still pass.
 
 Continuous integration
 ----------------------

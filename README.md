@@ -173,7 +173,7 @@ section Results).
 | selection against a float64 selection on the same reconstructed V, 100 sets a setting (no target) | `make accuracy` | 8 antennas: same users in 47%, 49% and 38% with unit weights (correlation 0, 0.7, 0.9), 100%, 99%, 99% with SNR weights; 16 antennas: 50%, 58%, 46% and 100%, 100%, 98% |
 | line and branch coverage of `rtl/` | `make coverage` | 100% of lines (2,193 of 2,193) and 99.5% of branches (1,305 of 1,311), 173 of 173 cover points of the plan; the six missed branches are the `if` arms of czf_seq_txv that return from a function, which Verilator does not count |
 | formal proofs | `make formal` | 18 of 18 (16 unbounded proofs and 2 cover runs) |
-| mutants | `make mutants` | 58 rows; in the six-core run (52 rows), 42 killed, m009 and m039 proved equivalent, m004 and m018 waived; m050 and m055 did not find their moved lines (corrected since), and the proofs of m038, m048 and m063 failed on harnesses that mirror old ports (`doc/known_issues.rst`); the six new rows m064 to m069 were each killed in a run of their own |
+| mutants | `make mutants` | 58 rows; in the six-core run (52 rows), 42 killed, m009 and m039 proved equivalent, m004 and m018 waived; m050 and m055 did not find their moved lines, and the proofs of m038, m048 and m063 failed on harnesses that mirrored the old ports. Since then: the six new rows m064 to m069 and the moved rows were each killed in runs of `dv/mutants/run.py` on their ids, and the three proofs pass on the runner's copies of that run (`doc/verification.rst`, section Mutation tests) |
 | synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 1,416,199 cells, area 582,621 um2, +59.9 ps by the layout estimate, with gates sized for 98.5% of the period |
 | layout of every changed unit | `make pnr-UNIT`, `make pnr-table` | 26 of 26 units and parts laid out on this RTL route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (`syn/README.rst`); czf_tone_half, czf_winterp_half and czf_wmem_layout, whose RTL did not change, keep their layouts of release 1.5.0 |
 | netlist from unknown values: control outputs in and after reset | `make gate-reset` | 1,413 passed, 0 failed |
