@@ -124,18 +124,15 @@ one. None of them is a data corruption, a hang or a missing feature.
        czf_wprod_store the hold repair after clock tree synthesis stopped at its buffer cap. The
        repair after global routing closed hold in each, with the smallest margins at the fast
        corner in czf_wprod_limit (+17.5 ps) and czf_wprod_ctl (+22.1 ps).
-   * - CI time of release 2.0.0 on two and eight cores
-     - The timings of ``.ci/run`` on two and on eight cores of a fresh clone with an empty ``HOME``
-       were not taken on a revision of release 2.0.0 that passes. A fresh clone of revision
-       4ca8d8a ran on six cores of the development machine (``taskset -c 2-7``), with other work
-       on the machine, in 30.8 minutes (test 20.9, mutants 19.4, coverage 1.7), and failed only
-       on the stale coverage inputs and mutant rows that later commits correct. Release 1.5.0 took
-       53.3 minutes on two pinned cores and 16.9 on eight, and on this machine its revision 934329c
-       took 61.0 minutes on two cores while the machine was loaded. Release 2.0.0 adds 16
-       top-level cases (about two minutes of Verilator time in all, most of it in
-       ``f16_job_u8s1_g1024``) and six mutant rows on unit testbenches, and doubles the sounding
-       time of jobs of 9 to 16 antennas in the random cases, so its two-core time is expected
-       above that of release 1.5.0 but has not been measured.
+   * - CI time of release 2.0.0 on two cores
+     - ``.ci/run`` on a fresh clone of revision 43c5e40 with an empty ``HOME`` passed on all eight
+       cores of the development machine in 21.6 minutes (test 16.4, mutants 15.1, coverage 1.7),
+       180,512 passed and 0 failed. Its time on two pinned cores was not measured on a revision of
+       release 2.0.0 that passes. Release 1.5.0 took 53.3 minutes on two pinned cores and 16.9 on
+       eight, and its revision 934329c took 61.0 minutes on two cores while the machine was
+       loaded. Release 2.0.0 took 28% longer than release 1.5.0 on eight cores, and the same
+       growth on two cores would give about 68 to 78 minutes against the limit of 90, a margin
+       that a slower two-core machine could use up.
    * - Mutant m061 is caught by a checker only
      - m061 swaps an add in the field-bit sum of czf_regs_tables. Its test ``err_bad_layout``
        fails through a bound checker of czf_regs, not at the ports: no case writes a layout of more

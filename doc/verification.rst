@@ -1351,10 +1351,8 @@ Results
 -------
 
 The figures below come from ``make coverage`` with seed 1 over the 159 top-level cases and the five
-unit testbenches of release 2.0.0. They were taken in a ``.ci/run`` on six cores of a fresh clone of
-revision 4ca8d8a, whose coverage step then failed on three exclusions that still named the old
-text of czf_rdma_plan and on a cover-point prefix in this plan; with both corrected as committed,
-``make coverage`` was run again on that run's data. The data of 164 runs was merged.
+unit testbenches of release 2.0.0, in the eight-core ``.ci/run`` of revision 43c5e40. The data of
+164 runs was merged.
 
 .. list-table::
    :header-rows: 1
@@ -1447,7 +1445,9 @@ of revision 4ca8d8a, before the six rows, m050 and m055 did not find their lines
 equivalence proofs of m038, m048 and m063 no longer passed on harnesses that mirrored the old
 ports of czf_regs_jobs and czf_wprod_ctl. With the harnesses brought to the new ports and the
 job word's new offsets, ``dv/mutants/equiv/equiv.py`` passes all three on the copies of that run
-(m048 and m063 in 36 and 37 s, m038 in 95 s), and m009 and m039 still pass.
+(m048 and m063 in 36 and 37 s, m038 in 95 s), and m009 and m039 still pass. In the eight-core
+``.ci/run`` of revision 43c5e40 the table ran 51 killed, five proved equivalent (m009, m038,
+m039, m048 and m063), two waived and none open.
 
 Continuous integration
 ----------------------

@@ -139,15 +139,12 @@ Python 3.11 with NumPy, SciPy and pytest runs the model (`dv/requirements.txt`).
 
 ## Measured results
 
-The figures of release 2.0.0, each with the target that measured it. The test, coverage and
-accuracy figures come from `.ci/run` on a fresh clone of revision 4ca8d8a with an empty `HOME`, on
-six cores of the development machine (`taskset -c 2-7`) while other work ran on it. That run failed
-on stale inputs of two checks, which later commits correct: three coverage exclusions and a
-cover-point name in the test plan (coverage, rerun on that run's data after the correction,
-passes), and the mutant rows listed below. The two-core and eight-core timings of CI for this
-release are not yet measured on a revision that passes (`doc/known_issues.rst`). Synthesis, every
-changed unit's layout and the netlist runs are of the RTL of this release (`syn/README.rst`,
-section Results).
+The figures of release 2.0.0, each with the target that measured it. The test, coverage, mutant
+and accuracy figures come from `.ci/run` on a fresh clone of revision 43c5e40 with an empty `HOME`
+on all eight cores of the development machine, with nothing else running. The commits after it
+change documents only. The two-core time of CI for this release has not been measured
+(`doc/known_issues.rst`). Synthesis, every changed unit's layout, the netlist runs and `make
+accuracy-rtl` are of the RTL of this release (`syn/README.rst`, section Results).
 
 | figure | target | result |
 |---|---|---|
@@ -173,11 +170,12 @@ section Results).
 | selection against a float64 selection on the same reconstructed V, 100 sets a setting (no target) | `make accuracy` | 8 antennas: same users in 47%, 49% and 38% with unit weights (correlation 0, 0.7, 0.9), 100%, 99%, 99% with SNR weights; 16 antennas: 50%, 58%, 46% and 100%, 100%, 98% |
 | line and branch coverage of `rtl/` | `make coverage` | 100% of lines (2,193 of 2,193) and 99.5% of branches (1,305 of 1,311), 173 of 173 cover points of the plan; the six missed branches are the `if` arms of czf_seq_txv that return from a function, which Verilator does not count |
 | formal proofs | `make formal` | 18 of 18 (16 unbounded proofs and 2 cover runs) |
-| mutants | `make mutants` | 58 rows; in the six-core run (52 rows), 42 killed, m009 and m039 proved equivalent, m004 and m018 waived; m050 and m055 did not find their moved lines, and the proofs of m038, m048 and m063 failed on harnesses that mirrored the old ports. Since then: the six new rows m064 to m069 and the moved rows were each killed in runs of `dv/mutants/run.py` on their ids, and the three proofs pass on the runner's copies of that run (`doc/verification.rst`, section Mutation tests) |
+| mutants | `make mutants` | 51 of 58 killed (m064 to m069 drawn from the lines of the frame of 16), m009, m038, m039, m048 and m063 proved equivalent by proofs run on their copies, m004 and m018 waived |
 | synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 1,416,199 cells, area 582,621 um2, +59.9 ps by the layout estimate, with gates sized for 98.5% of the period |
 | layout of every changed unit | `make pnr-UNIT`, `make pnr-table` | 26 of 26 units and parts laid out on this RTL route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (`syn/README.rst`); czf_tone_half, czf_winterp_half and czf_wmem_layout, whose RTL did not change, keep their layouts of release 1.5.0 |
 | netlist from unknown values: control outputs in and after reset | `make gate-reset` | 1,413 passed, 0 failed |
 | netlist, case `f16_interp` (interpolated tones of a 16-antenna job), random and unknown start | `make gate-top GATE_CASE=f16_interp`, `make gate-top-x GATE_CASE=f16_interp` | 3,488 passed, 0 failed, each |
+| whole CI run on eight cores | `.ci/run` | 21.6 minutes (test 16.4, mutants 15.1, coverage 1.7), summary 180,512 passed and 0 failed |
 
 Cells and area of each unit inside the synthesized block, with the worst path of each, are in
 `syn/README.rst` (section Synthesis).
