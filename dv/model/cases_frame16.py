@@ -2,15 +2,15 @@ import numpy as np
 
 import czf_channel as ch
 import czf_model as model
-from cases_limit import encode, giving_rows, limited, row_power, run_interpolated, spread, tight_limits, write_cycle
+from cases_limit import (
+    encode, giving_rows, limited, reset_while_writing, row_power, run_interpolated, spread, tight_limits, write_cycle)
 from cases_mmse import finish, run_and_commit
 from cases_ppdu import TXV_LEAD, Ppdu, run_train
 from cases_recovery import active_ppdu, finish_case, setup, variant
-from cases_reset import reset_values
 from cases_sel import (
     begin, check_argmax, drops, floored, iid_vs, new_job, new_table, place, predict, run_sel, search)
 from make_case import (
-    APB_SETUP_CYCLES, CTRL_ABORT, DRAIN, ID_VALUE, REG_CTRL, REG_ID, REG_IRQ_ENABLE, REPORT_BASE, REPORT_REGION,
+    APB_SETUP_CYCLES, CTRL_ABORT, DRAIN, REG_CTRL, REG_IRQ_ENABLE, REPORT_BASE, REPORT_REGION,
     RESP_SLVERR, Case, Mode, job_cycles, job_case, standard_map, with_alpha)
 
 WIDE = model.NLANE + 1  # fewest antennas of a job at F = 16
@@ -489,18 +489,7 @@ def reset_case(seed):
     running = wide(case.add_job(0xD1, [2, 2, 2], 40, 256, 4, 0, "iid", ant_mask=ALL, record=False))
     following = wide(case.add_job(0xD2, [1, 1, 1], 12, 256, 16, 1, "correlated", ant_mask=0xDFFB))
     setup(case, [following])
-    case.stage(running)
-    case.fw("doorbell")
-    case.grant(running)
-    case.fw("idle %d" % write_cycle(running.job, 10))
-    case.fw("reset 3")
-    case.signal("reset_out", "fw")
-    case.wait("reset_out", "tones", reset=True)
-    case.signal("reset_settled", "tones")
-
-    case.wait("reset_settled", "fw")
-    case.read(REG_ID, ID_VALUE)
-    reset_values(case, tones_running=False)
+    reset_while_writing(case, running, 10)
     case.write(REG_IRQ_ENABLE, 1)
     case.program_layouts(registers_only=True)
     run_and_commit(case, following, "following")

@@ -464,6 +464,22 @@ def write_cycle(job, group):
     return model.job_time(job.k, group + 1, frame=job.frame) - model.T_DONE
 
 
+def reset_while_writing(case, plan, group):
+    """Stages and starts the plan's job, resets the block while it writes the word of the group,
+    and reads the register reset values once the reset has settled."""
+    case.stage(plan)
+    case.fw("doorbell")
+    case.grant(plan)
+    case.fw("idle %d" % write_cycle(plan.job, group))
+    case.fw("reset 3")
+    case.signal("reset_out", "fw")
+    case.wait("reset_out", "tones", reset=True)
+    case.signal("reset_settled", "tones")
+    case.wait("reset_settled", "fw")
+    case.read(REG_ID, ID_VALUE)
+    reset_values(case, tones_running=False)
+
+
 def recovery_case(seed):
     case = Case("limit_recovery", seed, "c_limit_abort: an abort in the middle of the word writes of a limited "
                 "job, which ends ABORTED with RESULT_LIMITED counting its limited words written before the "
@@ -516,17 +532,7 @@ def recovery_case(seed):
     run_and_commit(case, following[1], "after_error")
 
     # reset while the words are written
-    case.stage(reset)
-    case.fw("doorbell")
-    case.grant(reset)
-    case.fw("idle %d" % write_cycle(reset.job, 8))
-    case.fw("reset 3")
-    case.signal("reset_out", "fw")
-    case.wait("reset_out", "tones", reset=True)
-    case.signal("reset_settled", "tones")
-    case.wait("reset_settled", "fw")
-    case.read(REG_ID, ID_VALUE)
-    reset_values(case, tones_running=False)
+    reset_while_writing(case, reset, 8)
     for p in range(model.NANT):
         case.read(register_limit(p), fp.FP_ONE)
     case.write(REG_IRQ_ENABLE, 1)

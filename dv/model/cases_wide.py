@@ -9,18 +9,17 @@ import czf_select as sel
 import make_case as mc
 from cases_cover import descriptor_words
 from cases_limit import (
-    encode, giving_rows, limited, row_power, run_interpolated, same_words, share_limits, spread, tight_limits,
-    write_cycle)
+    encode, giving_rows, limited, reset_while_writing, row_power, run_interpolated, same_words, share_limits,
+    spread, tight_limits)
 from cases_mmse import finish, run_and_commit
 from cases_recovery import check_case, commit, setup, variant
-from cases_reset import reset_values
 from cases_sel import (
     begin, check_argmax, drops, failed_sel, idle_status, iid_vs, new_job, new_table, place, predict, read_table,
     run_sel, spread_samples, table_with)
 from make_case import (
-    DRAIN, FAULT_APB_DECODE, FAULT_BAD_ENTRY, FAULT_LOCKED_WRITE, ID_VALUE, MODES, REG_FAULT, REG_ID,
-    REG_IRQ_ENABLE, REG_JOB_ANT_LIMIT, REG_JOB_ID, REG_JOB_MODE, REG_LAYOUT_BASE, REG_VERSION, Case, Mode, job_case,
-    standard_map, with_alpha)
+    DRAIN, FAULT_APB_DECODE, FAULT_BAD_ENTRY, FAULT_LOCKED_WRITE, MODES, REG_FAULT, REG_IRQ_ENABLE,
+    REG_JOB_ANT_LIMIT, REG_JOB_ID, REG_JOB_MODE, REG_LAYOUT_BASE, REG_VERSION, Case, Mode, job_case, standard_map,
+    with_alpha)
 
 HALF = 8  # first antenna of the upper half
 VERSION_2_0 = 0x00020000
@@ -883,18 +882,7 @@ def reset_staging_case(seed):
     assert model.check_job(widened.job, case.layouts) == model.JOB_OK
 
     setup(case, [lower, upper])
-    case.stage(running)
-    case.fw("doorbell")
-    case.grant(running)
-    case.fw("idle %d" % write_cycle(running.job, 6))
-    case.fw("reset 3")
-    case.signal("reset_out", "fw")
-    case.wait("reset_out", "tones", reset=True)
-    case.signal("reset_settled", "tones")
-
-    case.wait("reset_settled", "fw")
-    case.read(REG_ID, ID_VALUE)
-    reset_values(case, tones_running=False)
+    reset_while_writing(case, running, 6)
     case.read(REG_JOB_MODE, 0)
     case.read(mc.REG_JOB_ANT_HI, 0)
     for p in range(16):
