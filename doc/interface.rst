@@ -812,7 +812,10 @@ next job is taken only when no beat is owed. ``STATUS`` bit 16 shows that beats 
 pushes an ``ABORTED`` result without a grant or a read. A doorbell written after the flush queues
 behind them when there is room and runs normally. ``ABORT`` with ``FLUSH`` does both. Abort with
 no job running does nothing. ``ABORT`` and ``FLUSH`` act in the access cycle of their APB write,
-``CANCEL_COMMIT`` and ``RELEASE`` in the cycle after it.
+``CANCEL_COMMIT`` and ``RELEASE`` in the cycle after it. A job taken in the access cycle of
+``ABORT`` or ``FLUSH`` is running: ``ABORT`` ends it, and ``FLUSH`` leaves it. This holds for a
+selection job and for a flushed job too, so a job taken in the access cycle of ``ABORT`` always
+ends ``ABORTED`` with its result pushed ``ERR_LAT`` cycles after that cycle.
 
 Rules for requests that meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
