@@ -30,6 +30,15 @@ syn_check = for key in cells area worst_path_estimate worst_path_ideal estimate;
 	  grep -q "^$$key " $(1)/summary.txt || { echo "$(1): no $$key in the summary"; exit 1; }; \
 	done; cat $(1)/summary.txt
 
+# The slack of the layout estimate must not be negative, because no other run times the paths
+# between units. Layout times each unit on its own, so its rules leave this check out.
+syn_slack_check = slack=$$(sed -n 's/^worst_path_estimate .* slack \([-+0-9.]*\)$$/\1/p' \
+	  $(1)/summary.txt); \
+	test -n "$$slack" || { echo "$(1): no slack in the worst_path_estimate line"; exit 1; }; \
+	awk -v slack="$$slack" 'BEGIN { exit !(slack + 0 >= 0) }' || \
+	{ echo "$(1): worst path estimate slack $$slack ps is negative"; exit 1; }; \
+	echo "$(1): worst path estimate slack $$slack ps"
+
 .PHONY: synth synth-% pnr-% FORCE
 .PRECIOUS: $(SYN_DIR)/lists/%.f
 
@@ -49,11 +58,13 @@ synth: $(call syn_list,$(TOP))
 	  grep -q "^unit $$unit .* worst_path_ideal " $(SYN_DIR)/$(TOP)/summary.txt || \
 	  { echo "no figures for $$unit"; exit 1; }; \
 	done
+	$(call syn_slack_check,$(SYN_DIR)/$(TOP))
 
 synth-%: $(SYN_DIR)/lists/%.f
 	rm -rf $(SYN_DIR)/$*
 	$(call synth_run,$*,$(call syn_list,$*),$(SYN_DIR)/$*,$(SYN_LIBERTY),$(SYN_DONT_USE),$(SYN_SDC),,0)
 	$(call syn_check,$(SYN_DIR)/$*)
+	$(call syn_slack_check,$(SYN_DIR)/$*)
 
 # LAYOUT
 # Every unit of czf_top is laid out on its own, from the one config and SDC. A unit past

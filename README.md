@@ -120,7 +120,7 @@ them, and compiles Verilator's generated C++ through a cache that starts empty i
 | `make mutants` | the 58 deliberate test bugs of `dv/mutants/mutants.tsv` (30 control, 28 datapath), each applied to a copy of the RTL and run against its test, and the equivalence proof of each survivor listed in `dv/mutants/equivalent.tsv`, run on that copy |
 | `make accuracy` | the inter-stream leakage measure over 10,000 groups on the bit-true model, the error of MMSE weights on the same groups against float64 MMSE weights, and how often the bit-true selection chooses as a float64 selection on the same reconstructed V |
 | `make accuracy-rtl` | the same measures on the weights that the RTL returns through the tone path, 60 jobs of up to 1,024 groups on 8 and 16 antennas (outside CI, 16 minutes with a cold build on three cores of a machine shared with other work) |
-| `make synth` | synthesis of the whole block at the slow corner, with figures per unit |
+| `make synth` | synthesis of the whole block at the slow corner, with figures per unit; fails when the slack of the layout estimate, the only timing of the paths between units, is negative |
 | `make pnr`, `make pnr-UNIT`, `make pnr-table` | layout unit by unit and its table (outside CI, see `syn/README.rst`) |
 | `make gate-reset`, `make gate-top`, `make gate-top-x` | the netlist of `make synth` in the event simulator: reset from unknown values, and one top-level case from a random and from an unknown start (outside CI) |
 
