@@ -30,9 +30,11 @@ In the first cycle out of reset every port accepts a transfer: an APB access pre
 completes normally, a TX vector is checked, and a tone is precoded (it belongs to a PPDU whose start
 was not seen, so it is muted). Reset returns every register, queue, table lock, bank state and
 counter to its reset value. The weight banks, descriptor table and tone-map slots are RAM and keep
-their contents, but every bank is ``EMPTY`` after reset, so old weights are never used. Beats owed
-by reads that were outstanding when reset asserted are the memory's business: the memory model is
-reset together with the block.
+their contents, but every bank is ``EMPTY`` after reset, so old weights are never used. ``rst_n`` is also
+the reset of the AXI4 read interface. The memory or interconnect must be reset with the block, or
+no read may be outstanding when ``rst_n`` asserts (write ``CTRL.ABORT`` and wait for ``STATUS`` bit
+16 to clear). Reads use one ID and beats are taken in order, so a beat owed from before a reset
+would be taken as data of the next job.
 
 Ports
 -----
@@ -210,7 +212,8 @@ Bits not listed read as zero and are ignored on write. ``PSLVERR`` is given for:
 * a doorbell when the job queue is full (fault bit ``DOORBELL_FULL``), which queues nothing.
 
 A write to a read-only register is ignored without error. A counter or fault bit takes an event
-seen at the tone or TX-vector ports one cycle after the event.
+seen at the tone or TX-vector ports one cycle after the event, except ``TONE_RANGE`` and
+``COUNT_TONE_RANGE``, which take a tone's event three cycles after its input cycle.
 
 .. list-table::
    :header-rows: 1
@@ -426,7 +429,7 @@ mask is ``JOB_ANT_HI`` (7:0) above ``JOB_MODE`` (7:0), so firmware that writes n
 a selection job is queued or running, from the cycle after its doorbell access through the cycle
 of its result push, and it can be read at any time. The doorbell copies them, with
 the TSF of the doorbell's access cycle, into the job queue. Reading ``RESULT_*`` with the FIFO
-empty returns zeros.
+empty returns zeros. ``CTRL``, ``DOORBELL`` and ``RESULT_POP`` read as zero, without error.
 
 ``STATUS`` engine busy (bit 3) is high in every cycle in which a job is in the engine, from the
 cycle after its take through the cycle of its result push, and in every cycle in which reads owed
@@ -476,7 +479,8 @@ Fault bits, each set by its event and cleared by writing 1:
      - a TX vector was refused
    * - 10
      - ``AXI_ERROR``
-     - SLVERR or DECERR on a report read
+     - SLVERR or DECERR on a beat of a running job; errors on beats discarded after the job ended
+       raise nothing
    * - 11
      - ``JOB_ERROR``
      - a job ended with a status other than OK
@@ -622,7 +626,8 @@ and no read beat is owed. It is then checked, in this order of priority:
    (``SNR_POS(u) + 8 * codes(u) > HEADER_BITS(u)``, so always when ``HEADER_BITS(u)`` is 0).
 3. ``SHORT_REPORT``: ``USER_LEN(u) < ceil((HEADER_BITS(u) + Ngroups * GROUP_BITS(u)) / 8)`` for
    some user.
-4. ``STALE``: ``tsf - job TSF > CSI_MAX_AGE`` (unsigned 64-bit difference).
+4. ``STALE``: ``tsf - job TSF > CSI_MAX_AGE`` (unsigned 64-bit difference), with ``tsf`` and
+   ``CSI_MAX_AGE`` of the cycle in which the job is taken.
 
 Checks 1 to 3 look only at the job's users, 0 to the user count minus one, and their layouts.
 
@@ -699,7 +704,8 @@ Results
      - aborted or flushed
 
 ``RESULT_LIMITED`` (section Power limits) counts the groups whose weights the power limits
-scaled.
+scaled. For a job that ends other than ``OK``, the singular count and float-overflow bit of
+``RESULT_INFO`` and ``RESULT_WEIGHT_SAT`` are not specified.
 
 ``RESULT_CYCLES_DOORBELL`` is the number of cycles from the doorbell's APB access cycle to the
 first cycle in which ``irq`` is high (counted as if ``JOB_DONE`` were enabled).
@@ -799,14 +805,19 @@ Errors and abort
 
 A job is running from the cycle it is taken until its result is pushed. SLVERR or DECERR on any
 beat of a running job ends it with ``AXI_ERROR``. ``CTRL.ABORT`` ends the running job with
-``ABORTED``, also while it is in its checks or waits for its grant, in which case no bank changes. In both cases the reader stops issuing, the sounding units drop their
-work, the shadow bank becomes ``EMPTY`` and the result is pushed ``ERR_LAT`` = 3 cycles after the
-beat or the access cycle of the APB write (or later, if the result FIFO is full). An abort while no
-job runs, or while a finished job waits to push its result, does nothing. Flushed jobs also wait
-until no beat is owed before they are taken, and each pushes its result one cycle after it is
-taken. The active bank is never touched. Beats
-still owed for reads that were outstanding are taken with ``RREADY`` high and discarded, and the
-next job is taken only when no beat is owed. ``STATUS`` bit 16 shows that beats are owed.
+``ABORTED``, also while it is in its checks or waits for its grant, in which case no bank
+changes. In both cases the reader stops issuing, the sounding units drop their work, the shadow
+bank becomes ``EMPTY`` and the result is pushed ``ERR_LAT`` = 3 cycles after the beat or the access
+cycle of the APB write (or later, if the result FIFO is full). The shadow bank of a granted job is
+``EMPTY`` from cycle ``b + 4`` after an error beat in cycle ``b``, one cycle after the push, and from
+cycle ``a + 2`` after an abort written in cycle ``a``, so a TX vector answered before then may be
+refused ``BUSY`` or ``EMPTY``. An abort while no job runs, or while a finished job waits to push its
+result, does nothing. An abort in the cycle in which a job's result is pushed does nothing. Flushed
+jobs also wait until no beat is owed before they are taken, and each pushes its result one cycle
+after it is taken. The active bank is never touched. Beats still owed for reads that were
+outstanding are taken with ``RREADY`` high and discarded, and the next job is taken only when no
+beat is owed. A job that waits for owed beats is taken two cycles after the last of them.
+``STATUS`` bit 16 shows that beats are owed.
 
 ``CTRL.FLUSH`` marks every queued job as flushed. Flushed jobs leave the queue in order and each
 pushes an ``ABORTED`` result without a grant or a read. A doorbell written after the flush queues
@@ -1178,8 +1189,8 @@ from 0, the steps are, for ``i`` from ``m - 1`` down to 0:
 The steps of one ``i`` for ``l`` run in descending order, and the phase multiplies of step 2 are
 independent of one another. The descriptor must name every angle of the user's ``(Nt, Nc)`` once,
 and no angle outside that set (a row at or above ``Nt``, possible with the 4-bit row). If it does
-not, the weights of that user are undefined, but the weights of every other user are unaffected
-and the job still ends on time.
+not, that user's V, and with it every weight of the job, is undefined, but the job still ends on
+time.
 
 The reconstructed columns are orthonormal to within ``2^-10`` in every entry of ``V^H V - I``.
 

@@ -112,8 +112,8 @@ one. None of them is a data corruption, a hang or a missing feature.
      - czf_givens writes rows 8 to 15 of a user's angle bank one cycle after rows 0 to 7. A user
        whose report gives a single beat of angles, too few for any user on more than 8 antennas,
        that ends right after the previous user, has its rows 0 to 7 write dropped so that the
-       previous user keeps its rows 8 to 15. Only that user's weights, which the specification
-       leaves undefined, are affected. The unit testbench tests it, no top-level case does.
+       previous user keeps its rows 8 to 15. Only that user's V, which the specification leaves
+       undefined, is affected. The unit testbench tests it, no top-level case does.
    * - F does not change a value of a job of up to 8 antennas
      - ``T16`` over an all-zero second beat equals ``T8`` bit for bit, so the frame never changes a
        word of a job of up to 8 antennas, and the 8-antenna cases cannot tell a wrong frame from a

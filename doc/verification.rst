@@ -1218,7 +1218,9 @@ checks every output tone against the model. A monitor bound into ``czf_top``
 (``dv/tb/czf_tb_tone_log.sv``, in a testbench build of its own under ``build/accuracy_rtl``) writes
 the output tones to a file, and the script takes the RTL's weights from that file.
 
-The leakage of the model's and of the RTL's weights is computed with the functions of
+The leakage of stream ``k`` in a group is the power of column ``k`` of HW on the other ``K - 1``
+rows, relative to ``|(HW)_kk|^2``. The 99th percentile is taken over every stream of every group of
+a set. The leakage of the model's and of the RTL's weights is computed with the functions of
 ``accuracy.py`` on the same H. The run fails:
 
 * when a case fails, or a tone is missing or returns a value outside Q1.11;

@@ -116,8 +116,8 @@ enum czf_bank_state {
 #define CZF_JOB_MODE_LIMIT          (1u << 15)
 /* JOB_ANT_HI: antennas 8 to 15 of a 16-bit mask, so that both registers can take the same mask */
 #define CZF_JOB_ANT_HI_VALUE(mask)  (((uint32_t)(mask) >> 8) & 0xffu)
-/* A job of more than 8 antennas, or a selection job on more than 8, ends BAD_MODE */
-#define CZF_JOB_ANT_MAX             8u
+/* Jobs and selection jobs take 1 to 16 antennas */
+#define CZF_JOB_ANT_MAX             16u
 /* Select: a selection job over the candidates of the selection table, parameters in JOB_SEL */
 #define CZF_JOB_MODE_SELECT         (1u << 18)
 

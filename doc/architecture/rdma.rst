@@ -209,15 +209,15 @@ second cycle out of reset, when nothing can be outstanding.
 Known limit
 -----------
 
-Group 0 is always on time, but the first groups after it are not, in one corner inside the
-job-time conditions. Eight users (K = 8) all need two bursts for group 0, user 0 has
+Group 0 is always on time, but the first groups after it can be late in one corner, which lies
+outside the job-time conditions. Eight users (K = 8) all need two bursts for group 0, user 0 has
 ``HEADER_BITS = GROUP_BITS = 1024`` and starts 4 bytes below a 4 KB boundary, and users 1 to 7
-have ``HEADER_BITS = 1024``, ``GROUP_BITS = 73`` and also start below a boundary. The sixteen bursts
-for group 0 hold all eight slots until about cycle 543, so user 0's third burst, which group 1
-needs, lands near cycle 812 against the slot at 703. Slots 1 and 2 are skipped at the contract
-limit (one in our simulation, whose memory returns some beats early). Closing it needs a T0 of
-about 830 cycles (three round trips), or a condition that every user's header and first three
-groups fit in two bursts.
+have ``HEADER_BITS = 1024``, ``GROUP_BITS = 73`` and also start below a boundary. User 0's
+``HEADER_BITS + 3 * GROUP_BITS`` is 4,096, against the limit of 2,048 at ``F = 8``. The sixteen
+bursts for group 0 hold all eight slots until about cycle 543, so user 0's third burst, which group
+1 needs, lands near cycle 812 against the slot at 703. Slots 1 and 2 are skipped at the contract
+limit (one in our simulation, whose memory returns some beats early). The job-time condition that
+every user's header and first three groups fit in two bursts excludes this corner.
 
 Checker
 -------

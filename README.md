@@ -135,6 +135,10 @@ the eight arrays. czf_tone and czf_winterp are laid out by their antenna halves,
 czf_winterp_half, one layout standing for both halves of each. Which tool runs each step is given in
 `tools/README.rst`.
 
+`rst_n` is also the reset of the AXI4 read interface. The memory or interconnect must be reset with
+the block, or no read may be outstanding when `rst_n` asserts (write `CTRL.ABORT` and wait for
+`STATUS` bit 16 to clear).
+
 Python 3.11 with NumPy, SciPy and pytest runs the model (`dv/requirements.txt`).
 
 ## Measured results
@@ -163,7 +167,7 @@ accuracy-rtl` are of the RTL of this release (`syn/README.rst`, section Results)
 | random selection jobs, 16 jobs of random mode on 1 to 16 antennas | `make test`, case `sel_random_16` | 2,417 passed, 0 failed, every result field and job time exact |
 | unit testbenches at both frames | `make test-givens`, `test-gj`, `test-wprod`, `test-sel` | czf_givens 2,576, czf_gj 848 (857 in the event simulator), czf_wprod 4,393 (with the limited jobs at Nt 16 and K 6 to 8), czf_sel 281, all passed in each simulator |
 | top-level cases from random initial values, 12 cases from 2 starts | `make test-top-random`, `make test-top-random-sim` | 24 passed, 0 failed in each simulator |
-| inter-stream leakage, 99th percentile, 10,000 groups, `JOB_GAIN` 1.25 | `make accuracy` (bit-true model) | 8 antennas: -42.1 dB i.i.d., -40.6 dB correlated; 16 antennas: -60.7 dB i.i.d., -56.5 dB correlated |
+| inter-stream leakage (power of column k of HW on the other rows against the desired term), 99th percentile over every stream, 10,000 groups, `JOB_GAIN` 1.25 | `make accuracy` (bit-true model) | 8 antennas: -42.1 dB i.i.d., -40.6 dB correlated; 16 antennas: -60.7 dB i.i.d., -56.5 dB correlated |
 | the same, on the RTL's own weights | `make accuracy-rtl` | `JOB_GAIN` 1.25: 8 antennas -42.1 and -40.6 dB, 16 antennas -60.7 and -56.5 dB, all met; 1.0: 8 antennas -40.4 and -38.8 dB (the correlated set misses), 16 antennas -58.8 and -54.5 dB; all 60,000 weight words bit-exact with the model |
 | MMSE weights against float64 MMSE, 99th percentile of the relative error (no target) | `make accuracy` | 5.66e-4 and 5.65e-4 on 8 antennas, 7.50e-4 and 7.49e-4 on 16 |
 | limited jobs, the same groups (no target) | `make accuracy` | 8 antennas: -41.6 dB i.i.d. and -40.3 dB correlated; 16 antennas (tight antennas 12 to 15): -60.7 and -56.5 dB; no row above its bound |
