@@ -15,6 +15,7 @@ package czf_pkg;
   localparam int STREAM_W = 3;
   localparam int USER_W = 3;
   localparam int COUNT8_W = 4;  // holds 0..8
+  localparam int WORD_SAT_W = $clog2(2 * NANT * NSTREAM + 1);  // saturated parts of a word, 0..256
   localparam int NTONE = 4096;
   localparam int TONE_W = 12;
   localparam int MAX_GROUPS = 1024;

@@ -24,7 +24,7 @@ module czf_wprod_out
     // Half-word of the group's word, its saturated parts and whether it was limited
     input logic half,
     output whalf_t word,
-    output logic [7:0] saturated,
+    output logic [WORD_SAT_W-1:0] saturated,
     output logic word_limited,
     output logic overflow
 );
@@ -231,7 +231,7 @@ module czf_wprod_out
     if (!rst_n || clear) begin
       saturated <= '0;
     end else if (round_valid) begin
-      saturated <= (round_first ? 8'd0 : saturated) + 8'(round_saturated);
+      saturated <= (round_first ? WORD_SAT_W'(0) : saturated) + WORD_SAT_W'(round_saturated);
     end
   end
 

@@ -405,8 +405,8 @@ Ports
        ``last`` with the second half-word of the job's last group
    * - cfg
      - ``weight_sat_valid`` with the second half-word of every group, ``weight_sat`` the saturated
-       parts of the whole word (at most 128 at ``F = 8``) and
-       ``weight_limited`` high when the limits scaled its group. ``wprod_overflow`` sticky, cleared
+       parts of the whole word (9 bits, at most ``2 Nt K``, which is 256 at 16 antennas and 8
+       streams) and ``weight_limited`` high when the limits scaled its group. ``wprod_overflow`` sticky, cleared
        by ``cfg.start``. ``job.limit`` and ``job.ant_limit`` are read by the limit step.
 
 Overflow counts exactly the operations of the specification: the W products for ``a < Nt``,
@@ -553,8 +553,8 @@ rows a group, or 2K in the H and W column rings at ``F = 16``), that the W row r
 than 64 live rows, that the column stores never hold more than 4 groups, that every second half-word
 is written exactly ``162 + 4P`` cycles (``173 + 4P`` at ``F = 16``) after its group's first X row
 and the first one cycle before, at that group's address and to the job's bank, that the saturation
-pulse comes with the second half-word and counts at most 128, that the overflow flag is clear after
-a start, and that czf_gram's λ register is valid at every residual entry. Every group's two
+pulse comes with the second half-word and counts at most ``2 Nt K`` parts, that the overflow flag
+is clear after a start, and that czf_gram's λ register is valid at every residual entry. Every group's two
 half-words come in consecutive cycles, to one bank and group, one for each half, with the half of
 the job's highest masked antenna second and ``last`` only on a second beat, and the frame is 16
 exactly when the mask has more than ``NLANE`` antennas. In every half-word the rows of antennas

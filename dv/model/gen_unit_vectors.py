@@ -851,6 +851,34 @@ def wide_jobs(rng):
     return jobs
 
 
+def saturated_job(rng, k, nt, groups, mask, lam, gain):
+    """Groups of a zero-forcing job whose gain saturates every part of every word, with the
+    overflow sources that the model finds in each group. Drawn again until one source at most
+    raises in each group."""
+    parts = 2 * k * nt
+    for _ in range(100):
+        job = WprodJob(k, nt, mask, lam=int(fp.from_float(lam)), gain=int(gain),
+                       bank=int(rng.integers(0, 2)))
+        job.limits = draw_limits(rng, job, "refused")
+        h = channel_groups(rng, groups, k, nt)
+        x, use_identity = inverse_groups(h, k, nt, job.row_lambdas(), np.zeros(groups, dtype=bool),
+                                         int(fp.from_float(2.0 ** -16)))
+        result = job.product(h, x, use_identity)
+        raised = [[name for name in model.OVERFLOW_SOURCES if result.sources[name][n]]
+                  for n in range(groups)]
+        if all(len(names) <= 1 for names in raised) and (result.saturated == parts).all():
+            job.add(h, x, use_identity, [names[0] if names else None for names in raised])
+            return job
+    raise ValueError("no saturated job of K %d on %d antennas" % (k, nt))
+
+
+def saturation_jobs(rng):
+    """Words whose saturated parts pass 255: 144 parts at Nt 12 and K 6 with gain 1000, and every
+    one of the 256 parts at Nt 16 and K 8 with gain FP_MAX."""
+    return [saturated_job(rng, 6, 12, 3, 0x0FFF, 0.01, fp.from_float(1000.0)),
+            saturated_job(rng, 8, 16, 3, FULL_MASK, 0.01, fp.FP_MAX)]
+
+
 def wprod_lines(rng, count):
     """Jobs of count groups or more, then the overflow cases, then jobs of the upper antennas."""
     global UPPER_RNG
@@ -920,17 +948,20 @@ def wprod_lines(rng, count):
     jobs += upper_jobs(rng)
     # Jobs of 9 to 16 antennas draw from a stream of their own, after every job of release 1.5.
     jobs += wide_jobs(rng.spawn(1)[0])
+    jobs += saturation_jobs(rng.spawn(1)[0])
     limited_results = [result for job in jobs if job.limit for result in job.results]
     print("wprod: %d jobs, %d groups, %d jobs with the limit bit, %d of their groups, %d limited, "
           "%d at m = 1.0, %d at the next float, %d with an overflow of the limit step, "
-          "%d jobs on antennas 8 to 15, %d at F = 16" % (
+          "%d jobs on antennas 8 to 15, %d at F = 16, %d words of more than 255 saturated "
+          "parts" % (
               len(jobs), sum(len(job.groups) for job in jobs), sum(job.limit for job in jobs),
               len(limited_results), sum(limited for _, limited, _ in limited_results),
               sum(m == fp.FP_ONE for m, _, _ in limited_results),
               sum(m == fp.FP_ONE + 1 for m, _, _ in limited_results),
               sum(overflow for _, _, overflow in limited_results),
               sum(last_half(job.mask) for job in jobs),
-              sum(job.nt > model.NLANE for job in jobs)))
+              sum(job.nt > model.NLANE for job in jobs),
+              sum(group[5] > 255 for job in jobs for group in job.groups)))
     lines = []
     for job in jobs:
         lines += job.lines()

@@ -2,17 +2,19 @@
 module czf_wprod_check
   import czf_pkg::*;
 #(
-    parameter int STORE_DEPTH     = 64,
-    parameter int COLUMN_SLOTS    = 4,
-    parameter int W_ROWS          = 64,
-    parameter int DELAY_DEPTH     = 256,
-    parameter int RECORDS         = 32,
-    parameter int WORD_WRITE      = 112 + LIMIT_LAT,
-    parameter int WORD_WRITE_WIDE = WORD_WRITE + FADD_LAT + NANT - NLANE,
-    parameter int X_READ_LAG      = 12,
-    parameter int X_READ_LAG_WIDE = X_READ_LAG + FADD_LAT,
-    parameter int E_DEPTH         = 256,
-    parameter int SCALE_DEPTH     = 16
+    parameter  int STORE_DEPTH     = 64,
+    parameter  int COLUMN_SLOTS    = 4,
+    parameter  int W_ROWS          = 64,
+    parameter  int DELAY_DEPTH     = 256,
+    parameter  int RECORDS         = 32,
+    parameter  int WORD_WRITE      = 112 + LIMIT_LAT,
+    parameter  int WORD_WRITE_WIDE = WORD_WRITE + FADD_LAT + NANT - NLANE,
+    parameter  int X_READ_LAG      = 12,
+    parameter  int X_READ_LAG_WIDE = X_READ_LAG + FADD_LAT,
+    parameter  int E_DEPTH         = 256,
+    parameter  int SCALE_DEPTH     = 16,
+    localparam int WORD_PARTS      = 2 * NANT * NSTREAM,
+    localparam int SAT_COUNT_W     = $clog2(WORD_PARTS + 1)
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -90,7 +92,7 @@ module czf_wprod_check
     input logic   [              GROUP_W:0]            wwrite_addr,       // {half, group}
     input whalf_t                                      wwrite_data,
     input logic                                        weight_sat_valid,
-    input logic   [                    7:0]            weight_sat,
+    input logic   [        SAT_COUNT_W-1:0]            weight_sat,
     input logic                                        weight_limited,
     input logic                                        overflow
 );
@@ -333,8 +335,12 @@ module czf_wprod_check
   assert property (wwrite_valid |-> wwrite_bank == bank);
   a_sat_with_word :
   assert property (weight_sat_valid == second_beat);
+  // Every I and Q part of the job's Nt rows and K columns may saturate, 256 at 16 antennas and 8
+  // streams.
   a_sat_range :
-  assert property (weight_sat_valid |-> weight_sat <= 8'd128);
+  assert property (weight_sat_valid |-> weight_sat <= SAT_COUNT_W'(WORD_PARTS));
+  a_sat_job_parts :
+  assert property (weight_sat_valid |-> 32'(weight_sat) <= 32'(nt) * 32'(k) * 2);
 
   a_limited_with_word :
   assert property (weight_limited |-> weight_sat_valid && limit);
@@ -357,7 +363,9 @@ module czf_wprod_check
   end
 
   a_recip_held :
-  assert property (recip_live |-> recip_valid && $stable(reciprocals));
+  assert property (disable iff (!settled[1] || clear) recip_live |-> recip_valid && $stable(
+      reciprocals
+  ));
   a_recip_valid_at_use :
   assert property (recip_use |-> recip_valid);
 

@@ -5,34 +5,34 @@ interface czf_jobcfg_if;
   // The record goes out whole. Each unit reads its own fields, and the bookkeeping fields (tag,
   // TSF, FFT size, grouping, map slot) are read only from the queue entry in czf_jobctl.
   /* verilator lint_off UNUSEDSIGNAL */
-  job_t               job;  // stable from start until the job's last word or flush
+  job_t                  job;  // stable from start until the job's last word or flush
   /* verilator lint_on UNUSEDSIGNAL */
-  logic               start;  // pulse at dispatch, one cycle before job is read
-  logic               flush;  // pulse, every unit drops its in-flight work
+  logic                  start;  // pulse at dispatch, one cycle before job is read
+  logic                  flush;  // pulse, every unit drops its in-flight work
 
   // Group token to czf_unpack, one each P cycles
-  logic               grp_valid;
-  logic [GROUP_W-1:0] grp;
-  logic               grp_first;
-  logic               grp_last;
+  logic                  grp_valid;
+  logic [   GROUP_W-1:0] grp;
+  logic                  grp_first;
+  logic                  grp_last;
 
   // Every user's buffer holds the next group (czf_unpack)
-  logic               grp_data_ready;
+  logic                  grp_data_ready;
 
   // Header step, once a job before group 0's token
-  logic               hdr_valid;  // pulse, czf_jobctl starts it
-  logic               hdr_done;  // high from the step's end until the next start or flush
+  logic                  hdr_valid;  // pulse, czf_jobctl starts it
+  logic                  hdr_done;  // high from the step's end until the next start or flush
 
   // Sounding status
-  logic               singular;  // pulse, one flagged group (czf_gj)
-  logic               weight_sat_valid;  // pulse per written word (czf_wprod)
-  logic [        7:0] weight_sat;  // saturated I or Q values in that word
-  logic               weight_limited;  // that word's group was scaled by the power limits
+  logic                  singular;  // pulse, one flagged group (czf_gj)
+  logic                  weight_sat_valid;  // pulse per written word (czf_wprod)
+  logic [WORD_SAT_W-1:0] weight_sat;  // saturated I or Q values in that word
+  logic                  weight_limited;  // that word's group was scaled by the power limits
   // Float overflow seen in the current job, each unit's own sticky flag
-  logic               givens_overflow;
-  logic               gram_overflow;
-  logic               gj_overflow;
-  logic               wprod_overflow;
+  logic                  givens_overflow;
+  logic                  gram_overflow;
+  logic                  gj_overflow;
+  logic                  wprod_overflow;
 
   modport ctl(
       output job,
