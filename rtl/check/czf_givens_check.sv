@@ -296,7 +296,7 @@ module czf_givens_check
   else $error("czf_givens: beat 0 of stream %0d not followed by its beat 1", $past(vcol_stream));
 
   a_beat_one_after_zero :
-  assert property (@(posedge clk) disable iff (!judge) vcol_valid && vcol_beat |-> $past(
+  assert property (@(posedge clk) disable iff (!settled[1]) vcol_valid && vcol_beat |-> $past(
       vcol_valid && !vcol_beat
   ))
   else $error("czf_givens: beat 1 of stream %0d without its beat 0", vcol_stream);

@@ -274,7 +274,7 @@ module czf_gram_check
   else $error("czf_gram: a column of a selection pass was taken");
 
   a_sel_no_entry :
-  assert property (@(posedge clk) disable iff (!judge) sel && $past(sel) |-> !gmat_valid)
+  assert property (@(posedge clk) disable iff (!settled[1]) sel && $past(sel) |-> !gmat_valid)
   else $error("czf_gram: G entry in a selection pass");
 
   a_sel_no_lambda :
@@ -418,13 +418,13 @@ module czf_gram_check
   else $error("czf_gram: lambda register changed while valid");
 
   a_lambda_valid_rise :
-  assert property (@(posedge clk) disable iff (!judge) lambda_valid && !valid_before |-> $past(
+  assert property (@(posedge clk) disable iff (!settled[1]) lambda_valid && !valid_before |-> $past(
       lambda_write && lambda_write_last
   ))
   else $error("czf_gram: lambda valid without the last row's write");
 
   a_lambda_valid_fall :
-  assert property (@(posedge clk) disable iff (!judge) !lambda_valid && valid_before |-> $past(
+  assert property (@(posedge clk) disable iff (!settled[1]) !lambda_valid && valid_before |-> $past(
       start || flush || job_done
   ))
   else $error("czf_gram: lambda valid dropped before the job's last word");

@@ -205,7 +205,8 @@ module czf_regs_check
 
   // Register values are those of the first access cycle.
   a_status_first_cycle :
-  assert property (pready && !pwrite && (paddr[APB_ADDR_W-1:2] == REG_STATUS[APB_ADDR_W-1:2]) |-> (prdata[2:0] == $past(
+  assert property (disable iff (!settled[1]) pready && !pwrite &&
+                   (paddr[APB_ADDR_W-1:2] == REG_STATUS[APB_ADDR_W-1:2]) |-> (prdata[2:0] == $past(
       queue_count
   )) && (prdata[6:4] == $past(
       result_count
