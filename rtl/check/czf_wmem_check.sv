@@ -27,6 +27,7 @@ module czf_wmem_check
     input logic                                       read_blend,
     input logic   [ HALVES-1:0][HALF_ADDR_W-1:0]      read_addr,      // even, odd
     input logic                                       write_dropped,
+    input logic                                       job_flush,      // the running job ends early
     input wword_t                                     w0,
     input wword_t                                     w1
 );
@@ -102,7 +103,9 @@ module czf_wmem_check
 
   // HALF-WORD PAIRS
   // Every group is written as two beats in consecutive cycles, one for each antenna half, to one
-  // bank and group, and the job's last flag comes only on a second beat.
+  // bank and group, and the job's last flag comes only on a second beat. A flush in the cycle of
+  // the first beat ends the job there, so its second beat is never written. A beat after the cut
+  // counts as a first beat and must start a new job.
   logic               second_due;
   logic               first_bank;
   logic [GROUP_W-1:0] first_group;
@@ -110,8 +113,7 @@ module czf_wmem_check
 
   always_ff @(posedge clk) begin
     if (!rst_n) second_due <= 1'b0;
-    else if (write_valid) second_due <= ~second_due;
-    else second_due <= 1'b0;
+    else second_due <= write_valid && !second_due && !job_flush;
   end
 
   always_ff @(posedge clk) begin
@@ -147,13 +149,13 @@ module czf_wmem_check
   // JOB ORDER
   // A job writes its groups from 0 upward, one pair a group, and the last flag on the second beat
   // of its last group closes the run. A job that ends on an error or an abort stops without the
-  // flag, so a pair for group 0 may always start a new job.
-  logic               run_open;  // a pair has been written since the last flag or the reset
+  // flag and closes the run with its flush, so a pair for group 0 may always start a new job.
+  logic               run_open;  // a pair has been written since the last flag, flush or reset
   logic               run_bank;
   logic [GROUP_W-1:0] run_group;  // group of the latest pair
 
   always_ff @(posedge clk) begin
-    if (!rst_n) run_open <= 1'b0;
+    if (!rst_n || job_flush) run_open <= 1'b0;
     else if (write_valid && second_due) run_open <= !write_last;
   end
 
@@ -259,6 +261,7 @@ module czf_wmem_check
 
 endmodule
 
+// czf_wmem has no job port, so the flush is read from czf_top's job interface by an upward name.
 bind czf_wmem czf_wmem_check #(
     .WORDS(WORDS)
 ) u_wmem_check (
@@ -281,6 +284,7 @@ bind czf_wmem czf_wmem_check #(
     .read_blend   (read_blend),
     .read_addr    (read_addr),
     .write_dropped(wread.write_dropped),
+    .job_flush    (jobcfg.flush),
     .w0           (pair.w0),
     .w1           (pair.w1)
 );
