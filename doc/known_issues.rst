@@ -19,11 +19,6 @@ one. None of them is a data corruption, a hang or a missing feature.
        13.8 correlated, so they say nothing of groups near the condition number of 100 that the
        plan names. The measured leakage is far inside the target (-60.7 dB and -56.5 dB at the
        99th percentile at ``JOB_GAIN`` 1.25).
-   * - Saturation count of a 16-antenna word
-     - The count of saturated parts that czf_wprod gives for each word is 8 bits wide. A word of 16
-       antennas and 8 streams has 256 parts, so a word in which every part saturated would add 0
-       to ``RESULT_WEIGHT_SAT`` instead of 256. No test saturates a whole word, and a gain that
-       does so is far outside any use.
    * - Upper rows of a rewritten bank seen only through the mask
      - ``wide_bank_rewrite`` writes a bank with a job on antennas 8 to 15 and then with a job on 0
        to 7, and reads it. At the ports the upper antennas of the second job are masked, so a

@@ -1134,7 +1134,8 @@ reset:
 
 * ``judge`` is high in every cycle out of reset after the cycle in which the reset first asserted.
   It is the disable condition of every assertion.
-* ``settled[k]`` adds that the cycle ``k`` back also followed that reset. It disables the
+* ``settled[k]`` adds that the unit was also out of reset in each of the ``k`` cycles before, so
+  it falls with every reset, not only the first one. It disables the
   assertions that look ``k`` cycles back, through ``$past``, ``$stable`` or a register of the
   checker that holds the previous cycle's value, so that none compares with a value from before
   the reset.

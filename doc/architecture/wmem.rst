@@ -174,12 +174,14 @@ the half-word writes that the guard drops. The range checks apply only when ``WO
      - every dropped write is reported, and every report has a write behind it
    * - ``a_pair_second``, ``a_pair_same_word``
      - every first half-word is followed in the next cycle by the other half of the same bank and
-       group
+       group, except one written in the cycle of its job's flush (an abort or an error), which ends
+       the job before its second half
    * - ``a_last_second``
      - ``last`` comes only on a second half-word
    * - ``a_group_order``
      - a job writes its groups from 0 upward, a pair a group, and a pair for a group above 0 follows
-       the previous group of an open run on the same bank
+       the previous group of an open run on the same bank; the last flag, a flush or a reset
+       closes the run
    * - ``a_array_write``
      - a beat that passes the guard writes exactly the array of its bank, parity and half, and a
        dropped beat writes none
