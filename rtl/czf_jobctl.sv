@@ -45,13 +45,17 @@ module czf_jobctl
   job_t   job;
 
   // TAKE
+  // A job taken in the cycle of an abort write is running and ends at once, so nothing starts for
+  // it, flushed or not.
   logic   take;
+  logic   aborted_take;
   logic   flushed_take;
   logic   sel_take;
 
   assign take         = (state == ST_IDLE) && jobq.head_valid && rd.idle;
+  assign aborted_take = take && jobq.abort_job;
   assign flushed_take = take && jobq.head_flushed;
-  assign sel_take     = take && !jobq.head_flushed && jobq.head.sel;
+  assign sel_take     = take && !jobq.abort_job && !jobq.head_flushed && jobq.head.sel;
   assign jobq.pop     = take;
 
   // SELECTION JOBS
@@ -314,7 +318,11 @@ module czf_jobctl
           check_step  <= '0;
           push_hold   <= '0;
           run_aborted <= 1'b0;
-          if (flushed_take) begin
+          if (aborted_take) begin
+            state     <= ST_END;
+            status    <= JOB_ABORTED;
+            push_hold <= 2'(ABORT_HOLD);
+          end else if (flushed_take) begin
             state  <= ST_END;
             status <= JOB_ABORTED;
           end else if (take) begin

@@ -37,6 +37,15 @@ States
 A flushed head goes from IDLE straight to END with ``ABORTED`` and pushes in the next cycle. A
 result that finds the FIFO full stays in END, so the engine stays busy and takes nothing else.
 
+A head taken in the cycle of an abort write is a running job, and the abort ends it. It goes from
+IDLE straight to END with ``ABORTED`` and the push held as for any abort, so the result comes
+``ERR_LAT`` after the write. This holds for a sounding job, a selection job and a flushed head
+alike. Such a job is not checked, requests no grant, issues no read, changes no bank and gets no
+``cfg.start`` or ``cfg.flush``, and a selection job starts no walk of the table. ``jobq.busy``,
+its layout locks and, for a sounding job, its tone-map slot are held until the push as for any job
+in the engine. A flush in the take cycle marks only the entries left in the queue, so the head
+taken in that cycle runs normally.
+
 The job registers, the TSF sample and the cycle-count start are loaded in every IDLE cycle rather
 than on the take. The take depends on ``rd.idle`` late in the cycle, and this keeps it off the load
 enables of several hundred flops. The job registers are reset to zero and load only while the head
@@ -100,9 +109,9 @@ Where the specification is silent we chose the following.
 * A layout also fails ``BAD_LAYOUT`` when its field count is above 128 or its header or group
   bits are above 1,024. The registers are wide enough to hold such values.
 * The take waits for ``rd.idle`` for flushed jobs too, as for every other job.
-* An abort acts on a job in CHECK, GRANT or RUN in the cycle of the APB write. An abort in IDLE or
-  END does nothing, and the status of a job waiting in END to push is not changed. A job taken in
-  the cycle of the abort write was still queued and runs.
+* An abort acts in the cycle of the APB write on the job taken in that cycle and on a job in
+  CHECK, GRANT or RUN. An abort in IDLE with no take, or in END, does nothing, and the status of
+  a job waiting in END to push is not changed.
 * An abort during CHECK or GRANT ends the job with ``ABORTED`` without a bank change. If the grant
   comes in the cycle of the abort, the bank has already gone to ``WRITING``, so the job ends through
   ``job_end`` with ``job_ok`` low and a flush pulse.
@@ -150,6 +159,9 @@ End of a job
    * - abort
      - APB write of ``CTRL.ABORT`` in RUN
      - as for ``rd.error``, status ``ABORTED``, push held two more cycles
+   * - abort at the take
+     - APB write of ``CTRL.ABORT`` in the take cycle
+     - END with ``ABORTED``, push held two more cycles, no ``job_end`` and no flush
 
 An error and an abort in one cycle give ``AXI_ERROR``. An abort in the cycle of the last write
 gives ``ABORTED`` with the bank ``EMPTY``. A push comes later than this only when the FIFO is
@@ -190,7 +202,8 @@ Timing constants
        ``b + 3``. Abort write ``a``, ``job_end`` and flush at ``a + 1``, push held to ``a + 3``
 
 A failing job that finds the engine idle is pushed ``1 + CHECK_LAT = 7`` cycles after its doorbell
-and reports ``RESULT_CYCLES_DOORBELL = 9``. A flushed job is pushed one cycle after its take.
+and reports ``RESULT_CYCLES_DOORBELL = 9``. A flushed job is pushed one cycle after its take,
+unless it is taken in the cycle of an abort write.
 
 A selection job that fails its checks is pushed ``SEL_CHECK_LAT = 8 + C`` cycles after its take,
 and one that passes starts its first pass then, in GRANT.
@@ -321,6 +334,9 @@ czf_jobctl_check is bound into czf_jobctl. It asserts:
   push only with space, busy until the push and idle after it;
 * a flushed job pushes ``ABORTED`` in the next cycle and never requests a grant, and a job without
   a grant reports a dispatch count of zero and bank 0;
+* a job taken in the cycle of an abort write, flushed or not, goes to END with ``ABORTED`` and
+  pushes three cycles after the write, with no request, start, flush, ``job_end``, table read,
+  pass, header token or group token;
 * the job in the engine locks every layout of its users and its tone-map slot, and a selection
   job every layout of the candidates that its walk has read;
 * a job one of whose users names a layout with ``layout_overlong`` ends ``BAD_LAYOUT`` unless it
@@ -329,7 +345,7 @@ czf_jobctl_check is bound into czf_jobctl. It asserts:
   whose K, the streams of one of its users, or for a selection job ``K_LIMIT``, pass the count of
   all 16 mask bits, and ``nt`` of every job in the engine that was not flushed is that count;
 * no ``disp_req`` and no push before ``CHECK_LAT``, and at ``CHECK_LAT`` exactly one of them (or a
-  full FIFO);
+  full FIFO), unless an abort comes first;
 * a grant only with a request, the request held until grant or abort and dropped after the grant,
   ``start`` exactly one cycle after a grant, the granted bank in ``cfg.job`` and the job stable
   while the bank is owned;
@@ -350,17 +366,19 @@ czf_jobctl_check is bound into czf_jobctl. It asserts:
 * the first slot ``T0`` of the job's frame after the grant and each later slot ``P`` after the
   previous one, a token
   exactly in a slot with data ready (and for group 0 the header step done), groups in order with
-  correct first and last flags, and no token outside a running job;
+  correct first and last flags, and no token outside a running job. The grid is judged up to the
+  cycle of an abort or error beat, because the engine has left RUN in the cycle after it;
 * a slot without a token is counted as skipped in the next cycle, and no other cycle is;
 * ``job_end`` once for each grant and on the granted bank, ``cfg.flush`` only with a failed end
-  or in a selection job,
-  the last write at address ``Ngroups - 1`` and only after every token, ``job_end`` with ``job_ok``
-  one cycle after the last write, ``job_end``, flush and push one cycle after ``rd.error`` with
-  ``AXI_ERROR``, ``job_end`` and flush one cycle after an abort with ``ABORTED``, and the push of an
-  aborted job exactly three cycles after the abort unless the FIFO is full;
-* for a selection job: no ``job_end``, no ``disp_req`` and no weight write while it is in the
-  engine, ``run_sel`` high exactly then, its candidates' layouts locked, no push and no
-  ``sel.start`` before ``8 + C`` cycles after the take and one of them then (unless aborted);
+  or in a selection job, the last write at address ``Ngroups - 1`` and only after every token,
+  ``job_end`` with ``job_ok`` one cycle after the last write of a job that no abort or error beat
+  has ended, ``job_end``, flush and push one cycle after ``rd.error`` with ``AXI_ERROR``,
+  ``job_end`` and flush one cycle after an abort with ``ABORTED``, and the push of an aborted job
+  exactly three cycles after the abort unless the FIFO is full;
+* for a selection job, flushed or not: no ``job_end``, no ``disp_req``, no weight write and no
+  tone-map slot of its own while it is in the engine, ``run_sel`` high exactly then, and its
+  candidates' layouts locked. One that is checked gives no push and no ``sel.start`` before
+  ``8 + C`` cycles after the take and one of them then (unless aborted);
 * table reads only by a selection job in the engine and only of its own candidates, every one of
   them read by the start of pass 0, the sample index equal to the job's sample count from the
   second cycle after the take, and a job whose table flag is set ends ``BAD_MODE``. The checker
