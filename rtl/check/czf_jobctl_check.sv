@@ -124,21 +124,34 @@ module czf_jobctl_check
   logic                 slot_attempt;
   logic                 hdr_seen;
   logic                 run_taken;  // a grant, or a pass of a selection job, starts the units
+  logic                 job_cut;  // an abort or an error beat has ended the job in the engine
+  logic                 take_aborted;  // taken in the cycle of an abort write
+  logic                 tokens_live;
+  logic                 abort_in_job;
 
-  // A selection job is in the engine from its take, and its units run from its first pass.
+  // A selection job is in the engine from its take, flushed or aborted at the take alike. It runs
+  // its checks only when neither, and its units from its first pass.
+  logic                 sel_head;
   logic                 sel_job;
   logic                 sel_running;
 
   assign grant_taken = disp_grant && disp_req && !abort_job;
   assign run_taken = grant_taken || (sel_pass_start && !abort_job);
   assign first_slot = job.wide ? 10'(T0_WIDE) : 10'(T0);
-  assign slot_attempt = tokens_open &&
+  assign abort_in_job = abort_job && (pop || (in_engine && !ending));
+
+  // The engine leaves RUN in the cycle after an abort or an error beat, while the token flag
+  // closes only at the end of that cycle, so the slot grid is judged on the live flag.
+  assign tokens_live = tokens_open && !job_cut;
+  assign slot_attempt = tokens_live &&
       (since_slot == ((slot_seen ? 10'(job.period) : first_slot) - 10'd1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_engine     <= 1'b0;
       flushed_job   <= 1'b0;
+      job_cut       <= 1'b0;
+      take_aborted  <= 1'b0;
       granted_job   <= 1'b0;
       own_bank      <= 1'b0;
       owned_bank    <= 1'b0;
@@ -150,11 +163,15 @@ module czf_jobctl_check
       hdr_seen      <= 1'b0;
     end else begin
       if (pop) begin
-        in_engine   <= 1'b1;
-        flushed_job <= head_flushed;
-        granted_job <= 1'b0;
+        in_engine    <= 1'b1;
+        flushed_job  <= head_flushed;
+        granted_job  <= 1'b0;
+        job_cut      <= abort_job;
+        take_aborted <= abort_job;
       end else if (result_push) begin
         in_engine <= 1'b0;
+      end else if (in_engine && (abort_job || rd_error)) begin
+        job_cut <= 1'b1;
       end
 
       if (disp_grant && disp_req) begin
@@ -209,8 +226,17 @@ module czf_jobctl_check
   assert property (result_push |=> !busy);
 
   a_flushed_job_aborted :
-  assert property (pop && head_flushed ##1 result_space |->
+  assert property (pop && head_flushed && !abort_job ##1 result_space |->
                    result_push && (result_status == JOB_ABORTED));
+
+  // A job taken in the cycle of an abort write ends at once, and nothing starts for it.
+  a_take_abort_end :
+  assert property (pop && abort_job |=> ending && (result_status == JOB_ABORTED));
+
+  a_take_abort_quiet :
+  assert property (in_engine && take_aborted |->
+                   !disp_req && !start && !flush && !job_end && !tab_rd_en && !sel_pass_start &&
+                   !hdr_valid && !grp_valid);
 
   a_flushed_job_no_grant :
   assert property (in_engine && flushed_job |-> !disp_req);
@@ -246,7 +272,7 @@ module czf_jobctl_check
   always_comb begin
     job_layouts  = '0;
     job_overlong = '0;
-    if (sel_job) begin
+    if (sel_head) begin
       for (int c = 0; c < NCAND; c++) begin
         if ((CAND_W'(c) <= job.sel_job.cands_m1) && cand_seen[c]) begin
           job_layouts[sel_table[c].layout] = 1'b1;
@@ -264,20 +290,22 @@ module czf_jobctl_check
 
   a_layouts_locked_in_engine :
   assert property (in_engine |-> ((run_layouts & job_layouts) == job_layouts) &&
-                   ((job_layouts != '0) || (sel_job && !cand_seen[0])));
+                   ((job_layouts != '0) || (sel_head && !cand_seen[0])));
 
   a_slot_locked_in_engine :
-  assert property (in_engine && !sel_job |-> run_slots[job.tmap_slot]);
+  assert property (in_engine && !sel_head |-> run_slots[job.tmap_slot]);
 
   // DISPATCH CHECKS
   a_check_no_early_request :
   assert property (pop && !head_flushed |=> !disp_req [* CHECK_LAT - 1]);
 
   a_check_no_early_result :
-  assert property (pop && !head_flushed ##1 (!abort_job) [* 1: CHECK_LAT - 1] |-> !result_push);
+  assert property (pop && !head_flushed && !abort_job ##1 (!abort_job) [* 1: CHECK_LAT - 1] |->
+                   !result_push);
 
   a_check_latency :
-  assert property (pop && !head_flushed && !head_sel ##1 (!abort_job) [* CHECK_LAT - 1] |=>
+  assert property (pop && !head_flushed && !head_sel && !abort_job ##1
+                   (!abort_job) [* CHECK_LAT - 1] |=>
                    (disp_req || result_push || !result_space) && !(disp_req && result_push));
 
   // Every mask check is on all sixteen antennas, and a job of more than eight is refused.
@@ -416,7 +444,7 @@ module czf_jobctl_check
   // HEADER TOKEN
   // One a job, in the first cycle after the start in which group 0 is ready, and before group 0.
   a_hdr_running :
-  assert property (hdr_valid |-> tokens_open && !start && !job_end);
+  assert property (hdr_valid |-> tokens_live && !start && !job_end);
 
   a_hdr_once :
   assert property (hdr_valid |-> !hdr_seen);
@@ -425,7 +453,7 @@ module czf_jobctl_check
   assert property (hdr_valid |-> grp_data_ready && (expected_grp == '0) && (tokens_issued == '0));
 
   a_hdr_first_ready :
-  assert property (tokens_open && !hdr_seen && !start && !job_end && grp_data_ready |-> hdr_valid);
+  assert property (tokens_live && !hdr_seen && !start && grp_data_ready |-> hdr_valid);
 
   a_hdr_before_done :
   assert property (job_end && job_ok |-> hdr_seen);
@@ -445,7 +473,7 @@ module czf_jobctl_check
   assert property (grp_valid && grp_first |-> hdr_seen && hdr_done);
 
   a_skip_counted :
-  assert property (slot_attempt && !grp_valid && !job_end |=> slot_skipped);
+  assert property (slot_attempt && !grp_valid |=> slot_skipped);
 
   a_skip_only_on_slot :
   assert property (disable iff (!settled[1]) slot_skipped |-> $past(slot_attempt && !grp_valid));
@@ -457,7 +485,7 @@ module czf_jobctl_check
   assert property (grp_valid |-> grp_last == (NGROUPS_W'(grp) == job.ngroups - 1'b1));
 
   a_token_only_running :
-  assert property (grp_valid |-> tokens_open);
+  assert property (grp_valid |-> tokens_live);
 
   // LIMITED WORDS
   // Every word written for a limited group between the job's start and its end counts once.
@@ -485,7 +513,7 @@ module czf_jobctl_check
   assert property (flush |-> (job_end && !job_ok) || sel_job);
 
   a_done_latency :
-  assert property (own_bank && !tokens_open && write_valid && write_last &&
+  assert property (own_bank && !job_cut && !tokens_open && write_valid && write_last &&
                    (write_bank == owned_bank) && !rd_error && !abort_job |->
                    ##DONE_LAT job_end && job_ok && !flush && (result_space -> result_push));
 
@@ -506,12 +534,11 @@ module czf_jobctl_check
                    ##1 job_end && !job_ok && flush && (result_status == JOB_ABORTED));
 
   a_abort_latency :
-  assert property (in_engine && !ending && abort_job && !((own_bank || sel_running) && rd_error) |->
+  assert property (abort_in_job && !((own_bank || sel_running) && rd_error) |->
                    ##1 !result_push ##1 (!result_push || (result_status == JOB_AXI_ERROR)));
 
   a_abort_push :
-  assert property (in_engine && !ending && abort_job && !((own_bank || sel_running) && rd_error)
-                   ##1 !rd_error
+  assert property (abort_in_job && !((own_bank || sel_running) && rd_error) ##1 !rd_error
                    |-> ##(ABORT_LAT - 1) (result_space -> result_push));
 
   // An error beat in or before the cycle of the abort write reaches rd_error while the push is
@@ -590,6 +617,7 @@ module czf_jobctl_check
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      sel_head         <= 1'b0;
       sel_job          <= 1'b0;
       sel_running      <= 1'b0;
       since_take       <= '0;
@@ -613,13 +641,15 @@ module czf_jobctl_check
         since_last_token <= 11'd1;
       end
       if (pop) begin
-        sel_job        <= head_sel && !head_flushed;
+        sel_head       <= head_sel;
+        sel_job        <= head_sel && !head_flushed && !abort_job;
         sel_running    <= 1'b0;
         since_take     <= SEL_COUNT_W'(1);
-        abort_seen     <= 1'b0;
+        abort_seen     <= abort_job;
         passes_started <= '0;
         iterating      <= 1'b0;
       end else if (result_push) begin
+        sel_head    <= 1'b0;
         sel_job     <= 1'b0;
         sel_running <= 1'b0;
       end
@@ -628,19 +658,19 @@ module czf_jobctl_check
 
   // A selection job never touches a bank, the dispatch request or the weight memory.
   a_sel_no_bank_end :
-  assert property (in_engine && sel_job |-> !job_end);
+  assert property (in_engine && sel_head |-> !job_end);
 
   a_sel_no_request :
-  assert property (in_engine && sel_job |-> !disp_req);
+  assert property (in_engine && sel_head |-> !disp_req);
 
   a_sel_no_weight_write :
-  assert property (in_engine && sel_job |-> !write_valid);
+  assert property (in_engine && sel_head |-> !write_valid);
 
   a_sel_run_flag :
-  assert property (in_engine |-> run_sel == sel_job);
+  assert property (in_engine |-> run_sel == sel_head);
 
   a_sel_job_word :
-  assert property (in_engine && sel_job |-> job.sel);
+  assert property (in_engine && sel_head |-> job.sel);
 
   // Checks take 8 + C cycles to the first pass or to the push of a failing job.
   a_sel_check_quiet :
