@@ -1,21 +1,23 @@
 import numpy as np
 
 import czf_channel as ch
+import czf_float as fp
 import czf_model as model
 from cases_limit import (
     encode, giving_rows, limited, reset_while_writing, row_power, run_interpolated, spread, tight_limits, write_cycle)
 from cases_mmse import finish, run_and_commit
 from cases_ppdu import TXV_LEAD, Ppdu, run_train
-from cases_recovery import active_ppdu, finish_case, setup, variant
+from cases_recovery import active_ppdu, commit, finish_case, setup, variant
 from cases_sel import (
     begin, check_argmax, drops, floored, iid_vs, new_job, new_table, place, predict, run_sel, search)
 from make_case import (
-    APB_SETUP_CYCLES, CTRL_ABORT, DRAIN, REG_CTRL, REG_IRQ_ENABLE, REPORT_BASE, REPORT_REGION,
-    RESP_SLVERR, Case, Mode, job_cycles, job_case, standard_map, with_alpha)
+    APB_SETUP_CYCLES, CTRL_ABORT, DRAIN, FAULT_WEIGHT_SAT, REG_CTRL, REG_FAULT, REG_IRQ_ENABLE, REG_IRQ_STATUS,
+    REPORT_BASE, REPORT_REGION, RESP_SLVERR, Case, Mode, job_cycles, job_case, standard_map, with_alpha)
 
 WIDE = model.NLANE + 1  # fewest antennas of a job at F = 16
 ALL = 0xFFFF
 HALF = 8  # first antenna of the upper half
+IRQ_FAULT = 1 << 1
 
 
 # SHARED STEPS
@@ -497,6 +499,49 @@ def reset_case(seed):
     return case
 
 
+# WEIGHT SATURATION
+
+
+def weight_sat_case(seed, name, ant_mask, users, lam, gain, parts):
+    """One group whose every weight part saturates, counted once each in RESULT_WEIGHT_SAT."""
+    require_frame16()
+    nt = bin(ant_mask).count("1")
+    case = Case(name, seed, "c_weight_saturated: one group on %d antennas (mask 0x%04X) with %d single-stream "
+                "users, lambda %g and JOB_GAIN 0x%07X: all %d parts of the word saturate, RESULT_WEIGHT_SAT reads "
+                "%d, FAULT.WEIGHT_SAT and IRQ_STATUS.FAULT are set by the job, and a probe PPDU gives the "
+                "saturated words" % (nt, ant_mask, users, lam, gain, parts, parts), [], use_cases=[3])
+    plan = wide(case.add_job(0xE1, [1] * users, 1, 256, 16, 0, "iid", lam=lam, gain=float(fp.to_float(gain)),
+                             ant_mask=ant_mask))
+    assert plan.job.gain == gain
+    assert plan.result.weight_sat == parts == 2 * nt * users
+    setup(case, [plan])
+
+    # nothing has saturated before the job
+    case.read(REG_FAULT, 0)
+    case.read(REG_IRQ_STATUS, 0, IRQ_FAULT)
+    case.run_job(plan)
+    case.read(REG_FAULT, case.faults)
+    case.read(REG_IRQ_STATUS, IRQ_FAULT, IRQ_FAULT)
+    case.write(REG_FAULT, 1 << FAULT_WEIGHT_SAT)
+    case.write(REG_IRQ_STATUS, IRQ_FAULT)
+    case.faults &= ~(1 << FAULT_WEIGHT_SAT)
+    case.read(REG_FAULT, case.faults)
+    case.read(REG_IRQ_STATUS, 0, IRQ_FAULT)
+    case.signal("sat_done", "fw")
+    commit(case, plan, "sat_done", "sat_used")
+    case.wait("sat_used", "fw")
+    finish(case)
+    return case
+
+
+def weight_sat_144_case(seed):
+    return weight_sat_case(seed, "f16_weight_sat_144", 0x0FFF, 6, 0.01, int(fp.from_float(1000.0)), 144)
+
+
+def weight_sat_256_case(seed):
+    return weight_sat_case(seed, "f16_weight_sat_256", ALL, 8, 0.0, fp.FP_MAX, 256)
+
+
 def cases():
     return {
         "f16_nt9": nt9_case,
@@ -515,4 +560,6 @@ def cases():
         "f16_err_slverr": error_case,
         "f16_abort": abort_case,
         "f16_reset_mid_job": reset_case,
+        "f16_weight_sat_144": weight_sat_144_case,
+        "f16_weight_sat_256": weight_sat_256_case,
     }

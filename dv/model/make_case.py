@@ -1390,6 +1390,8 @@ def registry():
     import cases_reset
     import cases_tables
     import cases_wide
+    import cases_take
+    import cases_cut
     cases.update(cases_ppdu.cases())
     cases.update(cases_recovery.cases())
     cases.update(cases_tables.cases())
@@ -1403,6 +1405,8 @@ def registry():
     cases.update(cases_limit.cases())
     cases.update(cases_sel.cases())
     cases.update(cases_wide.cases())
+    cases.update(cases_take.cases())
+    cases.update(cases_cut.cases())
     # Jobs of more than eight antennas run once the sounding path takes them.
     if model.SOUND_ANT_MAX > model.NLANE:
         cases.update(cases_frame16.cases())
