@@ -230,6 +230,25 @@ stays unhit until one is written.
        on the active bank, and the time and weights of the next job
      - ``c_abort_x_rows``, ``cg_abort.x_row``
    * - abort
+     - ``ABORT`` in the take cycle, alone and with ``FLUSH``, of a sounding job, a selection job
+       and a flushed head, each ending ``ABORTED`` ``ERR_LAT`` after the write with no read and no
+       bank change, and ``FLUSH`` alone in the take cycle, which leaves the taken job running
+     - ``take_abort``, ``take_abort_flush``, ``take_flush``, ``take_abort_sel``,
+       ``take_abort_flushed``, and ``take_abort_sweep`` with the abort from 3 cycles before to 3
+       cycles after the take, one offset a round
+     - ``c_abort_at_take``, ``c_abort_at_flushed_take``
+   * - abort
+     - Jobs cut by an abort one or two cycles before the last write, before a group slot and
+       between the two half-words of a word, by an error beat that completes a selection pass, by
+       a flush of a queued selection job and by a reset while layouts are locked, each exact at
+       the ports with every bound checker on
+     - ``cut_abort_last_write``, ``cut_abort_slot``, ``cut_abort_half_words``,
+       ``cut_sel_error_pass``, ``cut_flush_sel_queued``, ``cut_reset_locked``, and the sweeps
+       ``cut_sweep_abort``, ``cut_sweep_error``, ``cut_sweep_flush`` and ``cut_sweep_reset`` around
+       the take, the grant, the header step, the slots, both half-words, the last write, the push
+       and the ends of selection passes
+     - ``c_abort_running``, ``c_axi_error_running``, ``c_flush_queued``
+   * - abort
      - ``FLUSH`` of queued jobs, each ending ``ABORTED``, and a doorbell after it
      - ``err_flush_queue``
      - ``c_flush_queued``, ``c_flushed_take``
@@ -238,6 +257,12 @@ stays unhit until one is written.
        every result, with bank 0 for a job that never got a grant
      - every job and error case
      - ``cg_result.status``
+   * - results
+     - A word of 16 antennas and 8 streams counts up to 256 saturated parts in
+       ``RESULT_WEIGHT_SAT`` and raises ``WEIGHT_SAT``
+     - ``f16_weight_sat_144`` (12 antennas, six streams), ``f16_weight_sat_256`` (every part of
+       the word), and the two czf_wprod unit vectors of the same jobs
+     - ``c_word_sat_past_255``
    * - results
      - Float overflow in a job sets the result's overflow bit
      - ``cover_registers``

@@ -106,6 +106,7 @@ module czf_tb_cover
     input logic        group_singular,
     input logic        weight_saturated,
     input logic        weight_word,       // a weight word written
+    input logic [WORD_SAT_W-1:0] weight_word_sat,  // that word's saturated parts
     input logic        weight_limited,    // that word's group was scaled by the limits
     input logic        limit_m_one,       // a limited job's compare met m of exactly 1.0
 
@@ -411,6 +412,9 @@ module czf_tb_cover
   c_weight_saturated :
   cover property (running && weight_saturated);
 
+  c_word_sat_past_255 :
+  cover property (running && weight_word && (weight_word_sat > WORD_SAT_W'(255)));
+
   c_result_overflow :
   cover property (running && result_push && result_overflow);
 
@@ -419,6 +423,12 @@ module czf_tb_cover
 
   c_flushed_take :
   cover property (running && take_flushed);
+
+  c_abort_at_take :
+  cover property (running && take && abort_job && !take_flushed);
+
+  c_abort_at_flushed_take :
+  cover property (running && take_flushed && abort_job);
 
   c_flush_queued :
   cover property (running && flush && job_queue_count != 0);
@@ -1274,6 +1284,7 @@ bind czf_top czf_tb_cover u_tb_cover (
     .group_singular(jobq.group_singular),
     .weight_saturated(jobq.weight_saturated),
     .weight_word(jobcfg.weight_sat_valid),
+    .weight_word_sat(jobcfg.weight_sat),
     .weight_limited(jobcfg.weight_limited),
     .limit_m_one      (u_wprod.u_limit.root_issue && u_wprod.u_limit.limit
                        && (u_wprod.u_limit.peak_held == FP_ONE)),
