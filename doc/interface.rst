@@ -230,7 +230,7 @@ seen at the tone or TX-vector ports one cycle after the event, except ``TONE_RAN
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00020000 (release 2.0.0: major in 31:16, minor in 15:8, patch in 7:0)
+     - 0x00020001 (release 2.0.1: major in 31:16, minor in 15:8, patch in 7:0)
    * - 0x008
      - ``CTRL``
      - WO

@@ -395,7 +395,7 @@ package czf_pkg;
   localparam logic [APB_ADDR_W-1:0] TMAP_WINDOW_BASE = 18'h10000;  // 16 KiB a slot
 
   localparam logic [31:0] ID_VALUE = 32'h435a_4642;
-  localparam logic [31:0] VERSION_VALUE = 32'h0002_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0002_0001;
 
   // CTRL bits, each a pulse on write
   localparam int CTRL_ABORT = 0;

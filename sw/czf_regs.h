@@ -59,7 +59,7 @@
 #define CZF_TMAP_ENTRY(s, t)        (0x10000u + 0x4000u * (s) + 4u * (t))
 
 #define CZF_ID_VALUE                0x435a4642u
-#define CZF_VERSION_VALUE           0x00020000u
+#define CZF_VERSION_VALUE           0x00020001u
 
 /* CTRL commands */
 #define CZF_CTRL_ABORT              (1u << 0)

@@ -401,7 +401,7 @@ czf_regs_check is bound into czf_regs. It asserts:
 * register values: the checker keeps ``JOB_MODE``, the ``JOB_ANT_LIMIT`` words and every layout
   register from the accepted writes, masked to the fields of the register map. Reads of them
   return that copy, ``layout_cfg`` holds its fields, a queued job carries its SU, Frobenius, MMSE
-  and limit bits and the sixteen limits of its doorbell cycle, and ``VERSION`` reads 0x00020000;
+  and limit bits and the sixteen limits of its doorbell cycle, and ``VERSION`` reads 0x00020001;
 * upper antennas: the checker keeps ``JOB_ANT_HI`` and the limits of antennas 8 to 15 from the
   accepted writes, reads return them, every word of 0x240 to 0x27F other than these raises
   ``APB_DECODE``, and a queued job carries ``JOB_ANT_HI`` (7:0) above ``JOB_MODE`` (7:0) of its

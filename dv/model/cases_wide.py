@@ -22,7 +22,7 @@ from make_case import (
     with_alpha)
 
 HALF = 8  # first antenna of the upper half
-VERSION_2_0 = 0x00020000
+VERSION_2_0_1 = 0x00020001
 LIMIT_STORED = (1 << 25) - 1
 SKIP_ONE = ch.Field(ch.FIELD_SKIP, 1).entry()
 SKIP_WIDE = ch.Field(ch.FIELD_SKIP, 16).entry()
@@ -787,18 +787,18 @@ UNMAPPED_WIDE = (0x244, 0x25C, 0x280, 0x1800)
 
 def registers_case(seed):
     require_wide()
-    case = Case("wide_registers", seed, "VERSION 0x00020000; JOB_ANT_HI and JOB_ANT_LIMIT of antennas 0 to 15 at "
+    case = Case("wide_registers", seed, "VERSION 0x00020001; JOB_ANT_HI and JOB_ANT_LIMIT of antennas 0 to 15 at "
                 "their reset values (0 and 1.0), written and read back with the unlisted bits at zero; 0x244, "
                 "0x25C, 0x280 and 0x1800 unmapped; a limited job on mask 0x0C03 is queued by its doorbell with "
                 "JOB_ANT_HI and its upper limits, which are then rewritten to 0 and to zero limits while the job "
                 "runs: the job keeps its queued mask and limits, its words and RESULT_LIMITED are exact, and the "
                 "staging registers read what was written last", [])
-    assert model.VERSION_VALUE == VERSION_2_0
+    assert model.VERSION_VALUE == VERSION_2_0_1
     base = case.add_job(0x91, [1, 2], 10, 256, 16, 0, "iid", ant_mask=0x0C03, record=False)
     plan = limited(case, base, 0x92, share_limits(base))
     assert 0 < plan.result.limited
     case.preamble()
-    case.read(REG_VERSION, VERSION_2_0)
+    case.read(REG_VERSION, VERSION_2_0_1)
 
     # reset values
     case.read(mc.REG_JOB_ANT_HI, 0)

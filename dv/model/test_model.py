@@ -452,7 +452,7 @@ def test_tmap_fields_and_stored_bits():
     assert model.tmap_value(0, 5, 0x80) == 0x00800005
     occupied, group, alpha = model.tmap_fields([0xFFFFFFFF, 0x00010805])
     assert list(occupied) == [True, True] and list(group) == [1023, 5] and list(alpha) == [255, 1]
-    assert model.VERSION_VALUE == 0x00020000
+    assert model.VERSION_VALUE == 0x00020001
 
 
 def random_bank(rng, ngroups, size=None):

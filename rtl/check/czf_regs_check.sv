@@ -328,7 +328,7 @@ module czf_regs_check
   localparam logic [APB_DATA_W-1:0] JOB_MODE_BITS = 32'h0777_f7ff;
   localparam logic [APB_DATA_W-1:0] LAYOUT_CFG_BITS = 32'h07ff_00ff;  // fields, header bits
   localparam logic [APB_DATA_W-1:0] GROUP_BITS_BITS = 32'h33ff_07ff;  // group bits, SNR fields
-  localparam logic [APB_DATA_W-1:0] VERSION_RELEASE = 32'h0002_0000;  // release 2.0.0
+  localparam logic [APB_DATA_W-1:0] VERSION_RELEASE = 32'h0002_0001;  // release 2.0.1
   localparam int MODE_SU = 12;  // then Frobenius, MMSE and limit
   localparam int MODE_LIMIT = 15;
 
