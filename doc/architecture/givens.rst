@@ -256,6 +256,12 @@ czf_givens_check is bound into the unit and asserts:
   at and above Nt are zero;
 * the overflow flag is clear after ``cfg.start``.
 
+No property is judged in a reset cycle. The properties of the window, the launch, the ops and the
+column timing are dropped when any of their cycles has ``cfg.start`` or ``cfg.flush``, read through
+``$sampled`` because a disable condition is otherwise read at its current value, which at the clock
+edge already belongs to the next cycle. A stream 0 launched in the cycle of a flush therefore owes
+no column.
+
 Verification
 ------------
 

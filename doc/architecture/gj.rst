@@ -169,6 +169,11 @@ czf_gj_check asserts:
   pulse comes only with a first row;
 * the overflow flag is clear after a start.
 
+No property is judged in a reset cycle, and a property is dropped when any of its cycles has a
+start or a flush (``clear``). The checker reads ``clear`` through ``$sampled``, because a disable
+condition is otherwise read at its current value, which at the clock edge already belongs to the
+next cycle.
+
 Unit test
 ---------
 

@@ -259,6 +259,12 @@ czf_gram_check is bound into the unit and asserts:
   and it is valid at every diagonal entry;
 * the overflow flag is clear after ``cfg.start``.
 
+No property is judged in a reset cycle. The properties of the column order, the entry order and
+timing, the items and the λ rows are dropped when any of their cycles has ``cfg.start`` or
+``cfg.flush``, read through ``$sampled`` because a disable condition is otherwise read at its
+current value, which at the clock edge already belongs to the next cycle. A group whose last column
+comes in the cycle of a flush therefore owes no last entry.
+
 Verification
 ------------
 

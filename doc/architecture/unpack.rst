@@ -204,3 +204,9 @@ czf_unpack_check is bound into czf_unpack and asserts:
   job;
 * codes are zero in a job that takes none and for streams at or above the user's count;
 * ``cfg.hdr_done`` rises only in the cycle after the last item and holds until a start or a flush.
+
+No property is judged in a reset cycle. The first beat's latency is not judged when any cycle from
+the token to the beat has ``cfg.start`` or ``cfg.flush``, read through ``$sampled`` because a
+disable condition is otherwise read at its current value, which at the clock edge already belongs
+to the next cycle. The other properties that a start or a flush could cut name both in their own
+terms.

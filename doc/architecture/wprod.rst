@@ -561,6 +561,11 @@ exactly when the mask has more than ``NLANE`` antennas. In every half-word the r
 outside the mask and the columns at and above K are zero, and row ``a`` is placed at the ``a``-th
 set bit of the mask, for all 16 rows.
 
+No property is judged in a reset cycle, and a property is dropped when any of its cycles has a
+start or a flush (``clear``). The checker reads ``clear`` through ``$sampled``, because a disable
+condition is otherwise read at its current value, which at the clock edge already belongs to the
+next cycle. A first half-word written in the cycle of a flush therefore owes no second one.
+
 For the limit step it asserts that each of the sixteen reciprocals is formed from its own antenna's
 limit and written once, that the register counts as valid only with all sixteen written, that every
 row takes the reciprocal of its row's physical antenna, that the register is valid at every row and

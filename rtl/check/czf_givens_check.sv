@@ -72,6 +72,15 @@ module czf_givens_check
       .settled(settled)
   );
 
+  // JOB CUTS
+  // A start or flush drops every attempt that has one of its cycles, where a property names it
+  // in its disable condition. It is read through $sampled, because a disable condition is
+  // otherwise read at its current value, which at the clock edge already belongs to the next
+  // cycle.
+  logic cut;  // start or flush
+
+  assign cut = start || flush;
+
   // ANGLE BEATS
   logic lanes_known;
 
@@ -119,7 +128,9 @@ module czf_givens_check
   end
 
   a_user_order :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) angle_valid |-> angle_user == next_user)
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) angle_valid |-> angle_user == next_user)
   else $error("czf_givens: beat of user %0d, expected user %0d", angle_user, next_user);
 
   // Groups end at least one period apart, which keeps one group launching at a time.
@@ -139,7 +150,9 @@ module czf_givens_check
   end
 
   a_group_spacing :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) group_done && seen_group |-> since_group >= COUNT_W'(period))
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) group_done && seen_group |-> since_group >= COUNT_W'(period))
   else $error("czf_givens: group ended %0d cycles after the previous one", since_group);
 
   a_period_frames :
@@ -150,15 +163,17 @@ module czf_givens_check
   // A group's beats all come within P cycles of its first one, and the next group starts no
   // earlier than the end of that window.
   a_group_in_window :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) window_end |-> pending)
+  assert property (@(posedge clk) disable iff (!judge || $sampled(cut)) window_end |-> pending)
   else $error("czf_givens: group not complete %0d cycles after its first beat", period);
 
   a_window_closed :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) first_beat |-> !timing || window_end)
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) first_beat |-> !timing || window_end)
   else $error("czf_givens: group started inside the previous group's window");
 
   a_launch_free :
-  assert property (@(posedge clk) disable iff (!judge || flush) window_end |-> !launching)
+  assert property (@(posedge clk) disable iff (!judge || $sampled(flush)) window_end |-> !launching)
   else $error("czf_givens: group launch while the previous one was still launching");
 
   // ANGLE SETS
@@ -227,32 +242,37 @@ module czf_givens_check
   end
 
   a_launch_slot_free :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) launch_now |-> !live[launch_count])
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) launch_now |-> !live[launch_count])
   else $error("czf_givens: launch %0d reused before its ops ended", launch_count);
 
   a_ops_apart :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) $countones(due) <= 1)
+  assert property (@(posedge clk) disable iff (!judge || $sampled(cut)) $countones(due) <= 1)
   else $error("czf_givens: ops of %0d columns due in one cycle", $countones(due));
 
   a_op_when_due :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) op_valid == (due != '0))
+  assert property (@(posedge clk) disable iff (!judge || $sampled(cut)) op_valid == (due != '0))
   else $error("czf_givens: op presented %0d with %0d columns due", op_valid, $countones(due));
 
   a_op_in_turn :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) op_valid |-> live[op_launch] &&
-      due[op_launch] && op_step == due_step[op_launch] &&
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) op_valid |-> live[op_launch] && due[op_launch] && op_step == due_step[op_launch] &&
       op_step == next_step[op_launch] && op_wide == live_wide[op_launch])
   else $error("czf_givens: op %0d of launch %0d out of turn", op_step, op_launch);
 
   // COLUMNS
   a_first_latency_narrow :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) launch_first && !wide |->
-      ##NARROW_COLUMN_LAT(vcol_valid && vcol_first))
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) launch_first && !wide |-> ##NARROW_COLUMN_LAT(vcol_valid && vcol_first))
   else $error("czf_givens: stream 0 not %0d cycles after its launch", NARROW_COLUMN_LAT);
 
   a_first_latency_wide :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) launch_first && wide |->
-      ##WIDE_COLUMN_LAT(vcol_valid && vcol_first))
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) launch_first && wide |-> ##WIDE_COLUMN_LAT(vcol_valid && vcol_first))
   else $error("czf_givens: stream 0 not %0d cycles after its launch", WIDE_COLUMN_LAT);
 
   logic [WIDE_COLUMN_LAT-1:0] launch_history;
@@ -285,8 +305,9 @@ module czf_givens_check
   else $error("czf_givens: beat 1 at F = 8");
 
   a_beat_one_follows :
-  assert property (@(posedge clk) disable iff (!judge || flush) vcol_valid && !vcol_beat && wide |=>
-      vcol_valid && vcol_beat && $stable(
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      flush
+  )) vcol_valid && !vcol_beat && wide |=> vcol_valid && vcol_beat && $stable(
       vcol_stream
   ) && $stable(
       vcol_grp
@@ -302,7 +323,9 @@ module czf_givens_check
   else $error("czf_givens: beat 1 of stream %0d without its beat 0", vcol_stream);
 
   a_column_spacing_narrow :
-  assert property (@(posedge clk) disable iff (!judge || flush) vcol_valid && !vcol_last && !wide |->
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      flush
+  )) vcol_valid && !vcol_last && !wide |->
       ##FRAME_NARROW(vcol_valid && !vcol_beat && COUNT8_W'(vcol_stream) == COUNT8_W'($past(
       vcol_stream, FRAME_NARROW
   )) + COUNT8_W'(1) && vcol_grp == $past(
@@ -337,8 +360,10 @@ module czf_givens_check
   end
 
   a_column_spacing_wide :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) next_due && now == next_time |->
-      vcol_valid && !vcol_beat && vcol_stream == next_stream && vcol_grp == next_grp)
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) next_due && now == next_time |-> vcol_valid && !vcol_beat && vcol_stream == next_stream &&
+      vcol_grp == next_grp)
   else
     $error(
         "czf_givens: stream %0d of group %0d not one frame after the stream before",

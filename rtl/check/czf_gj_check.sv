@@ -78,7 +78,13 @@ module czf_gj_check
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!judge || clear);
+
+  // A start or flush (clear) drops every attempt that has one of its cycles. It is read through
+  // $sampled, because a disable condition is otherwise read at its current value, which at
+  // the clock edge already belongs to the next cycle.
+  default disable iff (!judge || $sampled(
+      clear
+  ));
 
   // G ENTRIES
   a_entry_upper :

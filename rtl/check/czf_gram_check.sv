@@ -84,6 +84,15 @@ module czf_gram_check
       .settled(settled)
   );
 
+  // JOB CUTS
+  // A start or flush drops every attempt that has one of its cycles, where a property names it
+  // in its disable condition. It is read through $sampled, because a disable condition is
+  // otherwise read at its current value, which at the clock edge already belongs to the next
+  // cycle.
+  logic cut;  // start or flush
+
+  assign cut = start || flush;
+
   // COLUMNS IN
   // At F = 16 a column is beat 0 and then beat 1 of the same stream in the next cycle, and the
   // gap is counted between beats 0.
@@ -106,12 +115,15 @@ module czf_gram_check
   end
 
   a_column_gap :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) vcol_valid && !vcol_beat |->
-      since_column >= GAP_W'(wide ? WIDE_COLUMN_GAP : COLUMN_GAP))
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) vcol_valid && !vcol_beat |-> since_column >= GAP_W'(wide ? WIDE_COLUMN_GAP : COLUMN_GAP))
   else $error("czf_gram: column %0d cycles after the previous one", since_column);
 
   a_column_order :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) vcol_valid |-> vcol_stream == expected_stream)
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) vcol_valid |-> vcol_stream == expected_stream)
   else $error("czf_gram: stream %0d arrived, expected %0d", vcol_stream, expected_stream);
 
   a_column_last :
@@ -138,27 +150,36 @@ module czf_gram_check
   end
 
   a_column_beat_pair :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) beat_0_seen |->
-      vcol_valid && vcol_beat && vcol_stream == beat_0_stream && vcol_grp == beat_0_grp)
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) beat_0_seen |-> vcol_valid && vcol_beat && vcol_stream == beat_0_stream &&
+      vcol_grp == beat_0_grp)
   else $error("czf_gram: beat 0 of stream %0d without its beat 1 in the next cycle", beat_0_stream);
 
   a_column_beat_follows :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) vcol_valid && vcol_beat |-> beat_0_seen)
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) vcol_valid && vcol_beat |-> beat_0_seen)
   else $error("czf_gram: beat 1 of stream %0d without its beat 0", vcol_stream);
 
   a_one_group_at_a_time :
-  assert property (@(posedge clk) disable iff (!judge || flush) start_group |-> !computing)
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      flush
+  )) start_group |-> !computing)
   else $error("czf_gram: a group's rows are complete while the previous group is computing");
 
   // ENTRY READS
   // An entry reads row c once at F = 8, and beats 0 and 1 of it in two cycles at F = 16.
   a_entry_read_narrow :
-  assert property (@(posedge clk) disable iff (!judge || flush) entry_read && !wide |-> !entry_read_beat && entry_read_done)
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      flush
+  )) entry_read && !wide |-> !entry_read_beat && entry_read_done)
   else $error("czf_gram: entry (%0d, %0d) read in beats at F = 8", entry_read_row, entry_read_col);
 
   a_entry_read_pair :
-  assert property (@(posedge clk) disable iff (!judge || flush) entry_read && wide |->
-      entry_read_done == entry_read_beat)
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      flush
+  )) entry_read && wide |-> entry_read_done == entry_read_beat)
   else
     $error(
         "czf_gram: beat %0d of entry (%0d, %0d) ends the entry %0b",
@@ -183,8 +204,10 @@ module czf_gram_check
   end
 
   a_entry_read_beat_1 :
-  assert property (@(posedge clk) disable iff (!judge || flush) read_beat_0_seen |-> entry_read &&
-      entry_read_beat && entry_read_row == read_beat_0_row && entry_read_col == read_beat_0_col)
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      flush
+  )) read_beat_0_seen |-> entry_read && entry_read_beat && entry_read_row == read_beat_0_row &&
+      entry_read_col == read_beat_0_col)
   else
     $error(
         "czf_gram: beat 0 of entry (%0d, %0d) without its beat 1", read_beat_0_row, read_beat_0_col
@@ -218,7 +241,9 @@ module czf_gram_check
   end
 
   a_entry_order :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) gmat_valid |-> gmat_row == next_row && gmat_col == next_col)
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) gmat_valid |-> gmat_row == next_row && gmat_col == next_col)
   else
     $error(
         "czf_gram: entry (%0d, %0d), expected (%0d, %0d)", gmat_row, gmat_col, next_row, next_col
@@ -232,20 +257,28 @@ module czf_gram_check
   // Entries of a group leave every cycle at F = 8 and every other cycle at F = 16. A flush cuts a
   // group short, so an entry in the flush cycle starts no check.
   a_entries_back_to_back :
-  assert property (@(posedge clk) disable iff (!judge || flush) gmat_valid && !gmat_last && !wide && !flush |=> gmat_valid && gmat_grp == entry_grp)
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      flush
+  )) gmat_valid && !gmat_last && !wide && !flush |=> gmat_valid && gmat_grp == entry_grp)
   else $error("czf_gram: gap or group change inside group %0d", entry_grp);
 
   a_entries_every_other :
-  assert property (@(posedge clk) disable iff (!judge || flush) gmat_valid && !gmat_last && wide && !flush |=>
-      !gmat_valid ##1 (gmat_valid && gmat_grp == entry_grp))
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      flush
+  )) gmat_valid && !gmat_last && wide &&
+      !flush |=> !gmat_valid ##1 (gmat_valid && gmat_grp == entry_grp))
   else $error("czf_gram: entries of group %0d not two cycles apart at F = 16", entry_grp);
 
   a_last_entry_latency :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) vcol_valid && vcol_last && !sel && !wide |-> ##LAST_ENTRY_LAT(gmat_valid && gmat_last))
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) vcol_valid && vcol_last && !sel && !wide |-> ##LAST_ENTRY_LAT(gmat_valid && gmat_last))
   else $error("czf_gram: last entry not %0d cycles after the last column", LAST_ENTRY_LAT);
 
   a_last_entry_latency_wide :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) vcol_valid && vcol_last && !sel && wide |-> ##WIDE_LAST_ENTRY_LAT(gmat_valid && gmat_last))
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) vcol_valid && vcol_last && !sel && wide |-> ##WIDE_LAST_ENTRY_LAT(gmat_valid && gmat_last))
   else $error("czf_gram: last entry not %0d cycles after the last column", WIDE_LAST_ENTRY_LAT);
 
   logic [WIDE_LAST_ENTRY_LAT-1:0] last_column_history;
@@ -333,11 +366,15 @@ module czf_gram_check
   end
 
   a_item_count :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) snr_valid |-> snr_count >= 3'd1 && snr_count <= 3'(MAX_NC))
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) snr_valid |-> snr_count >= 3'd1 && snr_count <= 3'(MAX_NC))
   else $error("czf_gram: SNR item of %0d streams", snr_count);
 
   a_item_rows :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) snr_valid |-> COUNT8_W'(snr_row) == next_item_row && item_end <= k)
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) snr_valid |-> COUNT8_W'(snr_row) == next_item_row && item_end <= k)
   else
     $error(
         "czf_gram: SNR item of rows %0d to %0d, expected from row %0d at K %0d",
@@ -348,14 +385,16 @@ module czf_gram_check
     );
 
   a_item_last :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) snr_valid |-> snr_last == (item_end == k))
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) snr_valid |-> snr_last == (item_end == k))
   else
     $error(
         "czf_gram: last flag %0b on the SNR item that ends at row %0d of %0d", snr_last, item_end, k
     );
 
   a_items_once :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) snr_valid |-> !items_done)
+  assert property (@(posedge clk) disable iff (!judge || $sampled(cut)) snr_valid |-> !items_done)
   else $error("czf_gram: SNR item after the job's last one");
 
   // ROW LAMBDA
@@ -386,11 +425,16 @@ module czf_gram_check
   end
 
   a_lambda_row_once :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) lambda_write |-> !converted[lambda_write_row])
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) lambda_write |-> !converted[lambda_write_row])
   else $error("czf_gram: lambda of row %0d converted twice in a job", lambda_write_row);
 
   a_lambda_row_order :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) lambda_write |-> COUNT8_W'(lambda_write_row) == next_write_row && COUNT8_W'(lambda_write_row) < k)
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) lambda_write |-> COUNT8_W'(lambda_write_row) == next_write_row &&
+      COUNT8_W'(lambda_write_row) < k)
   else
     $error(
         "czf_gram: lambda of row %0d written, expected row %0d at K %0d",
@@ -400,7 +444,9 @@ module czf_gram_check
     );
 
   a_lambda_last_row :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) lambda_write |-> lambda_write_last == (COUNT8_W'(lambda_write_row) == k - COUNT8_W'(1)))
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) lambda_write |-> lambda_write_last == (COUNT8_W'(lambda_write_row) == k - COUNT8_W'(1)))
   else
     $error(
         "czf_gram: last flag %0b on the lambda of row %0d at K %0d",
@@ -430,7 +476,9 @@ module czf_gram_check
   else $error("czf_gram: lambda valid dropped before the job's last word");
 
   a_lambda_at_diagonal :
-  assert property (@(posedge clk) disable iff (!judge || flush) diagonal_read |-> lambda_valid)
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      flush
+  )) diagonal_read |-> lambda_valid)
   else $error("czf_gram: diagonal entry of row %0d reads lambda before it is valid", diagonal_row);
 
   // OVERFLOW

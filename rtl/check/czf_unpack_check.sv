@@ -77,6 +77,15 @@ module czf_unpack_check
       .settled(settled)
   );
 
+  // JOB CUTS
+  // A start or flush drops every attempt that has one of its cycles, where a property names it
+  // in its disable condition. It is read through $sampled, because a disable condition is
+  // otherwise read at its current value, which at the clock edge already belongs to the next
+  // cycle.
+  logic cut;  // start or flush
+
+  assign cut = start || flush;
+
   // GROUP TOKENS
   a_token_ready :
   assert property (@(posedge clk) disable iff (!judge) grp_valid && job_active |-> grp_data_ready && part_valid);
@@ -108,7 +117,9 @@ module czf_unpack_check
   // The givens window opens at a group's first beat, so that beat leaves a fixed time after the
   // token whatever the layouts hold, also when the first fields are skip fields.
   a_first_beat_fixed :
-  assert property (@(posedge clk) disable iff (!judge || start || flush) grp_valid && job_active |-> ##TOKEN_BEAT beat_valid && beat_user == '0);
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      cut
+  )) grp_valid && job_active |-> ##TOKEN_BEAT beat_valid && beat_user == '0);
 
   for (genvar s = 0; s < 2; s++) begin : g_slot
     a_index_odd_code :

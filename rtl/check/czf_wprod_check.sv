@@ -115,7 +115,13 @@ module czf_wprod_check
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!judge || clear);
+
+  // A start or flush (clear) drops every attempt that has one of its cycles. It is read through
+  // $sampled, because a disable condition is otherwise read at its current value, which at
+  // the clock edge already belongs to the next cycle.
+  default disable iff (!judge || $sampled(
+      clear
+  ));
 
   // JOB
   // The frame is 16 exactly when the mask has more antennas than the lanes.
@@ -238,6 +244,8 @@ module czf_wprod_check
   // HALF-WORD PAIRS
   // Every group is written as two half-words in consecutive cycles, to one bank and group, each
   // half once. The half of the job's highest masked antenna, which holds the last entry, is second.
+  // A flush in the cycle of a first half-word ends the job without the second, and the pair is
+  // closed by the clear.
   logic               pair_open;
   logic               first_bank;
   logic [GROUP_W-1:0] first_grp;
@@ -363,7 +371,9 @@ module czf_wprod_check
   end
 
   a_recip_held :
-  assert property (disable iff (!settled[1] || clear) recip_live |-> recip_valid && $stable(
+  assert property (disable iff (!settled[1] || $sampled(
+      clear
+  )) recip_live |-> recip_valid && $stable(
       reciprocals
   ));
   a_recip_valid_at_use :
