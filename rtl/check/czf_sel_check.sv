@@ -80,6 +80,14 @@ module czf_sel_check
       .settled(settled)
   );
 
+  // JOB CUTS
+  // A flush or start acts from the next cycle, so a property that reads only its own cycle and
+  // earlier ones holds in the cycle of the pulse and has no cut in its disable condition. Where a
+  // pulse of an earlier cycle ends what a property guards, the property names it through the
+  // registered flags below. The beat pair of a row read looks one cycle ahead, and a flush in
+  // either cycle drops it. That flush is read through $sampled, because a disable condition is
+  // otherwise read at its current value, which at the clock edge already belongs to the next cycle.
+
   // JOB SIZES
   int cands;
   int samples;
@@ -155,13 +163,11 @@ module czf_sel_check
     );
 
   a_pass_after_stored :
-  assert property (@(posedge clk) disable iff (!judge || flush) pass_start && !start |-> $past(
-      pass_stored
-  ))
+  assert property (@(posedge clk) disable iff (!judge) pass_start && !start |-> $past(pass_stored))
   else $error("czf_sel: a pass starts other than in the cycle after pass_stored");
 
   a_iterate_after_stored :
-  assert property (@(posedge clk) disable iff (!judge || flush) iterate |-> $past(
+  assert property (@(posedge clk) disable iff (!judge) iterate |-> $past(
       pass_stored
   ) && in_job && !in_pass)
   else $error("czf_sel: iterate other than in the cycle after the last pass_stored");
@@ -185,7 +191,7 @@ module czf_sel_check
   assign last_item = vcol_valid && in_pass && vcol_last && vcol_grp == sample[samples_m1];
 
   a_stored_after_item :
-  assert property (@(posedge clk) disable iff (!judge || flush) last_item |-> ##PASS_STORED_LAT
+  assert property (@(posedge clk) disable iff (!judge) last_item |-> ##PASS_STORED_LAT
       pass_stored || abort_recent)
   else
     $error("czf_sel: no pass_stored %0d cycles after the last sample's last item", PASS_STORED_LAT);
@@ -214,8 +220,7 @@ module czf_sel_check
   end
 
   a_column_beat_order :
-  assert property (@(posedge clk) disable iff (!judge || flush) vcol_valid && in_pass && vcol_beat
-      |-> $past(
+  assert property (@(posedge clk) disable iff (!judge) vcol_valid && in_pass && vcol_beat |-> $past(
       vcol_valid && !vcol_beat
   ) && $past(
       vcol_stream
@@ -225,7 +230,7 @@ module czf_sel_check
   else $error("czf_sel: beat 1 of stream %0d not after its beat 0", vcol_stream);
 
   a_column_beats_whole :
-  assert property (@(posedge clk) disable iff (!judge || flush) iterate |-> (wide ? beat1_columns
+  assert property (@(posedge clk) disable iff (!judge) iterate |-> (wide ? beat1_columns
       == beat0_columns : beat1_columns == 0))
   else
     $error(
@@ -236,10 +241,7 @@ module czf_sel_check
     );
 
   a_frame_stable :
-  assert property (@(posedge clk) disable iff (!judge || flush || start) (iterating || iterate)
-      |-> $stable(
-      wide
-  ))
+  assert property (@(posedge clk) disable iff (!judge) (iterating || iterate) |-> $stable(wide))
   else $error("czf_sel: frame changed in the iterations");
 
   // ROW STORE
@@ -281,7 +283,7 @@ module czf_sel_check
   else $error("czf_sel: beat 1 of row %0d written other than after its beat 0", store_waddr >> 1);
 
   a_rows_whole :
-  assert property (@(posedge clk) disable iff (!judge || flush) iterate |-> rows_whole)
+  assert property (@(posedge clk) disable iff (!judge) iterate |-> rows_whole)
   else $error("czf_sel: a row stored with one beat only, or with a beat 1 at F = 8");
 
   a_read_beat_order :
@@ -292,9 +294,11 @@ module czf_sel_check
   ) == store_raddr[SEL_ROW_W:1])
   else $error("czf_sel: beat 1 of row %0d read other than after its beat 0", store_raddr >> 1);
 
+  // A flush clears the read enable, so the beat 1 read of the next cycle never comes.
   a_read_beat_pair :
-  assert property (@(posedge clk) disable iff (!judge || flush) store_re && !store_raddr[0] && wide
-      |=> store_re && store_raddr[0])
+  assert property (@(posedge clk) disable iff (!judge || $sampled(
+      flush
+  )) store_re && !store_raddr[0] && wide |=> store_re && store_raddr[0])
   else $error("czf_sel: beat 0 of a row read without its beat 1");
 
   a_reads_in_iterations :
@@ -351,7 +355,7 @@ module czf_sel_check
   end
 
   a_step_order :
-  assert property (@(posedge clk) disable iff (!judge || flush || start) step != step_before && !abort_before[1] && !start_before |->
+  assert property (@(posedge clk) disable iff (!judge) step != step_before && !abort_before[1] && !start_before |->
       (step_before == STEP_LOAD && step == STEP_METRIC && $past(
       iterate
   )) || (step_before == STEP_METRIC && step == STEP_ARGMAX) ||
@@ -361,12 +365,12 @@ module czf_sel_check
   else $error("czf_sel: step %0d follows step %0d", step, step_before);
 
   a_step_time :
-  assert property (@(posedge clk) disable iff (!judge || flush || start) step != step_before && !abort_before[1] && !start_before
+  assert property (@(posedge clk) disable iff (!judge) step != step_before && !abort_before[1] && !start_before
       && step_before != STEP_LOAD && step_before != STEP_IDLE |-> int'(run) == length_expected)
   else $error("czf_sel: step %0d took %0d cycles, expected %0d", step_before, run, length_expected);
 
   a_pass_rows :
-  assert property (@(posedge clk) disable iff (!judge || flush || start) !abort_before[1] && !start_before && step_before
+  assert property (@(posedge clk) disable iff (!judge) !abort_before[1] && !start_before && step_before
       == STEP_PROJECT && step != STEP_PROJECT |-> reads == samples * rows_expected * beats)
   else
     $error(
@@ -376,12 +380,12 @@ module czf_sel_check
     );
 
   a_done_ends_argmax :
-  assert property (@(posedge clk) disable iff (!judge || flush) done |-> step == STEP_ARGMAX ##1 step
+  assert property (@(posedge clk) disable iff (!judge) done |-> step == STEP_ARGMAX ##1 step
       == STEP_IDLE)
   else $error("czf_sel: done other than in the last cycle of an argmax");
 
   a_argmax_stop_done :
-  assert property (@(posedge clk) disable iff (!judge || flush) !abort_before[1] && step == STEP_IDLE && step_before
+  assert property (@(posedge clk) disable iff (!judge) !abort_before[1] && step == STEP_IDLE && step_before
       == STEP_ARGMAX |-> $past(
       done
   ))
