@@ -1,7 +1,7 @@
 Known issues
 ============
 
-This is the list of release 2.0.0. Every item is a missed target, a check that is not run, a
+This is the list of release 2.0.1. Every item is a missed target, a check that is not run, a
 failing test or a weakness found by review. Each has its reason and its best figure where there is
 one. None of them is a data corruption, a hang or a missing feature.
 
@@ -118,7 +118,9 @@ one. None of them is a data corruption, a hang or a missing feature.
      - In the layouts of czf_sel_dot, czf_sel_rows, czf_jobctl, czf_rdma, czf_wprod_ctl and
        czf_wprod_store the hold repair after clock tree synthesis stopped at its buffer cap. The
        repair after global routing closed hold in each, with the smallest margins at the fast
-       corner in czf_wprod_limit (+17.5 ps) and czf_wprod_ctl (+22.1 ps).
+       corner in czf_wprod_limit (+17.5 ps) and czf_wprod_ctl (+22.1 ps). czf_regs, whose repair
+       did not reach its cap, has the thinnest hold margin of all layouts, +8.8 ps at the fast
+       corner on an address pin of a tone-map RAM.
    * - CI time of release 2.0.0 on two cores
      - ``.ci/run`` on a fresh clone of revision 43c5e40 with an empty ``HOME`` passed on all eight
        cores of the development machine in 21.6 minutes (test 16.4, mutants 15.1, coverage 1.7),
