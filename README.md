@@ -12,7 +12,7 @@ user reported (MMSE), and can scale each group's weights so that no transmit cha
 power limit. A selection job picks, from up to 32 candidate users whose reports are in memory, a
 set with nearly orthogonal channels for the next weight job.
 
-This is release 2.0.0 (`VERSION`). What it leaves open is listed in `doc/known_issues.rst`.
+This is release 2.0.1 (`VERSION`). What it leaves open is listed in `doc/known_issues.rst`.
 
 ```
             APB4                TX vector      TSF
@@ -175,10 +175,10 @@ accuracy-rtl` are of the RTL of this release (`syn/README.rst`, section Results)
 | line and branch coverage of `rtl/` | `make coverage` | 100% of lines (2,193 of 2,193) and 99.5% of branches (1,305 of 1,311), 173 of 173 cover points of the plan; the six missed branches are the `if` arms of czf_seq_txv that return from a function, which Verilator does not count |
 | formal proofs | `make formal` | 18 of 18 (16 unbounded proofs and 2 cover runs) |
 | mutants | `make mutants` | 51 of 58 killed (m064 to m069 drawn from the lines of the frame of 16), m009, m038, m039, m048 and m063 proved equivalent by proofs run on their copies, m004 and m018 waived |
-| synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 1,416,199 cells, area 582,621 um2, +59.9 ps by the layout estimate, with gates sized for 98.5% of the period |
+| synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 1,415,836 cells, area 582,602 um2, +57.4 ps by the layout estimate, with gates sized for 98.5% of the period (revision f3899eb) |
 | layout of every changed unit | `make pnr-UNIT`, `make pnr-table` | 26 of 26 units and parts laid out on this RTL route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (`syn/README.rst`); czf_tone_half, czf_winterp_half and czf_wmem_layout, whose RTL did not change, keep their layouts of release 1.5.0 |
-| netlist from unknown values: control outputs in and after reset | `make gate-reset` | 1,413 passed, 0 failed |
-| netlist, case `f16_interp` (interpolated tones of a 16-antenna job), random and unknown start | `make gate-top GATE_CASE=f16_interp`, `make gate-top-x GATE_CASE=f16_interp` | 3,488 passed, 0 failed, each |
+| netlist from unknown values: control outputs in and after reset | `make gate-reset` | 1,413 passed, 0 failed (revision f3899eb) |
+| netlist, a selection job aborted in its take cycle from a random start, and a word with 256 saturated parts from an unknown start | `make gate-top GATE_CASE=take_abort_sel`, `make gate-top-x GATE_CASE=f16_weight_sat_256` | 1,153 and 2,412 passed, 0 failed (revision f3899eb) |
 | whole CI run on eight cores | `.ci/run` | 21.6 minutes (test 16.4, mutants 15.1, coverage 1.7), summary 180,512 passed and 0 failed |
 
 Cells and area of each unit inside the synthesized block, with the worst path of each, are in
@@ -192,8 +192,8 @@ unchanged (`syn/README.rst`, section Results).
 
 | target | cells | area (um2) | setup WC | hold WC | setup BC | hold BC | router DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
-| pnr-czf_regs | 79,514 | 40,568 | 562.5 | 73.2 | 1,253.5 | 16.6 | 0 | equal |
-| pnr-czf_jobctl | 24,538 | 2,953 | 851.3 | 34.7 | 1,699.4 | 22.1 | 0 | equal |
+| pnr-czf_regs | 81,365 | 40,718 | 564.8 | 53.4 | 1,262.4 | 8.8 | 0 | equal |
+| pnr-czf_jobctl | 23,773 | 2,900 | 863.0 | 28.6 | 1,706.5 | 22.9 | 0 | equal |
 | pnr-czf_rdma | 21,098 | 8,345 | 1,314.2 | 47.4 | 1,910.7 | 21.4 | 0 | equal |
 | pnr-czf_unpack | 12,883 | 1,691 | 1,485.2 | 31.7 | 1,798.3 | 22.0 | 0 | equal |
 | pnr-czf_givens | 111,415 | 19,568 | 750.6 | 39.1 | 1,964.2 | 14.1 | 0 | equal |
@@ -212,7 +212,7 @@ unchanged (`syn/README.rst`, section Results).
 | pnr-czf_wprod_fix | 64,045 | 8,463 | 1,164.0 | 50.3 | 1,734.2 | 19.7 | 0 | equal |
 | pnr-czf_wprod_norm | 19,053 | 2,561 | 881.0 | 42.7 | 1,747.3 | 21.3 | 0 | equal |
 | pnr-czf_wprod_limit | 82,960 | 10,896 | 991.7 | 49.7 | 1,501.6 | 17.5 | 0 | equal |
-| pnr-czf_wprod_out | 21,098 | 4,163 | 1,322.0 | 73.4 | 1,692.5 | 36.6 | 0 | equal |
+| pnr-czf_wprod_out | 20,957 | 4,155 | 1,277.3 | 53.1 | 1,682.2 | 25.1 | 0 | equal |
 | pnr-czf_wprod_store | 4,733 | 2,937 | 1,536.2 | 46.9 | 2,019.0 | 26.0 | 0 | equal |
 | pnr-czf_wprod_transpose | 16,926 | 4,725 | 1,764.1 | 55.4 | 2,123.5 | 29.0 | 0 | equal |
 | pnr-czf_wprod_wrows | 25,326 | 5,981 | 1,786.4 | 59.2 | 2,129.2 | 31.4 | 0 | equal |
