@@ -121,15 +121,14 @@ one. None of them is a data corruption, a hang or a missing feature.
        corner in czf_wprod_limit (+17.5 ps) and czf_wprod_ctl (+22.1 ps). czf_regs, whose repair
        did not reach its cap, has the thinnest hold margin of all layouts, +8.8 ps at the fast
        corner on an address pin of a tone-map RAM.
-   * - CI time of release 2.0.0 on two cores
-     - ``.ci/run`` on a fresh clone of revision 43c5e40 with an empty ``HOME`` passed on all eight
-       cores of the development machine in 21.6 minutes (test 16.4, mutants 15.1, coverage 1.7),
-       180,512 passed and 0 failed. Its time on two pinned cores was not measured on a revision of
-       release 2.0.0 that passes. Release 1.5.0 took 53.3 minutes on two pinned cores and 16.9 on
-       eight, and its revision 934329c took 61.0 minutes on two cores while the machine was
-       loaded. Release 2.0.0 took 28% longer than release 1.5.0 on eight cores, and the same
-       growth on two cores would give about 68 to 78 minutes against the limit of 90, a margin
-       that a slower two-core machine could use up.
+   * - CI time on two cores
+     - ``.ci/run`` on a fresh clone of revision ebbee51 with an empty ``HOME``, pinned to two cores
+       of the development machine with nothing else running, passed in 91.0 minutes (test 76.1,
+       mutants 66.5, coverage 3.4), 180,575 passed and 0 failed. The limit is 90 minutes. Release
+       1.5.0 took 53.3 minutes there, and most of the growth is the top-level cases of jobs of 9 to
+       16 antennas, which run in the build with coverage counters and in the event simulator. The
+       eight-core time of release 2.0.1 was not measured. Release 2.0.0 took 21.6 minutes on eight
+       cores.
    * - Mutant m061 is caught by a checker only
      - m061 swaps an add in the field-bit sum of czf_regs_tables. Its test ``err_bad_layout``
        fails through a bound checker of czf_regs, not at the ports: no case writes a layout of more

@@ -1378,9 +1378,9 @@ Code is never excluded only because no test reaches it.
 Results
 -------
 
-The figures below come from ``make coverage`` with seed 1 over the 159 top-level cases and the five
-unit testbenches of release 2.0.0, in the eight-core ``.ci/run`` of revision 43c5e40. The data of
-164 runs was merged.
+The figures below come from ``make coverage`` with seed 1 over the 177 top-level cases and the five
+unit testbenches of release 2.0.1, in the ``.ci/run`` of revision ebbee51 on two pinned cores. The
+data of 182 runs was merged.
 
 .. list-table::
    :header-rows: 1
@@ -1390,13 +1390,13 @@ unit testbenches of release 2.0.0, in the eight-core ``.ci/run`` of revision 43c
      - result
      - limit
    * - line coverage of the RTL
-     - 100% (2,193 of 2,193 points)
+     - 100% (2,194 of 2,194 points)
      - 90%
    * - branch coverage of the RTL
      - 99.5% (1,305 of 1,311 points)
      - 90%
    * - cover points of this plan
-     - 173 of 173 hit, none open
+     - 176 of 176 hit, none open
      - all
 
 The six missed branch points are the ``if`` arms of ``response_code`` in czf_seq_txv, each of

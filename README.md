@@ -143,12 +143,13 @@ Python 3.11 with NumPy, SciPy and pytest runs the model (`dv/requirements.txt`).
 
 ## Measured results
 
-The figures of release 2.0.0, each with the target that measured it. The test, coverage, mutant
-and accuracy figures come from `.ci/run` on a fresh clone of revision 43c5e40 with an empty `HOME`
-on all eight cores of the development machine, with nothing else running. The commits after it
-change documents only. The two-core time of CI for this release has not been measured
-(`doc/known_issues.rst`). Synthesis, every changed unit's layout, the netlist runs and `make
-accuracy-rtl` are of the RTL of this release (`syn/README.rst`, section Results).
+The figures of release 2.0.1, each with the target that measured it. The test, coverage, mutant
+and accuracy figures come from `.ci/run` on a fresh clone of revision ebbee51 with an empty `HOME`,
+pinned to two cores of the development machine (`taskset -c 0,1`) with nothing else running. The
+commits after it change documents only. Synthesis, the layouts of the units changed in this
+release and the netlist runs are of revision f3899eb, whose RTL the later revisions keep, and
+`make accuracy-rtl` ran on revision 00efcf4, which has the same RTL (`syn/README.rst`, section
+Results).
 
 | figure | target | result |
 |---|---|---|
@@ -162,24 +163,27 @@ accuracy-rtl` are of the RTL of this release (`syn/README.rst`, section Results)
 | worst MMSE job time, every report 4 bytes below a 4 KB boundary, reads at 256 cycles | `make test`, case `mmse_u8s1_g1024_4k` | equal to the formula, 36,947 passed, 0 failed |
 | random MMSE and fixed jobs, 16 jobs of random mode on 1 to 16 antennas | `make test`, case `mmse_random_16` | 31,644 passed, 0 failed, every weight and tone bit-exact |
 | job time against the formula | `make test`, every job case | equal to the cycle, both counts, reads at random latency up to 256 cycles |
-| top-level cases in each simulator | `make test-top`, `make test-top-sim` | 159 passed, 0 failed in each |
+| top-level cases in each simulator | `make test-top`, `make test-top-sim` | 177 passed, 0 failed in each |
+| ABORT, ABORT with FLUSH and FLUSH alone in the take cycle of a sounding job, a selection job and a flushed head, and the abort swept from 3 cycles before to 3 after the take | `make test`, the 6 `take_` cases | every check passed in each simulator; a job taken in the abort cycle ends `ABORTED` 3 cycles after the write with no read and no bank change |
+| jobs cut by an abort, an error beat, a flush or a reset next to the steps of a job, with every bound checker on | `make test`, the 10 `cut_` cases | every check passed in each simulator |
+| words of 144 and 256 saturated parts | `make test`, cases `f16_weight_sat_144` and `f16_weight_sat_256` | `RESULT_WEIGHT_SAT` 144 and 256, `WEIGHT_SAT` and `IRQ_STATUS.FAULT` set |
 | selection jobs, worst size (32 candidates, last sample at group 1,023) | `make test`, case `sel_u32_g1024` | equal to the time formula, 180 passed, 0 failed |
 | random selection jobs, 16 jobs of random mode on 1 to 16 antennas | `make test`, case `sel_random_16` | 2,417 passed, 0 failed, every result field and job time exact |
-| unit testbenches at both frames | `make test-givens`, `test-gj`, `test-wprod`, `test-sel` | czf_givens 2,576, czf_gj 848 (857 in the event simulator), czf_wprod 4,393 (with the limited jobs at Nt 16 and K 6 to 8), czf_sel 281, all passed in each simulator |
+| unit testbenches at both frames | `make test-givens`, `test-gj`, `test-wprod`, `test-sel` | czf_givens 2,576, czf_gj 848 (857 in the event simulator), czf_wprod 4,405 (with the limited jobs at Nt 16 and K 6 to 8 and the words of 144 and 256 saturated parts), czf_sel 281, all passed in each simulator |
 | top-level cases from random initial values, 12 cases from 2 starts | `make test-top-random`, `make test-top-random-sim` | 24 passed, 0 failed in each simulator |
 | inter-stream leakage (power of column k of HW on the other rows against the desired term), 99th percentile over every stream, 10,000 groups, `JOB_GAIN` 1.25 | `make accuracy` (bit-true model) | 8 antennas: -42.1 dB i.i.d., -40.6 dB correlated; 16 antennas: -60.7 dB i.i.d., -56.5 dB correlated |
 | the same, on the RTL's own weights | `make accuracy-rtl` | `JOB_GAIN` 1.25: 8 antennas -42.1 and -40.6 dB, 16 antennas -60.7 and -56.5 dB, all met; 1.0: 8 antennas -40.4 and -38.8 dB (the correlated set misses), 16 antennas -58.8 and -54.5 dB; all 60,000 weight words bit-exact with the model |
 | MMSE weights against float64 MMSE, 99th percentile of the relative error (no target) | `make accuracy` | 5.66e-4 and 5.65e-4 on 8 antennas, 7.50e-4 and 7.49e-4 on 16 |
 | limited jobs, the same groups (no target) | `make accuracy` | 8 antennas: -41.6 dB i.i.d. and -40.3 dB correlated; 16 antennas (tight antennas 12 to 15): -60.7 and -56.5 dB; no row above its bound |
 | selection against a float64 selection on the same reconstructed V, 100 sets a setting (no target) | `make accuracy` | 8 antennas: same users in 47%, 49% and 38% with unit weights (correlation 0, 0.7, 0.9), 100%, 99%, 99% with SNR weights; 16 antennas: 50%, 58%, 46% and 100%, 100%, 98% |
-| line and branch coverage of `rtl/` | `make coverage` | 100% of lines (2,193 of 2,193) and 99.5% of branches (1,305 of 1,311), 173 of 173 cover points of the plan; the six missed branches are the `if` arms of czf_seq_txv that return from a function, which Verilator does not count |
+| line and branch coverage of `rtl/` | `make coverage` | 100% of lines (2,194 of 2,194) and 99.5% of branches (1,305 of 1,311), 176 of 176 cover points of the plan; the six missed branches are the `if` arms of czf_seq_txv that return from a function, which Verilator does not count |
 | formal proofs | `make formal` | 18 of 18 (16 unbounded proofs and 2 cover runs) |
 | mutants | `make mutants` | 51 of 58 killed (m064 to m069 drawn from the lines of the frame of 16), m009, m038, m039, m048 and m063 proved equivalent by proofs run on their copies, m004 and m018 waived |
 | synthesis of `czf_top`, slow corner, 3,125 ps | `make synth` | 1,415,836 cells, area 582,602 um2, +57.4 ps by the layout estimate, with gates sized for 98.5% of the period (revision f3899eb) |
-| layout of every changed unit | `make pnr-UNIT`, `make pnr-table` | 26 of 26 units and parts laid out on this RTL route with no DRC violation, meet setup and hold at WC and BC, and are proved equal to the RTL (`syn/README.rst`); czf_tone_half, czf_winterp_half and czf_wmem_layout, whose RTL did not change, keep their layouts of release 1.5.0 |
+| layout of every changed unit | `make pnr-UNIT`, `make pnr-table` | czf_regs, czf_jobctl and czf_wprod_out, whose RTL changed in release 2.0.1, laid out again: each routes with no DRC violation, meets setup and hold at WC and BC and is proved equal to its RTL; the other 23 units and parts keep their layouts of release 2.0.0 and czf_tone_half, czf_winterp_half and czf_wmem_layout those of release 1.5.0, whose RTL of those units is unchanged (`syn/README.rst`) |
 | netlist from unknown values: control outputs in and after reset | `make gate-reset` | 1,413 passed, 0 failed (revision f3899eb) |
 | netlist, a selection job aborted in its take cycle from a random start, and a word with 256 saturated parts from an unknown start | `make gate-top GATE_CASE=take_abort_sel`, `make gate-top-x GATE_CASE=f16_weight_sat_256` | 1,153 and 2,412 passed, 0 failed (revision f3899eb) |
-| whole CI run on eight cores | `.ci/run` | 21.6 minutes (test 16.4, mutants 15.1, coverage 1.7), summary 180,512 passed and 0 failed |
+| whole CI run on two pinned cores | `.ci/run` | 91.0 minutes against the limit of 90 (test 76.1, mutants 66.5, coverage 3.4), summary 180,575 passed and 0 failed (`doc/known_issues.rst`) |
 
 Cells and area of each unit inside the synthesized block, with the worst path of each, are in
 `syn/README.rst` (section Synthesis).
@@ -187,8 +191,9 @@ Cells and area of each unit inside the synthesized block, with the worst path of
 Layout of each unit on its own die (`make pnr-UNIT`). Cells and area are those of the routed
 design with its macros, and slacks are in picoseconds. czf_wprod and czf_sel are laid out by their
 parts, czf_tone and czf_winterp by one antenna half each, and the weight memory at 64 words a bank.
-Rows marked with release 1.5.0 keep the figures of that release, whose RTL of those units is
-unchanged (`syn/README.rst`, section Results).
+The rows of czf_regs, czf_jobctl and czf_wprod_out are of release 2.0.1, the rows marked with
+release 1.5.0 keep the figures of that release, and the others those of release 2.0.0, whose RTL of
+those units is unchanged (`syn/README.rst`, section Results).
 
 | target | cells | area (um2) | setup WC | hold WC | setup BC | hold BC | router DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
