@@ -1173,6 +1173,12 @@ reads the disable condition sampled or current. Before, the event simulator read
 in ``disable iff``, which judged the last cycle of every reset and not the cycle before it. Both
 simulators now judge exactly the cycles out of reset.
 
+The same holds for a job's start, flush or clear pulse in a disable condition. The event simulator
+reads ``disable iff`` at the current value, as the standard says, and Verilator 5.052 at the sampled
+one, so a pulse of the design there drops the attempt of the cycle before the pulse in one and that
+of the pulse's own cycle in the other. Every checker therefore reads such a pulse through
+``$sampled``, or states the cut in the property itself, and both simulators judge the same cycles.
+
 The RAM wrappers have no reset. Their access checks follow the unit that holds the wrapper:
 ``czf_check_reset`` is bound into every such unit as ``u_ram_start``, and the checks read its
 ``judge`` through an upward name. They used to start once their inputs had been known, which
