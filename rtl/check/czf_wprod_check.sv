@@ -13,8 +13,7 @@ module czf_wprod_check
     parameter  int X_READ_LAG_WIDE = X_READ_LAG + FADD_LAT,
     parameter  int E_DEPTH         = 256,
     parameter  int SCALE_DEPTH     = 16,
-    localparam int WORD_PARTS      = 2 * NANT * NSTREAM,
-    localparam int SAT_COUNT_W     = $clog2(WORD_PARTS + 1)
+    localparam int WORD_PARTS      = 2 * NANT * NSTREAM
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -92,7 +91,7 @@ module czf_wprod_check
     input logic   [              GROUP_W:0]            wwrite_addr,       // {half, group}
     input whalf_t                                      wwrite_data,
     input logic                                        weight_sat_valid,
-    input logic   [        SAT_COUNT_W-1:0]            weight_sat,
+    input logic   [         WORD_SAT_W-1:0]            weight_sat,
     input logic                                        weight_limited,
     input logic                                        overflow
 );
@@ -346,7 +345,7 @@ module czf_wprod_check
   // Every I and Q part of the job's Nt rows and K columns may saturate, 256 at 16 antennas and 8
   // streams.
   a_sat_range :
-  assert property (weight_sat_valid |-> weight_sat <= SAT_COUNT_W'(WORD_PARTS));
+  assert property (weight_sat_valid |-> weight_sat <= WORD_SAT_W'(WORD_PARTS));
   a_sat_job_parts :
   assert property (weight_sat_valid |-> 32'(weight_sat) <= 32'(nt) * 32'(k) * 2);
 
