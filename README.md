@@ -147,8 +147,8 @@ The figures of release 2.0.1, each with the target that measured it. The test, c
 and accuracy figures come from `.ci/run` on a fresh clone of revision ebbee51 with an empty `HOME`,
 pinned to two cores of the development machine (`taskset -c 0,1`) with nothing else running. The
 commits after it change documents and, in 45b5162, the declared width of one checker port to the
-package constant of the same value, after which `make lint-format`, both lint builds of the
-checkers, `make test-wprod` and four top-level cases were run again and passed. Synthesis, the layouts of the units changed in this
+package constant of the same value, after which `make lint-format`, Verilator and slang on the
+build with the checkers, `make test-wprod` and four top-level cases were run again and passed. Synthesis, the layouts of the units changed in this
 release and the netlist runs are of revision f3899eb, whose RTL the later revisions keep, and
 `make accuracy-rtl` ran on revision 00efcf4, which has the same RTL (`syn/README.rst`, section
 Results).
