@@ -1184,6 +1184,12 @@ The RAM wrappers have no reset. Their access checks follow the unit that holds t
 ``judge`` through an upward name. They used to start once their inputs had been known, which
 judges a random start from its first cycle.
 
+The checker of a unit reads only names inside that unit, and a RAM access check the start flags of
+the unit above it, so that every checker elaborates with any top that holds its unit, the layout
+tops of ``rtl/layout`` among them. czf_wmem cannot see the flush of the running job, which may cut a
+half-word pair, so czf_wmem_flush_feed, bound into czf_top, writes that flush into czf_wmem_check.
+``make lint`` elaborates each layout top with the checker list in Verilator and slang.
+
 The reset copies of czf_top start random like any register, so one unit's copy can be low in cycle
 0 and high in cycle 1, before ``rst_n`` reaches every copy in cycle 2. That unit is judged in
 cycle 1, after its first reset, while units around it may not have been reset yet. An assertion

@@ -13,6 +13,7 @@ rtl/check/czf_sel_check.sv
 rtl/check/czf_gj_check.sv
 rtl/check/czf_wprod_check.sv
 rtl/check/czf_wmem_check.sv
+rtl/check/czf_wmem_flush_feed.sv
 rtl/check/czf_winterp_check.sv
 rtl/check/czf_seq_check.sv
 rtl/check/czf_tone_check.sv

@@ -158,6 +158,11 @@ czf_wmem_check is bound into czf_wmem. ``a_write_shadow`` and ``a_write_no_read`
 the half-word writes that the guard drops. The range checks apply only when ``WORDS`` is below
 1,024.
 
+The pair and job-order rules need the flush of the running job, which czf_wmem has no port for.
+czf_wmem_flush_feed, bound into czf_top, writes the job's flush into the checker. In any other
+holder, such as czf_wmem_layout, the flush stays low, so a cut pair always fires there. ``make
+lint`` elaborates czf_wmem_layout with the checker list in Verilator and slang.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 76

@@ -27,7 +27,6 @@ module czf_wmem_check
     input logic                                       read_blend,
     input logic   [ HALVES-1:0][HALF_ADDR_W-1:0]      read_addr,      // even, odd
     input logic                                       write_dropped,
-    input logic                                       job_flush,      // the running job ends early
     input wword_t                                     w0,
     input wword_t                                     w1
 );
@@ -100,6 +99,12 @@ module czf_wmem_check
   a_drop_reason :
   assert property (disable iff (!settled[1]) write_dropped |-> $past(write_valid))
   else $error("drop reported without a write");
+
+  // JOB FLUSH
+  // czf_wmem has no job port, so czf_top writes the flush of its job here through the bound
+  // czf_wmem_flush_feed. Any other holder of czf_wmem has no job, so the flush stays low and no
+  // pair may be cut.
+  logic               job_flush = 1'b0;
 
   // HALF-WORD PAIRS
   // Every group is written as two beats in consecutive cycles, one for each antenna half, to one
@@ -261,7 +266,6 @@ module czf_wmem_check
 
 endmodule
 
-// czf_wmem has no job port, so the flush is read from czf_top's job interface by an upward name.
 bind czf_wmem czf_wmem_check #(
     .WORDS(WORDS)
 ) u_wmem_check (
@@ -284,7 +288,6 @@ bind czf_wmem czf_wmem_check #(
     .read_blend   (read_blend),
     .read_addr    (read_addr),
     .write_dropped(wread.write_dropped),
-    .job_flush    (jobcfg.flush),
     .w0           (pair.w0),
     .w1           (pair.w1)
 );
