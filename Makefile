@@ -42,6 +42,19 @@ $(LOGS):
 FORCE:
 
 # LINT
+# A layout top stands for its unit in layout, so the unit's checkers must bind into it as well.
+# Its interface ports have no driver and it uses few of the package constants, so Verilator gives
+# only its default warnings there, and slang is told to accept interface ports at the top.
+LAYOUT_TOPS := $(basename $(notdir $(wildcard rtl/layout/*.sv)))
+
+define lint_layout
+	$(VERILATOR) --lint-only --top-module $(1) \
+	  -f $(RTL_F) -f $(CHECK_F) -f $(MODELS_F) rtl/layout/$(1).sv 2>&1 | tee $(LOGS)/lint_$(1).log
+	$(SLANG) --allow-toplevel-iface-ports --top $(1) \
+	  -f $(RTL_F) -f $(CHECK_F) -f $(MODELS_F) rtl/layout/$(1).sv 2>&1 | tee $(LOGS)/lint_$(1)_slang.log
+
+endef
+
 # The block with the macro models standing in for the PDK's macros, then the simulation build with
 # the bound checkers.
 lint: | $(LOGS)
@@ -50,6 +63,7 @@ lint: | $(LOGS)
 	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME --top-module $(TOP) \
 	  -f $(RTL_F) -f $(CHECK_F) -f $(MODELS_F) 2>&1 | tee $(LOGS)/lint_sim.log
 	$(SLANG) --top $(TOP) -f $(RTL_F) -f $(CHECK_F) -f $(MODELS_F) 2>&1 | tee $(LOGS)/lint_sim_slang.log
+	$(foreach top,$(LAYOUT_TOPS),$(call lint_layout,$(top)))
 	$(MAKE) --no-print-directory lint-format 2>&1 | tee $(LOGS)/lint_format.log
 	$(MAKE) --no-print-directory check-tables 2>&1 | tee $(LOGS)/lint_tables.log
 

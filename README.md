@@ -112,7 +112,7 @@ them, and compiles Verilator's generated C++ through a cache that starts empty i
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the block and on the simulation build, a check that every RTL file is as Verible's formatter writes it, and a check that the sine and SNR tables are as their scripts write them |
+| `make lint` | Verilator `-Wall` and slang on the block and on the simulation build, Verilator and slang on each layout top with the checkers, a check that every RTL file is as Verible's formatter writes it, and a check that the sine and SNR tables are as their scripts write them |
 | `make elab` | the elaboration check for latches, combinational loops, undriven and multiply driven nets |
 | `make test` | model self-tests, the mutant runner's job-slot tests, the czf_arith, czf_givens, czf_gj, czf_wprod and czf_sel unit testbenches (Verilator and the event simulator), every top-level case (Verilator, in the build with coverage counters, and the event simulator), twelve top-level cases from two random starts in each simulator (`test-top-random`, `test-top-random-sim`) and `make accuracy` |
 | `make formal` | SymbiYosys proofs on czf_seq and czf_regs, and their properties as SVA in the event simulator |
