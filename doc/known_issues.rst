@@ -222,3 +222,13 @@ one. None of them is a data corruption, a hang or a missing feature.
        which the specification does not require. A reader that orders its bursts otherwise makes
        the memory model fail the run, so the cases would fail rather than pass without testing the
        header step.
+   * - No check that a finished job writes its last flag
+     - czf_wmem_check fires on a last flag that comes on a first half-word, but no property fails
+       when a job that ends without a flush never writes the flag. With ``write_last`` tied low in
+       the bind of a copy of the checkers, the ten ``cut_`` cases and five ``take_abort`` cases
+       passed in both simulators.
+   * - An error flush on a first half-word is not exercised
+     - The pair rule of czf_wmem_check accepts a pair cut by the job's flush. With the flush held
+       low in a copy of czf_wmem_flush_feed, only ``cut_abort_last_write``,
+       ``cut_abort_half_words`` and ``cut_sweep_abort`` fired ``a_pair_second``, so the cases cut a
+       pair by an abort but in no case by an error flush.
