@@ -148,9 +148,13 @@ and accuracy figures come from `.ci/run` on a fresh clone of revision ebbee51 wi
 pinned to two cores of the development machine (`taskset -c 0,1`) with nothing else running. The
 commits after it change documents and, in 45b5162, the declared width of one checker port to the
 package constant of the same value, after which `make lint-format`, Verilator and slang on the
-build with the checkers, `make test-wprod` and four top-level cases were run again and passed. Synthesis, the layouts of the units changed in this
-release and the netlist runs are of revision f3899eb, whose RTL the later revisions keep, and
-`make accuracy-rtl` ran on revision 00efcf4, which has the same RTL (`syn/README.rst`, section
+build with the checkers, `make test-wprod` and four top-level cases were run again and passed.
+The commits from ace252a change only the checker of czf_wmem, which now takes the job's flush
+from a module bound into czf_top, and `make lint`, which now elaborates `czf_wmem_layout` with the
+checkers. `.ci/run` on a fresh clone of f32f835 with an empty `HOME`, on all eight cores, passed
+with the same 180,575 passed, 0 failed, in 25.3 minutes. Its two-core time was not measured. Synthesis, the layouts of the units changed
+in this release and the netlist runs are of revision f3899eb, whose RTL the later revisions keep,
+and `make accuracy-rtl` ran on revision 00efcf4, which has the same RTL (`syn/README.rst`, section
 Results).
 
 | figure | target | result |
