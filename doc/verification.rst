@@ -1186,9 +1186,9 @@ judges a random start from its first cycle.
 
 The checker of a unit reads only names inside that unit, and a RAM access check the start flags of
 the unit above it, so that every checker elaborates with any top that holds its unit, the layout
-tops of ``rtl/layout`` among them. czf_wmem cannot see the flush of the running job, which may cut a
-half-word pair, so czf_wmem_flush_feed, bound into czf_top, writes that flush into czf_wmem_check.
-``make lint`` elaborates each layout top with the checker list in Verilator and slang.
+tops of ``rtl/layout`` among them. ``make lint`` elaborates each layout top with the checker list
+in Verilator and slang. The one fact of czf_top that a unit's checker needs is the job's flush in
+czf_wmem_check, described in the czf_wmem unit note, section Checker.
 
 The reset copies of czf_top start random like any register, so one unit's copy can be low in cycle
 0 and high in cycle 1, before ``rst_n`` reaches every copy in cycle 2. That unit is judged in

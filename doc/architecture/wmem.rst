@@ -160,8 +160,7 @@ the half-word writes that the guard drops. The range checks apply only when ``WO
 
 The pair and job-order rules need the flush of the running job, which czf_wmem has no port for.
 czf_wmem_flush_feed, bound into czf_top, writes the job's flush into the checker. In any other
-holder, such as czf_wmem_layout, the flush stays low, so a cut pair always fires there. ``make
-lint`` elaborates czf_wmem_layout with the checker list in Verilator and slang.
+holder, such as czf_wmem_layout, the flush stays low, so a cut pair always fires there.
 
 .. list-table::
    :header-rows: 1
